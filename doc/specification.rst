@@ -1,0 +1,607 @@
+=====================================
+pkd_rx Coherent Receiver Specification
+=====================================
+
+.. sectnum::
+
+Design
+======
+
+pkd_rx receives one digital subcarrier of a dual-polarization coherent link at
+5.0 GBd. Each input beat carries 2·LANES complex samples per polarization at
+32/15 samples per symbol, and each output beat carries 5-bit max-log LLRs for up
+to LANES symbols per polarization. LANES is 16 in the product and 4 in the
+reduced layout build. Every size below is given for LANES = 16 unless it is
+written in terms of LANES.
+
+The block runs on one clock, clk, at 333.33 MHz. The datapath never stalls.
+Every unit accepts one beat per cycle, qualified by a valid bit, and only the
+output port sees backpressure.
+
+The units are listed in datapath order in the table below.
+
+======  ======================  ====================================================
+No.     Module                  Function
+======  ======================  ====================================================
+1       pkd_input_cond          DC removal, I/Q gain and phase correction, AGC
+2       pkd_timing_rec          Timing NCO, cubic Farrow interpolator, gearbox
+3       pkd_mimo_eq             2x2 butterfly FIR on T/2 samples
+4       pkd_eq_adapt            Tap bank and its adaptation
+5       pkd_frame_sync          Training correlator, swap and conjugation fix, tags
+6       pkd_freq_rec            NCO derotator, pilot phase measurement
+7       pkd_kalman              Windowed Kalman smoother, gain engine
+8       pkd_sym_store           Lookahead store and record FIFO
+9       pkd_em                  Prior interpolation, parallel EM
+10      pkd_phase_out           Moving average, derotation, hard decisions
+11      pkd_demap               Max-log demapper, output stage
+12      pkd_ctrl                APB4 registers, settings banks, commit
+======  ======================  ====================================================
+
+Samples flow through units 1, 2, 3, 5 and 6 into the lookahead store. Unit 6
+also sends the phase of every pilot to the Kalman smoother, which writes one
+record per block. When the records of every block that a stored beat touches
+exist, the store releases the beat to units 9, 10 and 11. Unit 4 writes the
+taps of unit 3. Unit 12 holds the settings.
+
+The shared modules are pkd_ram_sp (one-port RAM wrapper), pkd_sincos
+(quarter-wave table), pkd_cordic (pipelined vectoring CORDIC), pkd_recip
+(table reciprocal), pkd_seq_div (sequential divider) and pkd_cmul (pipelined
+complex multiplier). Widths, layouts and constants come from the include file
+pkd_defines.vh, and the names used below are its macros without the PKD\_
+prefix.
+
+Clock and resets
+================
+
+Both resets are synchronous and active low. aresetn resets every datapath unit,
+both settings banks, the epoch and the lock generation, and holds
+s_axis_tready and m_axis_tvalid low. presetn resets the programmed registers,
+interrupt enables, status, counters and any pending commit, and holds pready
+low. The datapath keeps its active settings and keeps running through presetn.
+After aresetn is released the active bank loads from the last accepted settings
+(section 6.3), never from programmed registers that were not committed.
+
+Every control register is reset. No logic relies on an initial value.
+
+Formats, beats and lanes
+========================
+
+Number formats
+--------------
+
+Samples, symbols and phases use the formats in the table below. All are two's
+complement unless marked unsigned.
+
+==========================  ========  =============================================
+Quantity                    Width     Scale
+==========================  ========  =============================================
+Input sample I or Q         8         integer
+Conditioned sample I or Q   10        integer, AGC target RMS per component
+Equalized symbol I or Q     12        constellation at RMS amplitude 512
+Phase                       16        full circle is 2^16, read as signed
+Equalizer tap I or Q        16        S1.14, 1.0 is 16384
+LLR                         5         saturated to ±15
+==========================  ========  =============================================
+
+Every phase difference and innovation is taken modulo 2^16 and read as signed.
+This is how the Kalman smoother, EM and the moving average cross ±π.
+
+Beat layouts
+------------
+
+A complex value is packed as {Q, I} with I in the low half. The buses between
+units have the layouts below, where p is the polarization (0 for X, 1 for Y), j
+a sample index, l a lane and h the half of a T/2 pair (0 for the earlier
+sample).
+
+=================  ================================  ===========================
+Bus                Element                           Bit offset
+=================  ================================  ===========================
+Input beat         sample j of pol p, 16 bits        (p·2·LANES + j)·16
+Conditioned beat   sample j of pol p, 20 bits        (p·2·LANES + j)·20
+T/2 beat           lane l, half h of pol p, 20 bits  ((p·LANES + l)·2 + h)·20
+Symbol beat        lane l of pol p, 24 bits          (p·LANES + l)·24
+Phase beat         lane l of pol p, 16 bits          (p·LANES + l)·16
+Output beat        LLR slot k, lane l, pol p, 5 bits ((p·LANES + l)·8 + k)·5
+=================  ================================  ===========================
+
+Sample 0 of an input beat is the earliest.
+
+Lane rule
+---------
+
+Symbol s of the stream, counted from reset, travels in lane s mod LANES from the
+gearbox to the output port. A beat therefore holds a run of consecutive lanes
+that may wrap from lane LANES − 1 to lane 0. The run is given by lane_valid and
+by head_lane, the lane of the earliest symbol of the beat. At LANES = 16 a beat
+holds 14, 15 or 16 symbols, and at LANES = 4 it holds 3 or 4. No unit after the
+gearbox moves a symbol to another lane. Units with cross-lane windows keep a
+short history of the stream in symbol order.
+
+The store packs the beats it receives into rows. Row r holds the symbols
+LANES·r to LANES·r + LANES − 1, so a row's head lane is 0 and every lane is
+valid. Rows enter the store at 15/16 of a row per cycle on average and can
+leave at one row per cycle, so a backlog in the store drains after K·P falls.
+Every unit after the store works on rows, and the idle cycle in sixteen lets the
+output FIFO drain.
+
+Frame
+=====
+
+Superframe
+----------
+
+A superframe holds M blocks of P symbols, so its length is L = M·P. Its first 64
+symbols are the training sequence. The pilot grid is every P-th symbol from the
+superframe start, so every block starts on a grid point. A grid point inside the
+training holds a training symbol, which is that block's pilot. Every other grid
+point holds a pilot symbol, and all remaining symbols are data.
+
+Known symbols
+-------------
+
+Training and pilot symbols are QPSK. A known symbol is given by a 2-bit code
+{q, i}, and a bit of 0 maps to −362 and a bit of 1 to +362 on its axis, which is
+the QPSK point of section 4.4.
+
+The training of each polarization comes from a 7-bit Fibonacci LFSR with
+polynomial x^7 + x^6 + 1. At each step the new bit is b = s[6] ^ s[5] and the
+state becomes {s[5:0], b}. The LFSR starts from its seed at every superframe.
+Training symbol t (0 to 63) takes new bits 2t as i and 2t + 1 as q. The seeds
+are 0x35 for X and 0x4B for Y.
+
+The pilots of each polarization come from a 9-bit Fibonacci LFSR with polynomial
+x^9 + x^5 + 1. At each step b = s[8] ^ s[4] and the state becomes {s[7:0], b}.
+It starts from its seed at every superframe start and takes two steps, i then
+q, at every grid point outside the training. The seeds are 0x1A5 for X and 0x0F3
+for Y.
+
+Data constellations
+-------------------
+
+Data symbols use Gray-mapped square QAM with m bits per dimension (1, 2, 3 or 4
+for QPSK, 16-QAM, 64-QAM and 256-QAM). A symbol's label holds 2m bits, b0 to
+b(2m−1), in transmission order. Bits b0 to b(m−1) select the I level and bits bm
+to b(2m−1) the Q level, each group MSB first. The group is read as a Gray code g,
+its index is i = gray_to_binary(g), and the level is (2i − 2^m + 1)·d.
+
+Levels
+------
+
+The level spacing d puts the constellation at RMS amplitude 512, so
+d = 512·sqrt(3 / (2·(2^(2m) − 1))). The double-precision model uses d exactly.
+The fixed-point datapath uses the rounded positive levels of the table below.
+
+==========  ===========================================================
+Format      Positive levels, 12-bit symbol scale
+==========  ===========================================================
+QPSK        362
+16-QAM      162, 486
+64-QAM      79, 237, 395, 553
+256-QAM     39, 118, 196, 275, 353, 432, 510, 589
+==========  ===========================================================
+
+Frame tag
+=========
+
+Frame sync attaches a tag to every beat it sends. The tag fields are listed
+below with their macro names. Lane masks are 16 bits in every build.
+
+================  ======  ====================================================
+Field             Bits    Meaning
+================  ======  ====================================================
+TAG_LANE_VALID    16      lanes holding a symbol
+TAG_HEAD_LANE     4       lane of the earliest symbol
+TAG_SYNC          1       the beat lies in frame lock and the other fields hold
+TAG_SF_START      1       a superframe starts in this beat
+TAG_SF_LANE       4       lane of the superframe's first symbol
+TAG_TRAIN_MASK    16      lanes holding training symbols
+TAG_TRAIN_INDEX   6       training index of the earliest training lane
+TAG_GRID          1       a grid point lies in this beat
+TAG_GRID_LANE     4       lane of the grid point
+TAG_GRID_SYM_X    2       known symbol code of the X grid point
+TAG_GRID_SYM_Y    2       known symbol code of the Y grid point
+TAG_BLOCK_OFS     8       position of the head lane's symbol in its block
+TAG_BLOCK_SEQ     10      block number of the head lane's symbol, modulo 1024
+TAG_EPOCH         1       settings bank that applies to this beat
+TAG_GEN           3       lock generation, modulo 8
+================  ======  ====================================================
+
+A beat holds at most one grid point, because P ≥ 16 and a beat holds at most 16
+symbols. It therefore touches at most two blocks: block TAG_BLOCK_SEQ and, when
+the grid point is not at the head lane, the next one. Block numbers restart at 0
+in each new lock generation at the first superframe start after confirmation.
+While TAG_SYNC is low only TAG_LANE_VALID, TAG_HEAD_LANE, TAG_EPOCH and TAG_GEN
+are defined.
+
+Settings
+========
+
+Settings banks
+--------------
+
+The run-time settings are held in two banks. Each bank is a CFG_W-bit bus with
+the fields below.
+
+============  ======  ===========================================================
+Field         Bits    Meaning
+============  ======  ===========================================================
+CFG_FORMAT    2       0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+CFG_P         9       pilot spacing, 16 to 256
+CFG_M         12      blocks per superframe, L = M·P from 1,024 to 32,768
+CFG_K         3       pilots each side, 1 to 4
+CFG_EM_ITER   2       EM iterations, 0 to 3
+CFG_EM_CAND   2       EM candidate set, 0 for 1 point, 1 for 4, 2 for 9
+CFG_MA_LEN    5       moving-average length, 1 to 31
+CFG_EQ_TAPS   4       equalizer taps, 3 to 15, odd
+CFG_PN_VAR    24      σ² = 2π·Δν·Ts, unsigned, LSB 2^-32 rad²
+CFG_RECIP_P   18      round(2^21 / P), written by the commit
+============  ======  ===========================================================
+
+Commit and epochs
+-----------------
+
+Software writes the programmed registers and sets the commit bit. pkd_ctrl
+checks the set and refuses an invalid one with an error bit, keeping the old
+settings. The check covers every range in section 6.1, the odd tap count,
+L ≥ 64 + P, L ≤ 32,768 and the store capacity. With X the larger of K_new·P_new
+and the transition P_old + (K_old − 1)·P_new, the set is accepted only if
+ceil((X + 31) / S) + 44 ≤ STORE_BEATS, where S is the fewest symbols in a beat
+(14 at LANES = 16 and 3 at LANES = 4). The 31 symbols cover the grid point's
+own beat and the moving-average look-ahead, and the 44 beats the pilot path and
+the word pairing.
+
+A valid set is copied into the free bank and pkd_ctrl pulses commit_start with
+the bank index, so that the gain engine computes that bank's coefficients. Frame
+sync flips the epoch at the first superframe start that begins at least 8,192
+symbols after commit_start and pulses epoch_flip. Every beat from that
+superframe start carries the new epoch, and each unit reads the bank of the beat
+it is working on. Units before frame sync read the active bank. Status shows the
+commit as pending from the commit until epoch_flip. Before frame lock a commit
+applies at once, and frame sync flips the epoch in the next cycle.
+
+A commit made while another is pending, or while beats of the older epoch are
+still in the datapath, is held. It is checked and applied once the output stage
+reports a beat of the newer epoch (out_epoch), which shows that every beat of
+the older epoch has left, and status shows it as pending meanwhile.
+
+Last accepted settings
+----------------------
+
+pkd_ctrl keeps a copy of the last accepted set, which only presetn resets. After
+aresetn both banks load from that copy, so a refused set or a half-written one
+never becomes active through a reset.
+
+Live controls
+-------------
+
+The controls below are not banked. They take effect when written.
+
+==================  ======  ====================================================
+Signal              Bits    Unit
+==================  ======  ====================================================
+cond_enable         3       input conditioning: DC, I/Q and AGC loop enables
+cond_dc_shift       4       input conditioning
+cond_iq_shift       4       input conditioning
+cond_agc_shift      4       input conditioning
+cond_agc_target     10      input conditioning, target RMS per component
+tim_step            24      timing NCO step, U2.22 input samples per T/2 sample
+sync_enable         1       frame sync
+sync_threshold      16      frame sync, normalized peak threshold
+sync_confirm        5       frame sync, grid points used for confirmation
+sync_miss_limit     4       frame sync, missed peaks before loss of frame
+freq_step           16      frequency NCO step, phase units per symbol
+n0_default          24      N0 before the first estimate, amplitude squared
+==================  ======  ====================================================
+
+The unit chapters give each control's meaning.
+
+Kalman record
+=============
+
+The Kalman smoother writes one record per block and polarization pair. A record
+is self-contained, so that every symbol of its block can be processed from the
+record alone. Its fields are listed below. Phases use the phase format.
+Variances are normalized by R = N0/(2·Es), where Es = 512², so that
+V0 + n·V1 − Jn²·V2 is the prior variance σn²/R of a symbol n positions after
+the block's pilot.
+
+==============  ======  ====================================================
+Field           Bits    Meaning
+==============  ======  ====================================================
+REC_BLOCK_SEQ   10      block number
+REC_GEN         3       lock generation
+REC_EPOCH       1       settings bank of the window
+REC_MEAN_X      16      forward mean m_K of X
+REC_DELTA_X     16      wrap(μs,K+1 − m_K) of X
+REC_MEAN_Y      16      forward mean m_K of Y
+REC_DELTA_Y     16      wrap(μs,K+1 − m_K) of Y
+REC_J0          24      J at n = 0, v_K / (v_K + P·σ²), U0.24
+REC_J1          24      J step per symbol, σ² / (v_K + P·σ²), U0.24
+REC_V0          24      v_K / R, U5.19
+REC_V1          24      σ² / R, U5.19
+REC_V2          24      (v_K + P·σ² − v_s) / R, U5.19
+REC_N0          24      N0 that the window used, amplitude squared
+==============  ======  ====================================================
+
+The prior of symbol n of the block is μn = m_K + Jn·Δ with Jn = J0 + n·J1, and
+its normalized variance is an = V0 + n·V1 − Jn²·V2. The same variances apply to
+both polarizations, because the smoother gains depend on K, P, R and Q only.
+
+Unit interfaces
+===============
+
+Every datapath unit has the ports clk and aresetn and the parameter LANES. The
+other ports are listed below. An s\_ port is a stream into the unit and an m\_
+port a stream out of it. Widths in LANES are those of section 3.2.
+
+Input conditioning
+------------------
+
+The ports of pkd_input_cond are listed below.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+s_valid             in   1               input beat valid
+s_data              in   64·LANES        input beat
+cond_enable         in   3               live control
+cond_dc_shift       in   4               live control
+cond_iq_shift       in   4               live control
+cond_agc_shift      in   4               live control
+cond_agc_target     in   10              live control
+m_valid             out  1               conditioned beat valid
+m_data              out  80·LANES        conditioned beat
+==================  ===  ==============  ========================================
+
+Timing recovery
+---------------
+
+The ports of pkd_timing_rec are listed below.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+s_valid             in   1               conditioned beat valid
+s_data              in   80·LANES        conditioned beat
+tim_step            in   24              live control
+m_valid             out  1               T/2 beat valid
+m_lane_valid        out  16              lanes holding a symbol
+m_head_lane         out  4               lane of the earliest symbol
+m_data              out  80·LANES        T/2 beat
+==================  ===  ==============  ========================================
+
+MIMO equalizer and adaptation
+-----------------------------
+
+The ports of pkd_mimo_eq are listed below. The tap bus holds 60 complex taps,
+tap k of the filter from input i to output o at offset ((o·2 + i)·15 + k)·32,
+with o and i 0 for X and 1 for Y.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+s_valid             in   1               T/2 beat valid
+s_lane_valid        in   16              lanes holding a symbol
+s_head_lane         in   4               lane of the earliest symbol
+s_data              in   80·LANES        T/2 beat
+taps                in   1920            tap bank
+taps_load           in   1               taps changed, apply between beats
+m_valid             out  1               symbol beat valid
+m_lane_valid        out  16              lanes holding a symbol
+m_head_lane         out  4               lane of the earliest symbol
+m_data              out  48·LANES        symbol beat
+==================  ===  ==============  ========================================
+
+The ports of pkd_eq_adapt are listed below.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+cfg_active          in   CFG_W           active settings bank
+tap_addr            in   8               register window address
+tap_wdata           in   32              register window write data {Q, I}
+tap_write           in   1               register window write strobe
+tap_rdata           out  32              register window read data {Q, I}
+row_shift           in   1               shift the second row, one-cycle request
+row_shift_symbols   in   4               signed shift in symbols
+row_reload          in   1               reload the second row, one-cycle request
+bank_reset          in   1               return the bank to its reset state
+taps                out  1920            tap bank
+taps_load           out  1               tap bank changed
+==================  ===  ==============  ========================================
+
+Frame sync
+----------
+
+The ports of pkd_frame_sync are listed below.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+s_valid             in   1               symbol beat valid
+s_lane_valid        in   16              lanes holding a symbol
+s_head_lane         in   4               lane of the earliest symbol
+s_data              in   48·LANES        symbol beat
+cfg_bank0           in   CFG_W           settings bank 0
+cfg_bank1           in   CFG_W           settings bank 1
+active_epoch        in   1               bank that the next flip leaves
+commit_pending      in   1               a committed bank waits for its flip
+sync_enable         in   1               live control
+sync_threshold      in   16              live control
+sync_confirm        in   5               live control
+sync_miss_limit     in   4               live control
+epoch_flip          out  1               epoch flipped, one-cycle pulse
+m_valid             out  1               symbol beat valid
+m_data              out  48·LANES        symbol beat, swap and conjugation fixed
+m_tag               out  TAG_W           frame tag
+sync_state          out  2               0 hunt, 1 confirm, 2 lock
+sync_hypothesis     out  2               bit 0 swap, bit 1 conjugation
+sync_xy_offset      out  4               signed Y peak lag behind X, symbols
+sync_lof            out  1               loss of frame, one-cycle pulse
+lock_gen            out  3               current lock generation
+==================  ===  ==============  ========================================
+
+Frequency recovery
+------------------
+
+The ports of pkd_freq_rec are listed below.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+s_valid             in   1               symbol beat valid
+s_data              in   48·LANES        symbol beat
+s_tag               in   TAG_W           frame tag
+freq_step           in   16              live control
+m_valid             out  1               symbol beat valid
+m_data              out  48·LANES        derotated symbol beat
+m_tag               out  TAG_W           frame tag
+pilot_valid         out  1               pilot phase valid
+pilot_phase_x       out  16              arg(y·conj(x_pilot)) of X
+pilot_phase_y       out  16              arg(y·conj(x_pilot)) of Y
+pilot_block_seq     out  10              block that the pilot starts
+pilot_epoch         out  1               epoch of the pilot's beat
+pilot_gen           out  3               lock generation of the pilot's beat
+==================  ===  ==============  ========================================
+
+Kalman smoother
+---------------
+
+The ports of pkd_kalman are listed below.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+pilot_valid         in   1               pilot phase valid
+pilot_phase_x       in   16              pilot phase of X
+pilot_phase_y       in   16              pilot phase of Y
+pilot_block_seq     in   10              block that the pilot starts
+pilot_epoch         in   1               epoch of the pilot
+pilot_gen           in   3               lock generation of the pilot
+cfg_bank0           in   CFG_W           settings bank 0
+cfg_bank1           in   CFG_W           settings bank 1
+commit_start        in   1               compute a bank's coefficients, pulse
+commit_bank         in   1               bank to compute
+n0_default          in   24              live control
+lock_gen            in   3               current lock generation
+rec_valid           out  1               record valid
+rec_data            out  REC_W           Kalman record
+gains_busy          out  1               gain engine working
+==================  ===  ==============  ========================================
+
+Lookahead store
+---------------
+
+The ports of pkd_sym_store are listed below.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+s_valid             in   1               symbol beat valid
+s_data              in   48·LANES        derotated symbol beat
+s_tag               in   TAG_W           frame tag
+rec_valid           in   1               record valid
+rec_data            in   REC_W           Kalman record
+lock_gen            in   3               current lock generation
+m_valid             out  1               beat valid
+m_data              out  48·LANES        symbol beat
+m_tag               out  TAG_W           frame tag
+m_rec_head          out  REC_W           record of block TAG_BLOCK_SEQ
+m_rec_next          out  REC_W           record of the next block
+==================  ===  ==============  ========================================
+
+Prior and EM
+------------
+
+The ports of pkd_em are listed below.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+s_valid             in   1               beat valid
+s_data              in   48·LANES        symbol beat
+s_tag               in   TAG_W           frame tag
+s_rec_head          in   REC_W           record of block TAG_BLOCK_SEQ
+s_rec_next          in   REC_W           record of the next block
+cfg_bank0           in   CFG_W           settings bank 0
+cfg_bank1           in   CFG_W           settings bank 1
+m_valid             out  1               beat valid
+m_data              out  48·LANES        symbol beat
+m_tag               out  TAG_W           frame tag
+m_phase             out  32·LANES        EM phase per lane and polarization
+m_n0                out  24              N0 of the head lane's record
+==================  ===  ==============  ========================================
+
+Phase output
+------------
+
+The ports of pkd_phase_out are listed below.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+s_valid             in   1               beat valid
+s_data              in   48·LANES        symbol beat
+s_tag               in   TAG_W           frame tag
+s_phase             in   32·LANES        EM phase per lane and polarization
+s_n0                in   24              N0 of the head lane's record
+cfg_bank0           in   CFG_W           settings bank 0
+cfg_bank1           in   CFG_W           settings bank 1
+m_valid             out  1               beat valid
+m_data              out  48·LANES        derotated symbol beat
+m_tag               out  TAG_W           frame tag
+m_phase             out  32·LANES        final phase per lane and polarization
+m_n0                out  24              N0 of the head lane's record
+==================  ===  ==============  ========================================
+
+Demapper and output stage
+-------------------------
+
+The ports of pkd_demap are listed below. The m_axis ports are the block's own.
+
+==================  ===  ==============  ========================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ========================================
+s_valid             in   1               beat valid
+s_data              in   48·LANES        derotated symbol beat
+s_tag               in   TAG_W           frame tag
+s_n0                in   24              N0 of the head lane's record
+cfg_bank0           in   CFG_W           settings bank 0
+cfg_bank1           in   CFG_W           settings bank 1
+out_enable          in   1               frame lock, output may start
+lock_gen            in   3               current lock generation
+m_axis_tdata        out  80·LANES        LLRs
+m_axis_tuser        out  TUSER_W         markers
+m_axis_tlast        out  1               last beat of a superframe
+m_axis_tvalid       out  1               output valid
+m_axis_tready       in   1               FEC ready
+out_epoch           out  1               epoch of the last beat that reached the stage
+sf_discard          out  1               a superframe was cut, one-cycle pulse
+==================  ===  ==============  ========================================
+
+Control
+-------
+
+pkd_ctrl has the APB4 slave ports of the block, clk, aresetn and presetn. It
+drives cfg_bank0, cfg_bank1, active_epoch, commit_pending, commit_start,
+commit_bank, every live control, the tap window, the row requests and irq. It
+reads epoch_flip, out_epoch, gains_busy, the frame sync status, sf_discard
+and tap_rdata. The register map is given in the interface document, section
+Registers.
+
+Units
+=====
+
+.. include:: units/pkd_input_cond.rst
+.. include:: units/pkd_timing_rec.rst
+.. include:: units/pkd_mimo_eq.rst
+.. include:: units/pkd_frame_sync.rst
+.. include:: units/pkd_freq_rec.rst
+.. include:: units/pkd_kalman.rst
+.. include:: units/pkd_sym_store.rst
+.. include:: units/pkd_em.rst
+.. include:: units/pkd_phase_out.rst
+.. include:: units/pkd_demap.rst
+.. include:: units/pkd_ctrl.rst
+.. include:: units/shared_modules.rst

@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_bench.py : build and run one cocotb bench on Verilator
+# =============================================================================
+import argparse
+import os
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parent.parent
+
+
+def read_filelist(path):
+    sources = []
+    includes = []
+    base = Path(path).resolve().parent
+    for raw in Path(path).read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("+incdir+"):
+            includes.append(str((base / line[len("+incdir+"):]).resolve()))
+        elif line.startswith("-f "):
+            nested_sources, nested_includes = read_filelist(base / line[3:].strip())
+            sources += nested_sources
+            includes += nested_includes
+        else:
+            sources.append(str((base / line).resolve()))
+    return sources, includes
+
+
+def count_failures(results_xml):
+    tree = ElementTree.parse(results_xml)
+    tests = 0
+    failures = 0
+    for case in tree.iter("testcase"):
+        tests += 1
+        if case.find("failure") is not None or case.find("error") is not None:
+            failures += 1
+    return tests, failures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--filelist", action="append", required=True)
+    parser.add_argument("--module", required=True, help="Python test module")
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--param", action="append", default=[])
+    parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--testcase", action="append")
+    parser.add_argument("--seed", default="1")
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--waves", action="store_true")
+    args = parser.parse_args()
+
+    sources = []
+    includes = []
+    for filelist in args.filelist:
+        more_sources, more_includes = read_filelist(filelist)
+        sources += more_sources
+        includes += more_includes
+
+    parameters = dict(item.split("=", 1) for item in args.param)
+    defines = {}
+    for item in args.define:
+        name, _, value = item.partition("=")
+        defines[name] = value if value else 1
+
+    build_args = [
+        "-Wno-fatal",
+        "--assert",
+        "-O2",
+        "--x-assign", "unique",
+        "--x-initial", "unique",
+        "-Wno-WIDTHEXPAND",
+        "-Wno-WIDTHTRUNC",
+        "-Wno-UNUSEDSIGNAL",
+        "-Wno-UNUSEDPARAM",
+        "--timing",
+    ]
+    if args.coverage:
+        build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
+        build_args = [arg for arg in build_args if arg != "--coverage-toggle"]
+
+    build_dir = Path(args.build).resolve()
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        includes=includes,
+        defines=defines,
+        parameters=parameters,
+        build_args=build_args,
+        hdl_toplevel=args.top,
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        waves=args.waves,
+    )
+
+    test_dir = ROOT / "dv"
+    python_path = os.pathsep.join(
+        [str(ROOT / "dv"), str(ROOT / "dv" / "bench"), str(ROOT / "dv" / "top")]
+    )
+    results = runner.test(
+        test_module=args.module,
+        hdl_toplevel=args.top,
+        testcase=args.testcase,
+        seed=args.seed,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        extra_env={"PYTHONPATH": python_path + os.pathsep + os.environ.get("PYTHONPATH", "")},
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{int(args.seed) + 1}"],
+        waves=args.waves,
+    )
+    tests, failures = count_failures(results)
+    print(f"{args.module}: {tests - failures} passed, {failures} failed")
+    if tests == 0:
+        print("no test ran", file=sys.stderr)
+        return 1
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
