@@ -258,7 +258,10 @@ symbols after commit_start and pulses epoch_flip. Every beat from that
 superframe start carries the new epoch, and each unit reads the bank of the beat
 it is working on. Units before frame sync read the active bank. Status shows the
 commit as pending from the commit until epoch_flip. Before frame lock a commit
-applies at once, and frame sync flips the epoch in the next cycle.
+applies at once, and frame sync flips the epoch in the next cycle. Frame sync
+then starts no confirmation until 8,192 symbols after the commit, so the gain
+engine has finished before the first window of the new epoch. The release of
+aresetn counts as a commit of bank 0.
 
 A commit made while another is pending, or while beats of the older epoch are
 still in the datapath, is held. It is checked and applied once the output stage
@@ -590,6 +593,59 @@ reads epoch_flip, out_epoch, gains_busy, the frame sync status, sf_discard
 and tap_rdata. The register map is given in the interface document, section
 Registers.
 
+Latency budget
+==============
+
+Each unit's latency, from a beat at its s_valid to the same beat at its
+m_valid, stays within the budget below. The unit chapters give the exact
+figures.
+
+====================  ========  ===============================================
+Unit                  Cycles    Path
+====================  ========  ===============================================
+pkd_input_cond        6         input to conditioned beat
+pkd_timing_rec        12        conditioned beat to T/2 beat
+pkd_mimo_eq           8         T/2 beat to symbol beat
+pkd_frame_sync        6         symbol beat to tagged beat
+pkd_freq_rec          8         tagged beat to derotated beat
+pkd_freq_rec          14        derotated beat to its pilot phase
+pkd_kalman            24        last pilot of a window to its record
+pkd_em                36        store output to EM phases
+pkd_phase_out         20        EM phases to derotated symbols
+pkd_demap             24        derotated symbols to m_axis, FIFO empty
+====================  ========  ===============================================
+
+Shared module interfaces
+========================
+
+The shared modules have the interfaces below. Each module's chapter gives its
+arithmetic.
+
+pkd_ram_sp has the parameters WIDTH and DEPTH and the ports clk, ce, we, addr
+(clog2(DEPTH) bits), wdata and rdata (WIDTH bits). A read returns rdata one
+cycle after ce with we low. An array of more than 4,096 bits is built from
+fakeram7_64x256 macros, 64 words of 256 bits, and a smaller one from flops.
+
+pkd_cmul has the parameters A_W, B_W, P_W and SHIFT and the ports clk, a_re,
+a_im, b_re, b_im (signed) and p_re, p_im (signed, P_W bits). It returns
+p = a·b, rounded by adding 2^(SHIFT−1) and shifting right arithmetically by
+SHIFT, then saturated to P_W bits, two cycles after its inputs.
+
+pkd_sincos has the parameter OUT_W and the ports clk, phase (16 bits) and
+cos_out, sin_out (signed, OUT_W bits), two cycles after phase.
+
+pkd_cordic has the parameter IN_W and the ports clk, aresetn, in_valid, in_re,
+in_im (signed, IN_W bits), out_valid, out_phase (16 bits) and out_mag (IN_W + 1
+bits, unsigned). Its chapter gives the latency.
+
+pkd_recip has the parameters IN_W and OUT_W and the ports clk, in_value and
+out_recip. Its chapter gives the format and the latency.
+
+pkd_seq_div has the parameters NUM_W and DEN_W and the ports clk, aresetn,
+start, numer, denom (unsigned), busy, done (one-cycle pulse) and quot (NUM_W
+bits, unsigned), with quot = floor(numer / denom). It takes NUM_W + 2 cycles
+and a new start while busy is ignored.
+
 Units
 =====
 
@@ -604,4 +660,9 @@ Units
 .. include:: units/pkd_phase_out.rst
 .. include:: units/pkd_demap.rst
 .. include:: units/pkd_ctrl.rst
-.. include:: units/shared_modules.rst
+.. include:: units/pkd_ram_sp.rst
+.. include:: units/pkd_cmul.rst
+.. include:: units/pkd_sincos.rst
+.. include:: units/pkd_cordic.rst
+.. include:: units/pkd_recip.rst
+.. include:: units/pkd_seq_div.rst
