@@ -324,11 +324,12 @@ REC_J1          24      J step per symbol, σ² / (v_K + P·σ²), U0.24
 REC_V0          24      v_K / R, U5.19
 REC_V1          24      σ² / R, U5.19
 REC_V2          24      (v_K + P·σ² − v_s) / R, U5.19
-REC_N0          24      N0 that the window used, amplitude squared
+REC_LLR_SCALE   24      round(2^34 / N0) of the N0 that the window used
 ==============  ======  ====================================================
 
 The prior of symbol n of the block is μn = m_K + Jn·Δ with Jn = J0 + n·J1, and
-its normalized variance is an = V0 + n·V1 − Jn²·V2. The same variances apply to
+its normalized variance is an = V0 + n·V1 − Jn²·V2. REC_LLR_SCALE serves as
+1/N0 wherever EM and the demapper need it. The same variances apply to
 both polarizations, because the smoother gains depend on K, P, R and Q only.
 
 Unit interfaces
@@ -464,6 +465,7 @@ pilot_valid         out  1               pilot phase valid
 pilot_phase_x       out  16              arg(y·conj(x_pilot)) of X
 pilot_phase_y       out  16              arg(y·conj(x_pilot)) of Y
 pilot_block_seq     out  10              block that the pilot starts
+pilot_sf            out  1               the pilot is a superframe's first symbol
 pilot_epoch         out  1               epoch of the pilot's beat
 pilot_gen           out  3               lock generation of the pilot's beat
 ==================  ===  ==============  ========================================
@@ -480,6 +482,7 @@ pilot_valid         in   1               pilot phase valid
 pilot_phase_x       in   16              pilot phase of X
 pilot_phase_y       in   16              pilot phase of Y
 pilot_block_seq     in   10              block that the pilot starts
+pilot_sf            in   1               the pilot is a superframe's first symbol
 pilot_epoch         in   1               epoch of the pilot
 pilot_gen           in   3               lock generation of the pilot
 cfg_bank0           in   CFG_W           settings bank 0
@@ -533,7 +536,7 @@ m_valid             out  1               beat valid
 m_data              out  48·LANES        symbol beat
 m_tag               out  TAG_W           frame tag
 m_phase             out  32·LANES        EM phase per lane and polarization
-m_n0                out  24              N0 of the head lane's record
+m_llr_scale         out  24              REC_LLR_SCALE of the head lane's record
 ==================  ===  ==============  ========================================
 
 Phase output
@@ -548,14 +551,14 @@ s_valid             in   1               beat valid
 s_data              in   48·LANES        symbol beat
 s_tag               in   TAG_W           frame tag
 s_phase             in   32·LANES        EM phase per lane and polarization
-s_n0                in   24              N0 of the head lane's record
+s_llr_scale         in   24              REC_LLR_SCALE of the head lane's record
 cfg_bank0           in   CFG_W           settings bank 0
 cfg_bank1           in   CFG_W           settings bank 1
 m_valid             out  1               beat valid
 m_data              out  48·LANES        derotated symbol beat
 m_tag               out  TAG_W           frame tag
 m_phase             out  32·LANES        final phase per lane and polarization
-m_n0                out  24              N0 of the head lane's record
+m_llr_scale         out  24              REC_LLR_SCALE of the head lane's record
 ==================  ===  ==============  ========================================
 
 Demapper and output stage
@@ -569,7 +572,7 @@ Port                Dir  Width           Meaning
 s_valid             in   1               beat valid
 s_data              in   48·LANES        derotated symbol beat
 s_tag               in   TAG_W           frame tag
-s_n0                in   24              N0 of the head lane's record
+s_llr_scale         in   24              REC_LLR_SCALE of the head lane's record
 cfg_bank0           in   CFG_W           settings bank 0
 cfg_bank1           in   CFG_W           settings bank 1
 out_enable          in   1               frame lock, output may start

@@ -115,7 +115,7 @@
 `define PKD_REC_V0           149:126
 `define PKD_REC_V1           173:150
 `define PKD_REC_V2           197:174
-`define PKD_REC_N0           221:198
+`define PKD_REC_LLR_SCALE    221:198
 `define PKD_REC_W            222
 
 // ----------------------------------------------------------------------------
