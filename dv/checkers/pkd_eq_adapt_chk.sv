@@ -1,0 +1,103 @@
+// ============================================================================
+// pkd_eq_adapt_chk.sv : tap bank assertions
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_eq_adapt_chk (
+    input logic                                      clk,
+    input logic                                      aresetn,
+    input logic [                               3:0] tap_count,
+    // The output and input fields do not decide whether an address exists.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [                               7:0] tap_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                      tap_write,
+    input logic [                              31:0] tap_rdata,
+    input logic                                      row_shift,
+    input logic                                      row_reload,
+    input logic                                      bank_reset,
+    input logic [4*`PKD_MAX_TAPS*`PKD_TAP_CPX_W-1:0] taps,
+    input logic                                      taps_load
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int TAPS = `PKD_MAX_TAPS;
+  localparam int CENTRE = (TAPS - 1) / 2;
+  localparam int REQUEST_LATENCY = 2;
+  localparam int RELOAD_LATENCY = 10;
+  localparam logic [31:0] TAP_ONE = 32'd16384;
+
+  // ==========================================================================
+  // Window and reset state
+  // ==========================================================================
+  logic [3:0] half_span;
+  logic outside_nonzero;
+  logic is_reset_bank;
+
+  assign half_span = (tap_count - 4'd1) >> 1;
+
+  always_comb begin
+    outside_nonzero = 1'b0;
+    is_reset_bank   = 1'b1;
+    for (int filter = 0; filter < 4; filter++) begin
+      for (int tap = 0; tap < TAPS; tap++) begin
+        logic [31:0] value;
+        value = taps[(filter*TAPS+tap)*32+:32];
+        if ((tap + int'(half_span) < CENTRE || tap > CENTRE + int'(half_span)) && value != '0) begin
+          outside_nonzero = 1'b1;
+        end
+        if ((filter == 0 || filter == 3) && tap == CENTRE) begin
+          if (value != TAP_ONE) is_reset_bank = 1'b0;
+        end else if (value != '0) begin
+          is_reset_bank = 1'b0;
+        end
+      end
+    end
+  end
+
+  wire valid_address = (tap_addr[7:6] == 2'b00) && (tap_addr[3:0] != 4'hF);
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  a_change_loads :
+  assert property (@(posedge clk) disable iff (!aresetn) !$stable(taps) |-> taps_load);
+
+  // The mask follows a change of the tap count one cycle later.
+  a_window_zero :
+  assert property (@(posedge clk) disable iff (!aresetn) $stable(tap_count) |-> !outside_nonzero);
+
+  a_write_loads :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      tap_write && valid_address |-> ##REQUEST_LATENCY taps_load);
+
+  a_shift_loads :
+  assert property (@(posedge clk) disable iff (!aresetn) row_shift |-> ##REQUEST_LATENCY taps_load);
+
+  a_reload_loads :
+  assert property (@(posedge clk) disable iff (!aresetn) row_reload |-> ##RELOAD_LATENCY taps_load);
+
+  a_reset_bank :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      bank_reset |-> ##REQUEST_LATENCY taps_load && is_reset_bank);
+
+  a_read_invalid_zero :
+  assert property (@(posedge clk) disable iff (!aresetn) !valid_address |=> tap_rdata == '0);
+
+endmodule
+
+bind pkd_eq_adapt pkd_eq_adapt_chk u_eq_adapt_chk (
+    .clk       (clk),
+    .aresetn   (aresetn),
+    .tap_count (cfg_active[`PKD_CFG_EQ_TAPS]),
+    .tap_addr  (tap_addr),
+    .tap_write (tap_write),
+    .tap_rdata (tap_rdata),
+    .row_shift (row_shift),
+    .row_reload(row_reload),
+    .bank_reset(bank_reset),
+    .taps      (taps),
+    .taps_load (taps_load)
+);

@@ -1,0 +1,446 @@
+// ============================================================================
+// pkd_eq_adapt.v : equalizer tap bank and its operations
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_eq_adapt #(
+    // Kept for the common unit interface; the tap bank does not depend on it.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter LANES = 16
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  wire                                      clk,
+    input  wire                                      aresetn,
+    // Only the tap count is read from the settings bank.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                    `PKD_CFG_W-1:0] cfg_active,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                               7:0] tap_addr,
+    input  wire [                              31:0] tap_wdata,
+    input  wire                                      tap_write,
+    output wire [                              31:0] tap_rdata,
+    input  wire                                      row_shift,
+    input  wire [                               3:0] row_shift_symbols,
+    input  wire                                      row_reload,
+    input  wire                                      bank_reset,
+    output wire [4*`PKD_MAX_TAPS*`PKD_TAP_CPX_W-1:0] taps,
+    output wire                                      taps_load
+);
+
+  // --------------------------------------------------------------------------
+  // Widths and constants
+  // --------------------------------------------------------------------------
+  localparam TAPS = `PKD_MAX_TAPS;
+  localparam TAP_W = `PKD_TAP_W;
+  localparam TAP_CPX_W = `PKD_TAP_CPX_W;
+  localparam FILTERS = 4;
+  localparam BANK_TAPS = FILTERS * TAPS;
+  localparam TAPS_BUS_W = BANK_TAPS * TAP_CPX_W;
+  localparam ROW_W = 2 * TAPS * TAP_CPX_W;
+  localparam CENTRE = (TAPS - 1) / 2;
+  localparam COUNT_W = 4;
+
+  // Filter numbers, (o * 2 + i)
+  localparam FILTER_XX = 0;
+  localparam FILTER_XY = 1;
+  localparam FILTER_YX = 2;
+  localparam FILTER_YY = 3;
+
+  // Register window address fields
+  localparam ADDR_TAP_MSB = 3;
+  localparam ADDR_INPUT = 4;
+  localparam ADDR_OUTPUT = 5;
+
+  // Centroid arithmetic
+  localparam SQUARE_W = 2 * TAP_W;
+  localparam ENERGY_SHIFT = 10;
+  localparam ENERGY_SUM_W = SQUARE_W + 2;
+  localparam ENERGY_W = ENERGY_SUM_W - ENERGY_SHIFT;
+  localparam WEIGHTED_W = ENERGY_W + 4;
+  localparam TOTAL_W = 32;
+  localparam THRESHOLDS = TAPS - 1;
+
+  localparam signed [TAP_W-1:0] TAP_MAX = {1'b0, {(TAP_W - 1) {1'b1}}};
+  localparam signed [TAP_W-1:0] TAP_MIN = {1'b1, {(TAP_W - 1) {1'b0}}};
+  localparam [TAP_CPX_W-1:0] TAP_ONE = 32'd16384;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  // Negation that maps the most negative value to the most positive one
+  function [TAP_W-1:0] negate_sat;
+    input [TAP_W-1:0] value;
+    begin
+      if (value == TAP_MIN) begin
+        negate_sat = TAP_MAX;
+      end else begin
+        negate_sat = ~value + 1'b1;
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Request registers
+  // --------------------------------------------------------------------------
+  reg                 req_write_reg;
+  reg [          7:0] req_addr_reg;
+  reg [TAP_CPX_W-1:0] req_wdata_reg;
+  reg                 req_shift_reg;
+  reg [          3:0] req_shift_symbols_reg;
+  reg                 req_reset_reg;
+  reg                 req_reload_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      req_write_reg         <= 1'b0;
+      req_addr_reg          <= 8'd0;
+      req_wdata_reg         <= {TAP_CPX_W{1'b0}};
+      req_shift_reg         <= 1'b0;
+      req_shift_symbols_reg <= 4'd0;
+      req_reset_reg         <= 1'b0;
+      req_reload_reg        <= 1'b0;
+    end else begin
+      req_write_reg         <= tap_write;
+      req_addr_reg          <= tap_addr;
+      req_wdata_reg         <= tap_wdata;
+      req_shift_reg         <= row_shift;
+      req_shift_symbols_reg <= row_shift_symbols;
+      req_reset_reg         <= bank_reset;
+      req_reload_reg        <= row_reload;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bank register
+  // --------------------------------------------------------------------------
+  reg [TAPS_BUS_W-1:0] bank_reg;
+  reg [TAPS_BUS_W-1:0] bank_next;
+  reg                  taps_load_reg;
+  reg                  taps_load_next;
+
+  function [TAP_CPX_W-1:0] bank_tap;
+    input [TAPS_BUS_W-1:0] bank;
+    input integer filter;
+    input integer index;
+    begin
+      bank_tap = bank[(filter*TAPS+index)*TAP_CPX_W+:TAP_CPX_W];
+    end
+  endfunction
+
+  localparam [TAPS_BUS_W-1:0] BANK_RESET =
+      ({{(TAPS_BUS_W - TAP_CPX_W) {1'b0}}, TAP_ONE} << ((FILTER_XX * TAPS + CENTRE) * TAP_CPX_W)) |
+      ({{(TAPS_BUS_W - TAP_CPX_W) {1'b0}}, TAP_ONE} << ((FILTER_YY * TAPS + CENTRE) * TAP_CPX_W));
+
+  // --------------------------------------------------------------------------
+  // Tap window
+  // --------------------------------------------------------------------------
+  wire [COUNT_W-1:0] tap_count = cfg_active[`PKD_CFG_EQ_TAPS];
+  wire [COUNT_W-1:0] half_span = (tap_count - 1'b1) >> 1;
+  reg  [COUNT_W-1:0] tap_count_prev_reg;
+  reg  [   TAPS-1:0] window_mask;
+
+  integer mask_index;
+
+  always @* begin
+    for (mask_index = 0; mask_index < TAPS; mask_index = mask_index + 1) begin
+      window_mask[mask_index] = ({1'b0, mask_index[COUNT_W-1:0]} + {1'b0, half_span} >= CENTRE) &&
+          ({1'b0, mask_index[COUNT_W-1:0]} <= CENTRE + {1'b0, half_span});
+    end
+  end
+
+  // Follow the count through reset too, so that leaving reset is no change.
+  always @(posedge clk) begin
+    tap_count_prev_reg <= tap_count;
+  end
+
+
+  wire window_changed = (tap_count != tap_count_prev_reg);
+
+  // --------------------------------------------------------------------------
+  // Row shift
+  // --------------------------------------------------------------------------
+  // New tap k of the second row is old tap k + 2n.
+  reg [ROW_W-1:0] shifted_row;
+
+  integer shift_index;
+  integer shift_source;
+
+  always @* begin
+    for (shift_index = 0; shift_index < TAPS; shift_index = shift_index + 1) begin
+      shift_source = shift_index + 2 * $signed(req_shift_symbols_reg);
+      if (shift_source >= 0 && shift_source < TAPS) begin
+        shifted_row[shift_index*TAP_CPX_W+:TAP_CPX_W] = bank_tap(bank_reg, FILTER_YX, shift_source);
+        shifted_row[(TAPS+shift_index)*TAP_CPX_W+:TAP_CPX_W] =
+            bank_tap(bank_reg, FILTER_YY, shift_source);
+      end else begin
+        shifted_row[shift_index*TAP_CPX_W+:TAP_CPX_W] = {TAP_CPX_W{1'b0}};
+        shifted_row[(TAPS+shift_index)*TAP_CPX_W+:TAP_CPX_W] = {TAP_CPX_W{1'b0}};
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reload: request pipeline
+  // --------------------------------------------------------------------------
+  localparam RELOAD_STAGES = 8;
+
+  // Reload position in the centroid pipeline
+  reg [RELOAD_STAGES-1:0] reload_pipe_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      reload_pipe_reg <= {RELOAD_STAGES{1'b0}};
+    end else begin
+      reload_pipe_reg <= {reload_pipe_reg[RELOAD_STAGES-2:0], req_reload_reg};
+    end
+  end
+
+  wire reload_done = reload_pipe_reg[RELOAD_STAGES-1];
+
+  // --------------------------------------------------------------------------
+  // Reload: tap energies
+  // --------------------------------------------------------------------------
+  genvar tap;
+  genvar part;
+
+  // First row parts, in bank order: hxx I, hxx Q, ..., hxy I, hxy Q
+  reg [SQUARE_W-1:0] square_reg[0:4*TAPS-1];
+
+  generate
+    for (part = 0; part < 4 * TAPS; part = part + 1) begin : g_square
+      wire signed [TAP_W-1:0] value = bank_reg[part*TAP_W+:TAP_W];
+
+      always @(posedge clk) begin
+        square_reg[part] <= value * value;
+      end
+    end
+  endgenerate
+
+  // Energy of each tap position over hxx and hxy
+  reg [  ENERGY_W-1:0] energy_reg     [0:TAPS-1];
+  reg [  ENERGY_W-1:0] energy_copy_reg[0:TAPS-1];
+  reg [WEIGHTED_W-1:0] weighted_reg   [0:TAPS-1];
+
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_energy
+      wire [ENERGY_SUM_W-1:0] first_pair =
+          {2'b00, square_reg[2*tap]} + {2'b00, square_reg[2*tap+1]};
+      wire [ENERGY_SUM_W-1:0] second_pair =
+          {2'b00, square_reg[2*(TAPS+tap)]} + {2'b00, square_reg[2*(TAPS+tap)+1]};
+      // The low bits are dropped by the energy scaling.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ENERGY_SUM_W-1:0] energy_sum = first_pair + second_pair;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [3:0] weight = tap;
+
+      always @(posedge clk) begin
+        energy_reg[tap]      <= energy_sum[ENERGY_SUM_W-1:ENERGY_SHIFT];
+        energy_copy_reg[tap] <= energy_reg[tap];
+        weighted_reg[tap]    <= energy_reg[tap] * weight;
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Reload: energy sums
+  // --------------------------------------------------------------------------
+  // Sixteen entries, the last zero, in four groups of four
+  localparam GROUPS = 4;
+
+  wire [TOTAL_W-1:0] energy_padded[0:4*GROUPS-1];
+  wire [TOTAL_W-1:0] weighted_padded[0:4*GROUPS-1];
+  reg [TOTAL_W-1:0] energy_part_reg[0:GROUPS-1];
+  reg [TOTAL_W-1:0] weight_part_reg[0:GROUPS-1];
+  reg [TOTAL_W-1:0] energy_total_reg;
+  // W stays below 2^31, so doubling it drops no set bit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [TOTAL_W-1:0] weight_total_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (tap = 0; tap < 4 * GROUPS; tap = tap + 1) begin : g_padded
+      if (tap < TAPS) begin : g_used
+        assign energy_padded[tap]   = {{(TOTAL_W - ENERGY_W) {1'b0}}, energy_copy_reg[tap]};
+        assign weighted_padded[tap] = {{(TOTAL_W - WEIGHTED_W) {1'b0}}, weighted_reg[tap]};
+      end else begin : g_unused
+        assign energy_padded[tap]   = {TOTAL_W{1'b0}};
+        assign weighted_padded[tap] = {TOTAL_W{1'b0}};
+      end
+    end
+
+    for (part = 0; part < GROUPS; part = part + 1) begin : g_group
+      always @(posedge clk) begin
+        energy_part_reg[part] <= (energy_padded[4*part] + energy_padded[4*part+1]) +
+            (energy_padded[4*part+2] + energy_padded[4*part+3]);
+        weight_part_reg[part] <= (weighted_padded[4*part] + weighted_padded[4*part+1]) +
+            (weighted_padded[4*part+2] + weighted_padded[4*part+3]);
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    energy_total_reg <= (energy_part_reg[0] + energy_part_reg[1]) +
+        (energy_part_reg[2] + energy_part_reg[3]);
+    weight_total_reg <= (weight_part_reg[0] + weight_part_reg[1]) +
+        (weight_part_reg[2] + weight_part_reg[3]);
+  end
+
+  // --------------------------------------------------------------------------
+  // Reload: centroid
+  // --------------------------------------------------------------------------
+  // c is the number of j in 0..13 with 2W >= (2j + 1) E, a rounded W / E.
+  reg [TOTAL_W-1:0] threshold_reg    [0:THRESHOLDS-1];
+  reg [TOTAL_W-1:0] twice_weight_reg;
+  reg               zero_energy_reg;
+  reg [COUNT_W-1:0] centroid_reg;
+
+  generate
+    for (tap = 0; tap < THRESHOLDS; tap = tap + 1) begin : g_threshold
+      wire [4:0] odd_factor = 2 * tap + 1;
+
+      always @(posedge clk) begin
+        threshold_reg[tap] <= energy_total_reg * odd_factor;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    twice_weight_reg <= {weight_total_reg[TOTAL_W-2:0], 1'b0};
+    zero_energy_reg  <= (energy_total_reg == {TOTAL_W{1'b0}});
+  end
+
+  reg     [THRESHOLDS-1:0] threshold_met;
+  reg     [   COUNT_W-1:0] centroid_count;
+
+  integer                  count_index;
+
+  always @* begin
+    centroid_count = {COUNT_W{1'b0}};
+    for (count_index = 0; count_index < THRESHOLDS; count_index = count_index + 1) begin
+      threshold_met[count_index] = (twice_weight_reg >= threshold_reg[count_index]);
+      centroid_count = centroid_count + {{(COUNT_W - 1) {1'b0}}, threshold_met[count_index]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (zero_energy_reg) begin
+      centroid_reg <= CENTRE[COUNT_W-1:0];
+    end else begin
+      centroid_reg <= centroid_count;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reload: mirrored second row
+  // --------------------------------------------------------------------------
+  reg [ROW_W-1:0] mirror_row_reg;
+
+  integer mirror_index;
+  integer mirror_source;
+  reg [TAP_CPX_W-1:0] mirror_xx;
+  reg [TAP_CPX_W-1:0] mirror_xy;
+  reg [ROW_W-1:0] mirror_row_next;
+
+  always @* begin
+    mirror_row_next = {ROW_W{1'b0}};
+    for (mirror_index = 0; mirror_index < TAPS; mirror_index = mirror_index + 1) begin
+      mirror_source = 2 * centroid_reg - mirror_index;
+      mirror_xx = {TAP_CPX_W{1'b0}};
+      mirror_xy = {TAP_CPX_W{1'b0}};
+      if (mirror_source >= 0 && mirror_source < TAPS) begin
+        mirror_xx = bank_tap(bank_reg, FILTER_XX, mirror_source);
+        mirror_xy = bank_tap(bank_reg, FILTER_XY, mirror_source);
+        // hyx = -conj(hxy), hyy = conj(hxx)
+        mirror_row_next[mirror_index*TAP_CPX_W+:TAP_CPX_W] = {
+          mirror_xy[TAP_CPX_W-1:TAP_W], negate_sat(mirror_xy[TAP_W-1:0])
+        };
+        mirror_row_next[(TAPS+mirror_index)*TAP_CPX_W+:TAP_CPX_W] = {
+          negate_sat(mirror_xx[TAP_CPX_W-1:TAP_W]), mirror_xx[TAP_W-1:0]
+        };
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    mirror_row_reg <= mirror_row_next;
+  end
+
+  // --------------------------------------------------------------------------
+  // Bank update
+  // --------------------------------------------------------------------------
+  wire write_valid = req_write_reg && (req_addr_reg[7:6] == 2'b00) &&
+      (req_addr_reg[ADDR_TAP_MSB:0] != 4'hF);
+  wire [5:0] write_tap = {req_addr_reg[ADDR_OUTPUT], req_addr_reg[ADDR_INPUT]} * TAPS[5:0] +
+      {2'b00, req_addr_reg[ADDR_TAP_MSB:0]};
+
+  integer mask_filter;
+  integer mask_tap;
+
+  always @* begin
+    bank_next = bank_reg;
+
+    // Second row operations
+    if (reload_done) begin
+      bank_next[TAPS_BUS_W-1:ROW_W] = mirror_row_reg;
+    end else if (req_shift_reg) begin
+      bank_next[TAPS_BUS_W-1:ROW_W] = shifted_row;
+    end
+
+    // Window write on top of the row operation
+    if (write_valid) begin
+      bank_next[write_tap*TAP_CPX_W+:TAP_CPX_W] = req_wdata_reg;
+    end
+
+    if (req_reset_reg) begin
+      bank_next = BANK_RESET;
+    end
+
+    // Taps outside the window are held at zero.
+    for (mask_filter = 0; mask_filter < FILTERS; mask_filter = mask_filter + 1) begin
+      for (mask_tap = 0; mask_tap < TAPS; mask_tap = mask_tap + 1) begin
+        if (!window_mask[mask_tap]) begin
+          bank_next[(mask_filter*TAPS+mask_tap)*TAP_CPX_W+:TAP_CPX_W] = {TAP_CPX_W{1'b0}};
+        end
+      end
+    end
+
+    taps_load_next = reload_done || req_shift_reg || write_valid || req_reset_reg || window_changed;
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      bank_reg      <= BANK_RESET;
+      taps_load_reg <= 1'b0;
+    end else begin
+      bank_reg      <= bank_next;
+      taps_load_reg <= taps_load_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Register window read
+  // --------------------------------------------------------------------------
+  reg [TAP_CPX_W-1:0] tap_rdata_reg;
+
+  wire read_valid = (tap_addr[7:6] == 2'b00) && (tap_addr[ADDR_TAP_MSB:0] != 4'hF);
+  wire [          5:0] read_tap = {tap_addr[ADDR_OUTPUT], tap_addr[ADDR_INPUT]} * TAPS[5:0] +
+      {2'b00, tap_addr[ADDR_TAP_MSB:0]};
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      tap_rdata_reg <= {TAP_CPX_W{1'b0}};
+    end else if (read_valid) begin
+      tap_rdata_reg <= bank_reg[read_tap*TAP_CPX_W+:TAP_CPX_W];
+    end else begin
+      tap_rdata_reg <= {TAP_CPX_W{1'b0}};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign taps      = bank_reg;
+  assign taps_load = taps_load_reg;
+  assign tap_rdata = tap_rdata_reg;
+
+endmodule
