@@ -1,0 +1,132 @@
+// ============================================================================
+// pkd_demap_chk.sv : output stream and output FIFO assertions
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_demap_chk #(
+    parameter LANES = 16
+) (
+    input logic                    clk,
+    input logic                    aresetn,
+    input logic [    80*LANES-1:0] m_axis_tdata,
+    input logic [`PKD_TUSER_W-1:0] m_axis_tuser,
+    input logic                    m_axis_tlast,
+    input logic                    m_axis_tvalid,
+    input logic                    m_axis_tready,
+    input logic                    sf_discard,
+    input logic                    fifo_valid,
+    input logic [             4:0] fifo_count
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int FIFO_DEPTH = 16;
+
+  // ==========================================================================
+  // Beat fields
+  // ==========================================================================
+  wire         accepted = m_axis_tvalid && m_axis_tready;
+  wire  [15:0] lane_valid = m_axis_tuser[`PKD_TUSER_LANE_VALID];
+  wire  [15:0] pilot = m_axis_tuser[`PKD_TUSER_PILOT];
+  wire         sf_start = m_axis_tuser[`PKD_TUSER_SF_START];
+  wire         discard = m_axis_tuser[`PKD_TUSER_DISCARD];
+
+  logic        invalid_lane_nonzero;
+
+  always_comb begin
+    invalid_lane_nonzero = 1'b0;
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (!lane_valid[lane] && m_axis_tdata[(pol*LANES+lane)*40+:40] != '0) begin
+          invalid_lane_nonzero = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Superframe bracketing
+  // ==========================================================================
+  // Set from a beat with sf_start up to the beat with tlast.
+  logic in_superframe_reg;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      in_superframe_reg <= 1'b0;
+    end else if (accepted) begin
+      if (m_axis_tlast) begin
+        in_superframe_reg <= 1'b0;
+      end else if (sf_start) begin
+        in_superframe_reg <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  a_hold_while_stalled :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      m_axis_tvalid && !m_axis_tready |=>
+      m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tuser
+  ) && $stable(
+      m_axis_tlast
+  ));
+
+  a_no_output_in_reset :
+  assert property (@(posedge clk) !aresetn |=> !m_axis_tvalid);
+
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!aresetn) fifo_count <= 5'(FIFO_DEPTH));
+
+  a_fifo_no_overflow :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      fifo_valid |-> fifo_count < 5'(FIFO_DEPTH));
+
+  a_fifo_output_has_entry :
+  assert property (@(posedge clk) disable iff (!aresetn) m_axis_tvalid |-> fifo_count != '0);
+
+  // A superframe that started must end in tlast before the next one starts.
+  a_superframe_ends :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      accepted && sf_start |-> !in_superframe_reg);
+
+  a_discard_beat :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      m_axis_tvalid && discard |->
+      m_axis_tlast && lane_valid == '0 && pilot == '0 && !sf_start && m_axis_tdata == '0);
+
+  a_discard_written :
+  assert property (@(posedge clk) disable iff (!aresetn) sf_discard |-> $past(
+      fifo_valid
+  ) && $past(
+      fifo_count
+  ) < 5'(FIFO_DEPTH));
+
+  a_pilot_in_lanes :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      m_axis_tvalid |-> (pilot & ~lane_valid) == '0);
+
+  a_invalid_lanes_zero :
+  assert property (@(posedge clk) disable iff (!aresetn) m_axis_tvalid |-> !invalid_lane_nonzero);
+
+endmodule
+
+bind pkd_demap pkd_demap_chk #(
+    .LANES(LANES)
+) u_demap_chk (
+    .clk          (clk),
+    .aresetn      (aresetn),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tuser (m_axis_tuser),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .sf_discard   (sf_discard),
+    .fifo_valid   (fifo_valid),
+    .fifo_count   (fifo_count)
+);
