@@ -1,0 +1,109 @@
+// ============================================================================
+// pkd_input_cond_chk.sv : input conditioning assertions
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_input_cond_chk #(
+    parameter LANES       = 16,
+    parameter QUEUE_DEPTH = 9,
+    parameter INDEX_W     = 4
+) (
+    input logic                clk,
+    input logic                aresetn,
+    input logic                s_valid,
+    input logic [         2:0] cond_enable,
+    input logic                m_valid,
+    input logic [80*LANES-1:0] m_data,
+    input logic                stat_push,
+    input logic                update,
+    input logic [ INDEX_W-1:0] queue_count,
+    input logic [        23:0] dc_i_x,
+    input logic [        23:0] dc_q_y,
+    input logic [        23:0] coef_x,
+    input logic [        23:0] coef_y,
+    input logic [        26:0] gain_i_x,
+    input logic [        26:0] gain_q_y
+);
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+  localparam int LATENCY = 4;
+  localparam int VALUES = 4 * LANES * 2;
+  localparam logic [9:0] MOST_NEGATIVE = 10'h200;
+  localparam logic [26:0] GAIN_ONE = 27'h0800000;
+
+  // ==========================================================================
+  // Output range
+  // ==========================================================================
+  logic out_of_range;
+
+  always_comb begin
+    out_of_range = 1'b0;
+    for (int value = 0; value < VALUES; value++) begin
+      if (m_data[value*10+:10] == MOST_NEGATIVE) out_of_range = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  a_latency_in :
+  assert property (@(posedge clk) disable iff (!aresetn) s_valid |-> ##LATENCY m_valid);
+
+  a_latency_out :
+  assert property (@(posedge clk) disable iff (!aresetn) m_valid |-> $past(s_valid, LATENCY));
+
+  a_output_range :
+  assert property (@(posedge clk) disable iff (!aresetn) m_valid |-> !out_of_range);
+
+  // Statistics queue
+  a_pop_has_entry :
+  assert property (@(posedge clk) disable iff (!aresetn) update |-> queue_count != '0);
+
+  a_push_has_room :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      stat_push && !update |-> queue_count < INDEX_W'(QUEUE_DEPTH));
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!aresetn) queue_count <= INDEX_W'(QUEUE_DEPTH));
+
+  a_update_on_beat :
+  assert property (@(posedge clk) disable iff (!aresetn) update |-> s_valid);
+
+  // Disabled loops hold their neutral values
+  a_dc_neutral :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      !cond_enable[0] |=> dc_i_x == '0 && dc_q_y == '0);
+
+  a_iq_neutral :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      !cond_enable[1] |=> coef_x == '0 && coef_y == '0);
+
+  a_agc_neutral :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      !cond_enable[2] |=> gain_i_x == GAIN_ONE && gain_q_y == GAIN_ONE);
+
+endmodule
+
+bind pkd_input_cond pkd_input_cond_chk #(
+    .LANES      (LANES),
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .INDEX_W    (INDEX_W)
+) u_input_cond_chk (
+    .clk        (clk),
+    .aresetn    (aresetn),
+    .s_valid    (s_valid),
+    .cond_enable(cond_enable),
+    .m_valid    (m_valid),
+    .m_data     (m_data),
+    .stat_push  (stat_push),
+    .update     (update),
+    .queue_count(queue_count_reg),
+    .dc_i_x     (g_pol[0].u_pol.dc_i_reg),
+    .dc_q_y     (g_pol[1].u_pol.dc_q_reg),
+    .coef_x     (g_pol[0].u_pol.coef_reg),
+    .coef_y     (g_pol[1].u_pol.coef_reg),
+    .gain_i_x   (g_pol[0].u_pol.gain_i_reg),
+    .gain_q_y   (g_pol[1].u_pol.gain_q_reg)
+);
