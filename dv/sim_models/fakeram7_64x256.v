@@ -1,0 +1,29 @@
+// ============================================================================
+// fakeram7_64x256.v : simulation model of the 64x256 SRAM macro
+// ============================================================================
+
+module fakeram7_64x256 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  5:0] addr_in,
+    input  wire [255:0] wd_in,
+    output reg  [255:0] rd_out
+);
+
+  reg [255:0] mem[0:63];
+
+  // rd_out is only defined after a read, so a write cycle drives it to X to
+  // catch a reader that samples it then.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= {256{1'bx}};
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
