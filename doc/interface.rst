@@ -1,6 +1,6 @@
-=========================
+==========================
 pkd_rx Interface Datasheet
-=========================
+==========================
 
 .. sectnum::
 
@@ -73,3 +73,359 @@ discard         39      the superframe was cut and is void
 
 Training symbols are not sent, so the first beat of a superframe carries the
 symbols after the training. tlast marks the last beat of every superframe.
+
+Registers
+=========
+
+Access
+------
+
+The registers sit on the APB4 slave and are reset by presetn. Every register
+is 32 bits wide at a word-aligned byte offset, and bits not listed read as
+zero. A transfer has one wait state, so it takes a setup cycle and two access
+cycles, with pready low in the first access cycle and high in the second. Only
+the busy time of the tap window (section Tap window) adds wait states. A write
+takes effect at the clock edge that ends the first access cycle, and a read
+returns the value held in the first access cycle. pprot is ignored, and so is
+pstrb on reads. pready is low while presetn is low.
+
+The access types used in the map are listed below.
+
+======  ======================================================================
+Type    Behaviour
+======  ======================================================================
+RW      read and write
+RO      read only, a write gives PSLVERR and changes nothing
+WO      write only, a write of 1 to a bit starts its action, reads return 0
+W1C     read, and a write of 1 to a bit clears it
+RSV     defined for the acquisition sequencer, reads 0 and ignores writes
+======  ======================================================================
+
+Register map
+------------
+
+The registers are listed below by byte offset.
+
+======  ====================  ======  ==============================================
+Offset  Name                  Type    Contents
+======  ====================  ======  ==============================================
+0x000   BUILD                 RO      build parameters
+0x010   CFG_FRAME             RW      programmed pilot spacing and superframe length
+0x014   CFG_MODE              RW      programmed format, K, EM, moving average, taps
+0x018   CFG_PN_VAR            RW      programmed phase-noise variance
+0x01C   COMMIT                WO      commit request
+0x020   COMMIT_STATUS         RO      commit progress and active epoch
+0x024   COMMIT_ERROR          RO      reasons of the last refused commit
+0x030   ACTIVE_FRAME          RO      active bank, layout of CFG_FRAME
+0x034   ACTIVE_MODE           RO      active bank, layout of CFG_MODE
+0x038   ACTIVE_PN_VAR         RO      active bank, layout of CFG_PN_VAR
+0x03C   ACTIVE_RECIP_P        RO      active bank, reciprocal of P
+0x040   COND_CTRL             RW      input conditioning controls
+0x044   TIM_STEP              RW      timing NCO step
+0x048   SYNC_CTRL             RW      frame sync controls
+0x04C   SYNC_THRESHOLD        RW      frame sync peak threshold
+0x050   FREQ_STEP             RW      frequency NCO step
+0x054   N0_DEFAULT            RW      noise density before the first estimate
+0x060   SYNC_STATUS           RO      frame sync state
+0x070   TAP_INDEX             RW      tap window index
+0x074   TAP_DATA              RW      tap window data
+0x078   TAP_CTRL              WO      tap bank requests
+0x080   IRQ_ENABLE            RW      interrupt enables
+0x084   IRQ_STATUS            W1C     interrupt status
+0x090   LOF_COUNT             RO      loss-of-frame events
+0x094   DISCARD_COUNT         RO      discarded superframes
+0x098   COMMIT_ACCEPT_COUNT   RO      accepted commits
+0x09C   COMMIT_REFUSE_COUNT   RO      refused commits
+0x0A0   COUNTER_CLEAR         WO      counter clears
+0x0C0   SEQ_CTRL              RSV     sequencer control
+0x0C4   SEQ_STATUS            RSV     sequencer state
+0x0C8   SEQ_TIMEOUT_SETTLE    RSV     SETTLE timeout
+0x0CC   SEQ_TIMEOUT_CMA       RSV     CMA timeout
+0x0D0   SEQ_TIMEOUT_RDE       RSV     RDE timeout
+0x0D4   SEQ_TIMEOUT_FINE      RSV     FINE timeout
+======  ====================  ======  ==============================================
+
+Build
+-----
+
+BUILD gives the sizes that the commit check uses, as in the table below.
+
+======  ================  ======  =======================================================
+Bits    Field             Reset   Meaning
+======  ================  ======  =======================================================
+4:0     LANES             build   lanes per beat, 16 or 4
+12:8    MIN_SYMBOLS       build   fewest symbols in a beat S, 14 at 16 lanes, 3 at 4 lanes
+23:16   STORE_BEATS       128     rows held by the lookahead store
+======  ================  ======  =======================================================
+
+Programmed settings
+-------------------
+
+CFG_FRAME, CFG_MODE and CFG_PN_VAR hold the next set of settings. Writing them
+changes nothing in the datapath until a commit accepts them. A field can hold
+any value that fits, and the commit check refuses values outside the ranges of
+the specification. The fields are listed below.
+
+==========  ======  =========  =======  ======================================================
+Register    Bits    Field      Reset    Meaning
+==========  ======  =========  =======  ======================================================
+CFG_FRAME   8:0     P          32       pilot spacing in symbols, 16 to 256
+CFG_FRAME   27:16   M          64       blocks per superframe, L = M·P from 1,024 to 32,768
+CFG_MODE    1:0     FORMAT     2        0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+CFG_MODE    6:4     K          2        pilots each side, 1 to 4
+CFG_MODE    9:8     EM_ITER    2        EM iterations, 0 to 3
+CFG_MODE    13:12   EM_CAND    1        EM candidate set, 0 for 1 point, 1 for 4, 2 for 9
+CFG_MODE    20:16   MA_LEN     7        moving-average length, 1 to 31
+CFG_MODE    27:24   EQ_TAPS    15       equalizer taps, 3 to 15, odd
+CFG_PN_VAR  23:0    PN_VAR     2698608  σ² = 2π·Δν·Ts, LSB 2^-32 rad², reset for Δν·Ts = 1e-4
+==========  ======  =========  =======  ======================================================
+
+Commit
+------
+
+A write of 1 to COMMIT bit 0 requests a commit. The request takes a copy of
+CFG_FRAME, CFG_MODE and CFG_PN_VAR in the cycle of the write, so later writes
+to them do not change it. The request waits while any of the conditions below
+holds, and COMMIT_STATUS.HELD is set meanwhile:
+
+* an earlier commit is still waiting for its epoch flip,
+* frame sync is in lock and the output stage has not yet reported a beat of
+  the active epoch (out_epoch differs from the active epoch),
+* the gain engine is busy,
+* aresetn is low or was released less than eight cycles before.
+
+The check then runs on the copy. It refuses the set if any rule of the table
+below fails, and every failed rule sets its bit in COMMIT_ERROR. Here P_old and
+K_old are the fields of the active bank, S is BUILD.MIN_SYMBOLS and
+STORE_BEATS is BUILD.STORE_BEATS.
+
+======  ==============  ====================================================================
+Bit     Name            Refused when
+======  ==============  ====================================================================
+0       P_RANGE         P < 16 or P > 256
+1       K_RANGE         K < 1 or K > 4
+2       EM_CAND         EM_CAND = 3
+3       MA_LEN          MA_LEN = 0
+4       EQ_TAPS         EQ_TAPS < 3 or EQ_TAPS even
+5       L_RANGE         M·P < 1,024 or M·P > 32,768
+6       L_SHORT         M·P < 64 + P
+7       CAPACITY        ceil((X + 31) / S) + 44 > STORE_BEATS, X = max(K·P, P_old + (K_old − 1)·P)
+======  ==============  ====================================================================
+
+The capacity rule refuses X > 1,145 at 16 lanes and X > 221 at 4 lanes. A
+refused set leaves both banks, the epoch and the last accepted set unchanged,
+sets IRQ_STATUS.COMMIT_REFUSED and increments COMMIT_REFUSE_COUNT. An
+accepted set clears COMMIT_ERROR, is written with RECIP_P = round(2^21 / P)
+into the free bank and into the last accepted set, and increments
+COMMIT_ACCEPT_COUNT. pkd_ctrl then pulses commit_start for that bank and raises
+commit_pending until frame sync flips the epoch, which sets
+IRQ_STATUS.EPOCH_FLIP. An accepted set that finds the gain engine busy at the
+end of its check waits until it is idle.
+
+Let the write to COMMIT have its first access cycle in cycle a. When no hold
+applies, an accepted set shows in its bank, commit_start and commit_pending
+from cycle a + 29, and a refused set shows in COMMIT_ERROR from cycle a + 29.
+The counters and IRQ_STATUS follow one cycle later.
+
+The fields of COMMIT_STATUS are listed below.
+
+======  ==============  ======  ==================================================================
+Bits    Field           Reset   Meaning
+======  ==============  ======  ==================================================================
+0       PENDING         0       a commit is held, being checked or waiting for its epoch flip
+1       HELD            0       a requested commit waits for one of the hold conditions to clear
+2       FLIP_WAIT       0       an accepted commit waits for its epoch flip (commit_pending)
+4       ACTIVE_EPOCH    0       bank in use by units before frame sync
+5       GAINS_BUSY      0       the gain engine is working
+======  ==============  ======  ==================================================================
+
+ACTIVE_FRAME, ACTIVE_MODE and ACTIVE_PN_VAR show the bank selected by
+ACTIVE_EPOCH in the layouts of the programmed registers. ACTIVE_RECIP_P holds
+its RECIP_P in bits 17:0 (65,536 after reset for P = 32).
+
+Live controls
+-------------
+
+The live controls take effect in the cycle after the write and are not
+banked. Their fields are listed below.
+
+===============  ======  ==============  ========  =====================================
+Register         Bits    Field           Reset     Meaning
+===============  ======  ==============  ========  =====================================
+COND_CTRL        2:0     ENABLE          7         DC, I/Q and AGC loop enables (bit 0 DC)
+COND_CTRL        7:4     DC_SHIFT        8         DC loop gain shift
+COND_CTRL        11:8    IQ_SHIFT        8         I/Q loop gain shift
+COND_CTRL        15:12   AGC_SHIFT       6         AGC loop gain shift
+COND_CTRL        25:16   AGC_TARGET      91        target RMS per component
+TIM_STEP         23:0    STEP            0x444444  timing NCO step, U2.22, 16/15
+SYNC_CTRL        0       ENABLE          1         frame sync enable
+SYNC_CTRL        12:8    CONFIRM         8         grid points used for confirmation
+SYNC_CTRL        19:16   MISS_LIMIT      3         missed peaks before loss of frame
+SYNC_THRESHOLD   15:0    THRESHOLD       16384     normalized peak threshold
+FREQ_STEP        15:0    STEP            0         frequency NCO step, signed
+N0_DEFAULT       23:0    N0              10436     N0 before the first estimate
+===============  ======  ==============  ========  =====================================
+
+Frame sync status
+-----------------
+
+SYNC_STATUS shows the frame sync outputs, as in the table below. It reads as
+zero while aresetn is low.
+
+======  ==============  ======  ==================================================
+Bits    Field           Reset   Meaning
+======  ==============  ======  ==================================================
+1:0     STATE           0       0 hunt, 1 confirm, 2 lock
+5:4     HYPOTHESIS      0       bit 4 swap, bit 5 conjugation
+11:8    XY_OFFSET       0       signed Y peak lag behind X, symbols
+18:16   LOCK_GEN        0       current lock generation
+======  ==============  ======  ==================================================
+
+Tap window
+----------
+
+The equalizer taps are reached through an index and a data register, and the
+tap bank requests through TAP_CTRL. Their fields are listed below. The index
+selects tap k of the filter from input i to output o, with i and o 0 for X
+and 1 for Y.
+
+=========  ======  ==============  ======  ==============================================
+Register   Bits    Field           Reset   Meaning
+=========  ======  ==============  ======  ==============================================
+TAP_INDEX  3:0     TAP             0       tap k, 0 to 14
+TAP_INDEX  4       INPUT           0       input i
+TAP_INDEX  5       OUTPUT          0       output o
+TAP_DATA   15:0    I               bank    real part, S1.14
+TAP_DATA   31:16   Q               bank    imaginary part, S1.14
+TAP_CTRL   0       BANK_RESET      0       return the tap bank to its reset state
+TAP_CTRL   1       ROW_RELOAD      0       reload the second row from the first
+TAP_CTRL   2       ROW_SHIFT       0       shift the second row by SHIFT_SYMBOLS
+TAP_CTRL   11:8    SHIFT_SYMBOLS   0       signed shift in symbols
+=========  ======  ==============  ======  ==============================================
+
+A write to TAP_INDEX with TAP = 15 gives PSLVERR and leaves the index
+unchanged. TAP_INDEX drives tap_addr. A write to TAP_DATA passes pwdata to the
+tap bank as one tap_write, and a read returns tap_rdata. A write to TAP_CTRL
+passes one request to the tap bank as a one-cycle pulse. When more than one
+bit is set, only the first in the order BANK_RESET, ROW_RELOAD, ROW_SHIFT is
+passed, and a write with none of them set passes nothing. TAP_DATA has no
+storage of its own, so after aresetn it reads the centre-spike state of the
+tap bank.
+
+The tap bank takes up to ten cycles to apply a request. An access to TAP_DATA
+or TAP_CTRL is therefore given further wait states until at least 12 cycles
+have passed since the previous request reached the tap bank, and it is then
+performed on the changed bank.
+
+Interrupts
+----------
+
+IRQ_STATUS records events, and IRQ_ENABLE selects those that drive irq. irq is
+high in the cycle after a status bit and its enable are both set, and stays
+high until the bit is cleared or disabled. A status bit is set by its event
+whatever the enable. The bits of both registers are listed below.
+
+======  ==================  ======  =====================================================
+Bit     Name                Reset   Event
+======  ==================  ======  =====================================================
+0       COMMIT_REFUSED      0       the commit check refused a set
+1       EPOCH_FLIP          0       frame sync flipped the settings epoch
+2       LOSS_OF_FRAME       0       frame sync declared loss of frame
+3       SF_DISCARD          0       the output stage cut a superframe
+4       SINGULARITY         0       reserved for the polarization singularity detector
+5       SEQ_LOCKED          0       reserved for the sequencer reaching LOCKED
+6       SEQ_TIMEOUT         0       reserved for a sequencer timeout
+======  ==================  ======  =====================================================
+
+Bits 4 to 6 read as zero and ignore writes in both registers.
+
+Counters
+--------
+
+The counters are 32 bits and saturate at 0xFFFFFFFF. A write of 1 to a bit of
+COUNTER_CLEAR clears the counter of that bit, as listed below.
+
+======================  =============  ==========================================
+Counter                 Clear bit      Counts
+======================  =============  ==========================================
+LOF_COUNT               0              sync_lof pulses
+DISCARD_COUNT           1              sf_discard pulses
+COMMIT_ACCEPT_COUNT     2              accepted commits
+COMMIT_REFUSE_COUNT     3              refused commits
+======================  =============  ==========================================
+
+Acquisition sequencer
+---------------------
+
+The sequencer registers are reserved in this release. They read as zero and
+ignore writes, without PSLVERR. Their fields are given below so that software
+can be written ahead of the sequencer. Timeouts count in units of 256
+symbols.
+
+===================  ======  ==============  ================================================
+Register             Bits    Field           Meaning
+===================  ======  ==============  ================================================
+SEQ_CTRL             0       ENABLE          run the sequencer
+SEQ_CTRL             1       RESTART         restart acquisition from SETTLE, write only
+SEQ_STATUS           2:0     STATE           0 SETTLE, 1 CMA, 2 RDE, 3 FRAME, 4 FINE, 5 LOCKED
+SEQ_TIMEOUT_SETTLE   15:0    TIMEOUT         SETTLE timeout
+SEQ_TIMEOUT_CMA      15:0    TIMEOUT         CMA timeout
+SEQ_TIMEOUT_RDE      15:0    TIMEOUT         RDE timeout
+SEQ_TIMEOUT_FINE     15:0    TIMEOUT         FINE timeout
+===================  ======  ==============  ================================================
+
+Errors
+------
+
+PSLVERR is high, with pready, on the transfers below. Such a transfer changes
+no register and starts no action.
+
+* A transfer to an offset that is not in the register map.
+* A transfer whose paddr is not a multiple of 4.
+* A write with pstrb other than 4'b1111.
+* A write to an RO register.
+* A write to TAP_INDEX with TAP = 15.
+
+Reads of WO registers and any access to RSV registers complete without error.
+
+Ordering and collisions
+=======================
+
+The table below gives the outcome wherever two requests meet on one register
+or resource in one cycle.
+
+=====================================================  =========================================================================
+Case                                                   Outcome
+=====================================================  =========================================================================
+W1C write to a bit in the cycle its event sets it      the bit stays set, so the event is not lost
+IRQ_ENABLE write in the cycle a status bit sets        irq follows both new values one cycle later
+Commit request while another commit is pending         the new request is held until the older epoch flip and the other conditions clear
+Commit request while a request is already held         the new copy replaces the held one, which is never checked or counted
+Write to CFG registers while a commit is held          no effect on the held commit, which uses its own copy
+Counter read in the cycle its event arrives            the read returns the value before the increment
+Counter clear in the cycle its event arrives           the counter becomes 1, so the event is not lost
+Counter at 0xFFFFFFFF when its event arrives           the counter stays at 0xFFFFFFFF
+epoch_flip in the cycle an accepted commit writes      cannot occur, a commit is written only while no flip is awaited
+Tap window access while the tap bank is being changed  wait states until 12 cycles after the previous request, then the changed bank
+Output tready low in the cycle a superframe is cut     the cut beat takes the kept FIFO entry and waits there, so it is never lost
+=====================================================  =========================================================================
+
+The rules for resets are these. A transfer whose setup phase falls in the
+first cycle after presetn is released completes normally with one wait
+state. A transfer in the first cycle after aresetn is released completes
+normally, because the registers are in the presetn domain. A commit requested
+while aresetn is low is held, and it is checked after the bank 0 commit that
+the release of aresetn implies, once the gain engine is idle. An aresetn
+during a check abandons the check, and the request is checked again after the
+release. presetn cancels a
+held commit, a commit being checked and the wait for an epoch flip
+(commit_pending falls), and it resets the last accepted set to the reset
+values of the programmed registers. The datapath keeps both banks and the
+epoch through presetn. aresetn clears commit_pending and loads both banks
+from the last accepted set, so a commit that was accepted but not yet flipped
+takes effect through aresetn.
+
+Rows of a cut superframe that are already in the output FIFO are sent before
+the cut beat, and its later rows are dropped. Frame sync flips the epoch only
+in a cycle in which commit_pending is high, and pkd_ctrl changes the active
+epoch on every epoch_flip.

@@ -1,0 +1,140 @@
+Control
+-------
+
+pkd_ctrl holds the register file of the block, the two settings banks and the
+commit that fills them. It is built from two modules. pkd_ctrl_regs is the
+APB4 slave with every register of the map, the live controls, the tap window,
+the interrupt and the counters. pkd_ctrl_commit holds a requested set, checks
+it, computes its reciprocal of P, writes it into the free bank and tracks the
+settings epoch. The register map and the outcome of every collision are given
+in the pkd_rx Interface Datasheet, sections Registers and Ordering and
+collisions, and are not repeated here.
+
+Register file
+~~~~~~~~~~~~~
+
+An access is performed in the first access cycle (psel and penable high and
+pready low) unless the tap window is busy. Decode, the write and the capture
+of the read value all happen in that cycle, and pready, prdata and pslverr are
+registered, so they are seen in the next cycle. prdata is zero whenever pready
+is low, and pready, prdata and pslverr are forced low while presetn is low.
+
+The live controls are driven straight from their registers. Their meaning is
+given in the chapters of the units that use them, as listed below.
+
+==================  ===========================  ===============================
+Output              Register field               Unit
+==================  ===========================  ===============================
+cond_enable         COND_CTRL.ENABLE             input conditioning
+cond_dc_shift       COND_CTRL.DC_SHIFT           input conditioning
+cond_iq_shift       COND_CTRL.IQ_SHIFT           input conditioning
+cond_agc_shift      COND_CTRL.AGC_SHIFT          input conditioning
+cond_agc_target     COND_CTRL.AGC_TARGET         input conditioning
+tim_step            TIM_STEP.STEP                timing recovery
+sync_enable         SYNC_CTRL.ENABLE             frame sync
+sync_threshold      SYNC_THRESHOLD.THRESHOLD     frame sync
+sync_confirm        SYNC_CTRL.CONFIRM            frame sync
+sync_miss_limit     SYNC_CTRL.MISS_LIMIT         frame sync
+freq_step           FREQ_STEP.STEP               frequency recovery
+n0_default          N0_DEFAULT.N0                Kalman smoother
+==================  ===========================  ===============================
+
+tap_addr is {2'b00, TAP_INDEX}. A write to TAP_DATA registers pwdata as
+tap_wdata and pulses tap_write in the next cycle. A write to TAP_CTRL pulses
+one of bank_reset, row_reload and row_shift in the next cycle and registers
+SHIFT_SYMBOLS as row_shift_symbols. Every such request loads a busy counter
+with 12, which counts down once per cycle. An access to TAP_DATA or TAP_CTRL
+is not performed while the counter is nonzero, which covers the ten cycles
+that the tap bank needs for a row reload.
+
+IRQ_STATUS takes its events in the cycle they arrive, and a W1C write cannot
+clear an event of the same cycle. irq is registered from the status and enable
+registers. Each counter adds one per event cycle, saturates at 2^32 − 1, and
+is loaded with the event bit when it is cleared.
+
+Commit check
+~~~~~~~~~~~~
+
+A write of 1 to COMMIT bit 0 is registered as commit_write. In the next cycle
+the request flag is set and the request copy takes the programmed fields,
+replacing any copy that is still held. The flag stays set until the check of
+that copy ends, and a write that arrives during a check sets it again for
+another check. The commit sequence runs through the states below.
+
+=============  ==================================================================
+State          Action
+=============  ==================================================================
+IDLE           waits for a request that no hold condition stops, then takes the
+               copy into the check register
+MULTIPLY       forms K·P, P_old + (K_old − 1)·P and M·P, and starts the divider
+DIVIDE         waits for the divider's done pulse
+APPLY          refuses the set, or writes it once the gain engine is idle
+=============  ==================================================================
+
+The hold conditions are commit_pending, sync_state = 2 with out_epoch not
+equal to the active epoch, gains_busy, and fewer than eight cycles since the
+release of aresetn. P_old and K_old are read from the active bank. When K_old
+is 0, which no accepted set can hold, K_old − 1 is taken as 0.
+
+The products are exact. K·P is at most 7·511 and fits 12 bits, P_old +
+(K_old − 1)·P is at most 511 + 6·511 and fits 12 bits, and M·P is at most
+4,095·511 and fits 21 bits. The check compares them with the limits of the
+table below, where X_MAX = (STORE_BEATS − 44)·S − 31. Because ceil(a / S) ≤ n
+holds exactly when a ≤ n·S, the rule max(K·P, P_old + (K_old − 1)·P) ≤ X_MAX
+equals the capacity rule of the specification without a divide.
+
+==========  ============  ============
+Build       S             X_MAX
+==========  ============  ============
+LANES = 16  14            1,145
+LANES = 4   3             221
+==========  ============  ============
+
+Note that at LANES = 16 no set that passes the range rules exceeds X_MAX,
+because K·P and the transition are both at most 1,024. The capacity rule
+refuses sets only in the reduced build.
+
+RECIP_P is the quotient of pkd_seq_div with NUM_W = 22 and DEN_W = 9, numer =
+2^21 + floor(P / 2) and denom = P. The quotient equals round(2^21 / P) for
+every P from 16 to 256, since 2^21 / P never lies exactly halfway between two
+integers in that range, and it fits 18 bits (131,072 at P = 16). A P outside
+the range still runs the divider, and its quotient is discarded with the
+refused set.
+
+Banks and epoch
+~~~~~~~~~~~~~~~
+
+An accepted set goes into the bank that the active epoch does not select, and
+into the last accepted set. In the same clock edge commit_start is set for one
+cycle with commit_bank naming that bank, and commit_pending is set.
+epoch_flip toggles active_epoch and clears commit_pending. A bank is written
+only while commit_pending is low, so neither the active bank nor a bank
+waiting for its flip ever changes.
+
+The timing of a commit without hold is fixed. With the first access cycle of
+the write to COMMIT in cycle a, the bank, commit_start and commit_pending
+change in cycle a + 29, of which the divider takes 24 cycles. A refused set
+updates COMMIT_ERROR in the same cycle, and the counters and IRQ_STATUS change
+one cycle later.
+
+Resets
+~~~~~~
+
+The registers of pkd_ctrl are reset by the domains listed below.
+
+======================================  ==========================================
+State                                   Reset by
+======================================  ==========================================
+register file, request copy and flag    presetn
+last accepted set                       presetn, to the programmed reset values
+commit sequence, commit_pending         presetn or aresetn
+banks, active_epoch, commit_start       aresetn
+======================================  ==========================================
+
+While aresetn is low both banks load the last accepted set, or the reset
+values of the programmed registers when presetn is low in the same cycle.
+The release of aresetn acts as a commit of bank 0 without a commit_start
+pulse, because the Kalman smoother computes bank 0 by itself after its own
+reset. The divider shares aresetn with the commit sequence, so an aresetn in
+the middle of a check abandons it, and the request stays held because its
+flag is reset only by presetn. The check then runs again after the release.
