@@ -1,0 +1,206 @@
+Lookahead store
+---------------
+
+pkd_sym_store packs the derotated beats of frame sync's locked stream into
+rows of LANES consecutive symbols, holds each row in one-port SRAM until the
+Kalman records of every block it touches exist, and sends it on with those
+records. Rows leave in the order they were packed, at most one per cycle. A
+row is never duplicated, and a row that does not leave is dropped by one of
+the rules of section Drops.
+
+The unit has three parts: the row packer, the row FIFO and the record FIFO.
+Both FIFOs are built on the same pair FIFO, which keeps two entries per RAM
+word so that a one-port pkd_ram_sp can take one entry and give one entry per
+cycle. The release logic compares the row at the head of the row FIFO with
+the first records of the record FIFO.
+
+Row packer
+~~~~~~~~~~
+
+A beat is taken when s_valid is high, its TAG_SYNC is 1 and its TAG_GEN
+equals lock_gen. Every other beat with s_valid high is refused. A taken beat
+writes each of its valid lanes into the same lane of the row under
+construction, because the lane rule already places symbol s in lane
+s mod LANES. The row is complete when the beat holds lane LANES − 1. Lanes at
+or above the beat's head lane then close the current row, and lanes below it
+open the next row. A beat that does not hold lane LANES − 1 only adds to the
+current row.
+
+The packer keeps a fill mask of the lanes written since the row was opened.
+A refused beat, and every change of lock_gen, clears the mask. A completed row
+enters the row FIFO only if all LANES lanes of its mask are set. A row that
+misses a lane is discarded by the packer and is not counted as a row.
+
+Each symbol of a taken beat gets the values below, from the beat's tag. The
+position of lane l in the beat is pos(l) = (l − h) mod LANES, where h is
+TAG_HEAD_LANE.
+
+* It is a superframe's first symbol if TAG_SF_START is 1 and l = TAG_SF_LANE.
+* It is a grid point if TAG_GRID is 1 and l = TAG_GRID_LANE, with the known
+  codes TAG_GRID_SYM_X and TAG_GRID_SYM_Y.
+* It is a training symbol if bit l of TAG_TRAIN_MASK is 1. Its training index
+  is (TAG_TRAIN_INDEX + ((l − f) mod LANES)) mod 64, where f is the training
+  lane of smallest position in the beat.
+* Its block is TAG_BLOCK_SEQ + 1 (mod 1024) with offset pos(l) − pos(g) when
+  the beat has a grid point at lane g with 0 < pos(g) ≤ pos(l). Otherwise its
+  block is TAG_BLOCK_SEQ with offset TAG_BLOCK_OFS + pos(l).
+* Its epoch is TAG_EPOCH and its generation TAG_GEN.
+
+The tag of a completed row is rebuilt from its symbols as given in the table
+below. A row holds at most one grid point and one superframe start, because
+P ≥ 16 and a row holds at most 16 symbols.
+
+================  ==============================================================
+Field             Value in the row tag
+================  ==============================================================
+TAG_LANE_VALID    all LANES lanes set, upper bits zero at LANES = 4
+TAG_HEAD_LANE     0
+TAG_SYNC          1
+TAG_SF_START      1 if the row holds a superframe's first symbol
+TAG_SF_LANE       lane of that symbol, 0 if there is none
+TAG_TRAIN_MASK    lanes holding training symbols
+TAG_TRAIN_INDEX   training index of the lowest training lane, 0 if there is none
+TAG_GRID          1 if the row holds a grid point
+TAG_GRID_LANE     lane of the grid point, 0 if there is none
+TAG_GRID_SYM_X    known code of the grid point, 0 if there is none
+TAG_GRID_SYM_Y    known code of the grid point, 0 if there is none
+TAG_BLOCK_OFS     offset of the lane 0 symbol
+TAG_BLOCK_SEQ     block of the lane 0 symbol
+TAG_EPOCH         epoch of the symbols from TAG_SF_LANE on, else of the row
+TAG_GEN           generation of the row's symbols, all equal
+================  ==============================================================
+
+A row touches block TAG_BLOCK_SEQ, and also the next block when TAG_GRID is 1
+and TAG_GRID_LANE is not 0. A row that holds a superframe start
+carries the epoch of the beat that holds it, which is the epoch of the symbols
+from TAG_SF_LANE on, and its earlier lanes keep the epoch of the row before, as
+the specification's Frame tag section gives.
+
+Record FIFO
+~~~~~~~~~~~
+
+A record is taken when rec_valid is high and its REC_GEN equals lock_gen, and
+is refused otherwise. Records of one generation arrive in block order with
+consecutive block numbers. The record FIFO holds REC_DEPTH records, 256 at
+LANES = 16 and 64 at LANES = 4, which covers one record for each block that
+the rows of a full store can touch (129 at P = 16 and LANES = 16) with margin
+for records in flight. A record that arrives while the FIFO is full is
+refused. The bound assertion of the checker requires that this never happens.
+
+Release
+~~~~~~~
+
+Block numbers are compared modulo 1024. A record of block q is older than a
+row of block b when (q − b) mod 1024 is 512 or more, and newer when it is
+between 1 and 511.
+
+Every row and record in the store belongs to the current generation, so the
+release logic compares block numbers only. In every cycle it looks at the head
+row, of block b, and at the first three records R0, R1 and R2 of the record
+FIFO, and acts as follows.
+
+1. R0 is skipped when it exists and is older than b. The candidates E0 and E1
+   are then R1 and R2, and otherwise R0 and R1.
+2. The row leaves when E0 has block b, and the row touches one block or E1
+   exists with block b + 1.
+3. The row is dropped when E0 exists and is newer than b, or when the row
+   touches two blocks, E0 has block b and E1 exists with a block other than
+   b + 1. Records arrive in block order, so its record can no longer come.
+4. Otherwise the row waits.
+
+A skipped R0 is removed. E0 is removed too when the row leaves and touches two
+blocks, because the row holds the last symbols of block b. So up to two
+records are removed in one cycle. Rows of one block per row at P = 16 still
+leave one per cycle, because the record of the previous block is skipped in
+the same cycle.
+
+A leaving row is sent with m_rec_head equal to its record of block b and
+m_rec_next equal to its record of block b + 1, or equal to m_rec_head when the
+row touches one block. A record that stays in the FIFO after its row leaves
+is skipped once the head row has a later block. When the row FIFO is
+empty, records stay in the FIFO.
+
+Which rows leave follows from these rules without reference to timing. A row
+leaves if and only if records of its generation exist for every block it
+touches and no change of lock_gen occurs before it reaches the head. Every
+other row is dropped. In particular the rows of the blocks before the first
+record of a generation are dropped, because the Kalman smoother writes no
+record for them.
+
+Drops
+~~~~~
+
+A row leaves the store in one of four ways:
+
+* it leaves with its records (release rule 2),
+* it is dropped by release rule 3,
+* it is dropped because the store is full, as described below,
+* it is flushed by a change of lock_gen.
+
+The row FIFO holds STORE_BEATS rows (128). When a completed row arrives while
+the store holds 128 rows and the head row neither leaves nor is dropped in
+that cycle, the head row is dropped to make room. With settings accepted by
+the commit check, this happens only at the start of a generation to rows
+whose blocks precede the first record, which release rule 3 would drop later,
+so it does not change which rows leave.
+
+Flush
+~~~~~
+
+In the cycle in which lock_gen differs from its value in the previous cycle,
+every row and record in the store is dropped, the packer's fill mask is
+cleared and reads in progress are discarded. Rows and records of the older
+generation that arrive later are refused at the input, because their TAG_GEN
+or REC_GEN no longer equals lock_gen. Which rows of the ended generation left
+before the flush therefore depends on when their records arrived, and the
+output stage voids the superframe that the loss of frame cut.
+
+Pair FIFO
+~~~~~~~~~
+
+The pair FIFO places entry e in slot e mod 2 of RAM word (e / 2) mod
+(DEPTH / 2). A phase bit alternates every cycle. The RAM is written only in
+even phases and read only in odd phases.
+
+An entry in slot 0 waits in a holding register for its partner. When the
+partner arrives the word is complete and is written in the next even phase.
+When an even phase finds no complete word to write and the holding register
+has an entry that the RAM does not yet hold, the word is written with slot 1
+undefined so that the entry can be read without waiting for its partner. The
+complete word is written again when the partner arrives.
+
+The read side keeps a queue of five entries in flops, which the release logic
+sees directly. An odd phase reads the word of the oldest entry not yet in the
+queue when the queue holds at most three entries, and the next cycle adds one
+or two entries from that word to the queue, as many as the RAM already holds.
+This sustains one entry per cycle in and out. A write must never reach a
+word that still holds an entry that has not been read into the queue, so the
+row FIFO refuses a row that would, and the checker requires that every
+completed row of the current generation is accepted.
+
+At LANES = 16 a row entry holds the symbol beat and the row tag, 847 bits,
+and a RAM word holds two rows, so the row FIFO uses pkd_ram_sp with WIDTH
+1,694 and DEPTH 64, which maps to seven fakeram7_64x256 macros. At LANES = 4
+a row is 271 bits and the RAM has WIDTH 542 and DEPTH 64, three macros. The
+record FIFO uses WIDTH 444 and DEPTH REC_DEPTH / 2, four macros at LANES = 16
+and two at LANES = 4.
+
+Latency
+~~~~~~~
+
+The row completed by a beat at s_valid in cycle t enters the row FIFO in
+cycle t + 2. With the store otherwise empty and its records already present,
+the row is at m_valid in cycle t + 8. A record at rec_valid in cycle t
+releases the row that waits for it at m_valid in cycle t + 5 or t + 6,
+depending on the phase bit, when the record FIFO is otherwise empty. Rows
+waiting ahead of a row add one cycle each. The order and the set of rows that
+leave do not depend on these figures.
+
+Outputs
+~~~~~~~
+
+m_valid is high for one cycle per leaving row. m_data is the row's symbol
+beat in the symbol beat layout with every lane valid, and m_tag is its row
+tag. m_data, m_tag, m_rec_head and m_rec_next hold their last values while
+m_valid is low. aresetn empties the store and clears the fill mask and the
+phase bit.
