@@ -1,6 +1,6 @@
-=====================================
+======================================
 pkd_rx Coherent Receiver Specification
-=====================================
+======================================
 
 .. sectnum::
 
@@ -213,6 +213,11 @@ the grid point is not at the head lane, the next one. Block numbers restart at 0
 in each new lock generation at the first superframe start after confirmation.
 While TAG_SYNC is low only TAG_LANE_VALID, TAG_HEAD_LANE, TAG_EPOCH and TAG_GEN
 are defined.
+
+An epoch flips only at a superframe start. In a beat or row with TAG_SF_START
+set, TAG_EPOCH is the epoch of the symbols from TAG_SF_LANE on, and the symbols
+before TAG_SF_LANE take the epoch of the previous beat or row. Every unit that
+reads a bank per beat applies this rule lane by lane.
 
 Settings
 ========
