@@ -11,6 +11,7 @@ from pathlib import Path
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
+BUILD_FAILED = 3
 
 
 def read_filelist(path):
@@ -33,6 +34,8 @@ def read_filelist(path):
 
 
 def count_failures(results_xml):
+    if not Path(results_xml).exists():
+        return 0, 0
     tree = ElementTree.parse(results_xml)
     tests = 0
     failures = 0
@@ -47,7 +50,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
     parser.add_argument("--filelist", action="append", required=True)
-    parser.add_argument("--module", required=True, help="Python test module")
+    parser.add_argument("--module", required=True, help="Python test modules, comma separated")
     parser.add_argument("--build", required=True)
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--define", action="append", default=[])
@@ -88,30 +91,35 @@ def main():
 
     build_dir = Path(args.build).resolve()
     runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        includes=includes,
-        defines=defines,
-        parameters=parameters,
-        build_args=build_args,
-        hdl_toplevel=args.top,
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-        waves=args.waves,
-    )
+    try:
+        runner.build(
+            sources=sources,
+            includes=includes,
+            defines=defines,
+            parameters=parameters,
+            build_args=build_args,
+            hdl_toplevel=args.top,
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+            waves=args.waves,
+        )
+    except Exception as error:  # noqa: BLE001
+        # A build failure is reported apart from a test failure, because a
+        # mutant that does not build is no kill.
+        print(f"build failed: {error}", file=sys.stderr)
+        return BUILD_FAILED
 
-    test_dir = ROOT / "dv"
-    python_path = os.pathsep.join(
-        [str(ROOT / "dv"), str(ROOT / "dv" / "bench"), str(ROOT / "dv" / "top")]
-    )
+    python_path = [str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "top")]
+    python_path += [str(path) for path in (ROOT / "dv" / "bench").iterdir() if path.is_dir()]
+    # The runner hands sys.path to the simulator's Python as its PYTHONPATH.
+    sys.path[0:0] = python_path
     results = runner.test(
-        test_module=args.module,
+        test_module=args.module.split(","),
         hdl_toplevel=args.top,
         testcase=args.testcase,
         seed=args.seed,
         build_dir=build_dir,
         test_dir=build_dir,
-        extra_env={"PYTHONPATH": python_path + os.pathsep + os.environ.get("PYTHONPATH", "")},
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{int(args.seed) + 1}"],
         waves=args.waves,
     )

@@ -1,0 +1,49 @@
++incdir+.
+pkd_cmul.v
+pkd_cordic.v
+pkd_ctrl.v
+pkd_ctrl_commit.v
+pkd_ctrl_regs.v
+pkd_demap.v
+pkd_demap_llr.v
+pkd_em.v
+pkd_em_exp_rom.v
+pkd_em_iter.v
+pkd_em_lane.v
+pkd_em_prior.v
+pkd_em_soft.v
+pkd_eq_adapt.v
+pkd_farrow.v
+pkd_farrow_horner.v
+pkd_frame_sync.v
+pkd_freq_rec.v
+pkd_gearbox.v
+pkd_input_cond.v
+pkd_input_cond_pol.v
+pkd_input_cond_sum.v
+pkd_kalman.v
+pkd_kalman_bwd.v
+pkd_kalman_fwd.v
+pkd_kalman_gain.v
+pkd_kalman_pilots.v
+pkd_kalman_slots.v
+pkd_mimo_eq.v
+pkd_out_fifo.v
+pkd_out_stage.v
+pkd_pair_fifo.v
+pkd_phase_out.v
+pkd_phase_prefix.v
+pkd_phase_slice.v
+pkd_ram_sp.v
+pkd_recip.v
+pkd_rx.v
+pkd_seq_div.v
+pkd_sincos.v
+pkd_sincos_rom.v
+pkd_store_pack.v
+pkd_sym_store.v
+pkd_sync_corr.v
+pkd_sync_ctrl.v
+pkd_sync_tag.v
+pkd_timing_nco.v
+pkd_timing_rec.v

@@ -1,0 +1,467 @@
+// ============================================================================
+// pkd_rx.v : coherent receiver DSP, top level
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_rx #(
+    parameter LANES = 16
+) (
+    input  wire                           clk,
+    input  wire                           aresetn,
+    input  wire                           presetn,
+
+    input  wire [64*LANES-1:0]            s_axis_tdata,
+    input  wire                           s_axis_tvalid,
+    output wire                           s_axis_tready,
+
+    output wire [80*LANES-1:0]            m_axis_tdata,
+    output wire [`PKD_TUSER_W-1:0]        m_axis_tuser,
+    output wire                           m_axis_tlast,
+    output wire                           m_axis_tvalid,
+    input  wire                           m_axis_tready,
+
+    input  wire                           psel,
+    input  wire                           penable,
+    input  wire                           pwrite,
+    input  wire [`PKD_APB_ADDR_W-1:0]     paddr,
+    input  wire [`PKD_APB_DATA_W-1:0]     pwdata,
+    input  wire [3:0]                     pstrb,
+    input  wire [2:0]                     pprot,
+    output wire [`PKD_APB_DATA_W-1:0]     prdata,
+    output wire                           pready,
+    output wire                           pslverr,
+
+    output wire                           irq
+);
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+  localparam COND_BEAT_W = 80 * LANES;
+  localparam HALF_BEAT_W = 80 * LANES;
+  localparam SYM_BEAT_W  = 48 * LANES;
+  localparam PHASE_BEAT_W = 32 * LANES;
+  localparam TAPS_W      = 4 * `PKD_MAX_TAPS * `PKD_TAP_CPX_W;
+
+  // ==========================================================================
+  // Input stream
+  // ==========================================================================
+  // The stream never stalls, so tready only shows that the datapath is out of
+  // reset. It rises one cycle after aresetn is released.
+  reg s_axis_tready_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      s_axis_tready_reg <= 1'b0;
+    end else begin
+      s_axis_tready_reg <= 1'b1;
+    end
+  end
+
+  assign s_axis_tready = s_axis_tready_reg;
+
+  wire in_valid = s_axis_tvalid & s_axis_tready_reg;
+
+  // ==========================================================================
+  // Control and settings
+  // ==========================================================================
+  wire [`PKD_CFG_W-1:0]  cfg_bank0;
+  wire [`PKD_CFG_W-1:0]  cfg_bank1;
+  wire                   active_epoch;
+  wire                   commit_pending;
+  wire                   commit_start;
+  wire                   commit_bank;
+  wire                   epoch_flip;
+  wire                   out_epoch;
+  wire                   gains_busy;
+
+  wire [2:0]             cond_enable;
+  wire [3:0]             cond_dc_shift;
+  wire [3:0]             cond_iq_shift;
+  wire [3:0]             cond_agc_shift;
+  wire [9:0]             cond_agc_target;
+  wire [23:0]            tim_step;
+  wire                   sync_enable;
+  wire [15:0]            sync_threshold;
+  wire [4:0]             sync_confirm;
+  wire [3:0]             sync_miss_limit;
+  wire [15:0]            freq_step;
+  wire [23:0]            n0_default;
+
+  wire [7:0]             tap_addr;
+  wire [31:0]            tap_wdata;
+  wire                   tap_write;
+  wire [31:0]            tap_rdata;
+  wire                   row_shift;
+  wire [3:0]             row_shift_symbols;
+  wire                   row_reload;
+  wire                   bank_reset;
+
+  wire [1:0]             sync_state;
+  wire [1:0]             sync_hypothesis;
+  wire [3:0]             sync_xy_offset;
+  wire                   sync_lof;
+  wire [`PKD_GEN_W-1:0]  lock_gen;
+  wire                   sf_discard;
+
+  wire [`PKD_CFG_W-1:0]  cfg_active = active_epoch ? cfg_bank1 : cfg_bank0;
+
+  pkd_ctrl #(
+      .LANES(LANES)
+  ) u_ctrl (
+      .clk              (clk),
+      .aresetn          (aresetn),
+      .presetn          (presetn),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .prdata           (prdata),
+      .pready           (pready),
+      .pslverr          (pslverr),
+      .irq              (irq),
+      .cfg_bank0        (cfg_bank0),
+      .cfg_bank1        (cfg_bank1),
+      .active_epoch     (active_epoch),
+      .commit_pending   (commit_pending),
+      .commit_start     (commit_start),
+      .commit_bank      (commit_bank),
+      .epoch_flip       (epoch_flip),
+      .out_epoch        (out_epoch),
+      .gains_busy       (gains_busy),
+      .cond_enable      (cond_enable),
+      .cond_dc_shift    (cond_dc_shift),
+      .cond_iq_shift    (cond_iq_shift),
+      .cond_agc_shift   (cond_agc_shift),
+      .cond_agc_target  (cond_agc_target),
+      .tim_step         (tim_step),
+      .sync_enable      (sync_enable),
+      .sync_threshold   (sync_threshold),
+      .sync_confirm     (sync_confirm),
+      .sync_miss_limit  (sync_miss_limit),
+      .freq_step        (freq_step),
+      .n0_default       (n0_default),
+      .tap_addr         (tap_addr),
+      .tap_wdata        (tap_wdata),
+      .tap_write        (tap_write),
+      .tap_rdata        (tap_rdata),
+      .row_shift        (row_shift),
+      .row_shift_symbols(row_shift_symbols),
+      .row_reload       (row_reload),
+      .bank_reset       (bank_reset),
+      .sync_state       (sync_state),
+      .sync_hypothesis  (sync_hypothesis),
+      .sync_xy_offset   (sync_xy_offset),
+      .sync_lof         (sync_lof),
+      .lock_gen         (lock_gen),
+      .sf_discard       (sf_discard)
+  );
+
+  // ==========================================================================
+  // Input conditioning
+  // ==========================================================================
+  wire                   cond_valid;
+  wire [COND_BEAT_W-1:0] cond_data;
+
+  pkd_input_cond #(
+      .LANES(LANES)
+  ) u_input_cond (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .s_valid        (in_valid),
+      .s_data         (s_axis_tdata),
+      .cond_enable    (cond_enable),
+      .cond_dc_shift  (cond_dc_shift),
+      .cond_iq_shift  (cond_iq_shift),
+      .cond_agc_shift (cond_agc_shift),
+      .cond_agc_target(cond_agc_target),
+      .m_valid        (cond_valid),
+      .m_data         (cond_data)
+  );
+
+  // ==========================================================================
+  // Timing recovery
+  // ==========================================================================
+  wire                        half_valid;
+  wire [`PKD_MAX_LANES-1:0]   half_lane_valid;
+  wire [`PKD_LANE_W-1:0]      half_head_lane;
+  wire [HALF_BEAT_W-1:0]      half_data;
+
+  pkd_timing_rec #(
+      .LANES(LANES)
+  ) u_timing_rec (
+      .clk         (clk),
+      .aresetn     (aresetn),
+      .s_valid     (cond_valid),
+      .s_data      (cond_data),
+      .tim_step    (tim_step),
+      .m_valid     (half_valid),
+      .m_lane_valid(half_lane_valid),
+      .m_head_lane (half_head_lane),
+      .m_data      (half_data)
+  );
+
+  // ==========================================================================
+  // MIMO equalizer and tap bank
+  // ==========================================================================
+  wire [TAPS_W-1:0]           taps;
+  wire                        taps_load;
+  wire                        eq_valid;
+  wire [`PKD_MAX_LANES-1:0]   eq_lane_valid;
+  wire [`PKD_LANE_W-1:0]      eq_head_lane;
+  wire [SYM_BEAT_W-1:0]       eq_data;
+
+  pkd_eq_adapt #(
+      .LANES(LANES)
+  ) u_eq_adapt (
+      .clk              (clk),
+      .aresetn          (aresetn),
+      .cfg_active       (cfg_active),
+      .tap_addr         (tap_addr),
+      .tap_wdata        (tap_wdata),
+      .tap_write        (tap_write),
+      .tap_rdata        (tap_rdata),
+      .row_shift        (row_shift),
+      .row_shift_symbols(row_shift_symbols),
+      .row_reload       (row_reload),
+      .bank_reset       (bank_reset),
+      .taps             (taps),
+      .taps_load        (taps_load)
+  );
+
+  pkd_mimo_eq #(
+      .LANES(LANES)
+  ) u_mimo_eq (
+      .clk         (clk),
+      .aresetn     (aresetn),
+      .s_valid     (half_valid),
+      .s_lane_valid(half_lane_valid),
+      .s_head_lane (half_head_lane),
+      .s_data      (half_data),
+      .taps        (taps),
+      .taps_load   (taps_load),
+      .m_valid     (eq_valid),
+      .m_lane_valid(eq_lane_valid),
+      .m_head_lane (eq_head_lane),
+      .m_data      (eq_data)
+  );
+
+  // ==========================================================================
+  // Frame sync
+  // ==========================================================================
+  wire                        sync_valid;
+  wire [SYM_BEAT_W-1:0]       sync_data;
+  wire [`PKD_TAG_W-1:0]       sync_tag;
+
+  pkd_frame_sync #(
+      .LANES(LANES)
+  ) u_frame_sync (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .s_valid        (eq_valid),
+      .s_lane_valid   (eq_lane_valid),
+      .s_head_lane    (eq_head_lane),
+      .s_data         (eq_data),
+      .cfg_bank0      (cfg_bank0),
+      .cfg_bank1      (cfg_bank1),
+      .active_epoch   (active_epoch),
+      .commit_pending (commit_pending),
+      .sync_enable    (sync_enable),
+      .sync_threshold (sync_threshold),
+      .sync_confirm   (sync_confirm),
+      .sync_miss_limit(sync_miss_limit),
+      .epoch_flip     (epoch_flip),
+      .m_valid        (sync_valid),
+      .m_data         (sync_data),
+      .m_tag          (sync_tag),
+      .sync_state     (sync_state),
+      .sync_hypothesis(sync_hypothesis),
+      .sync_xy_offset (sync_xy_offset),
+      .sync_lof       (sync_lof),
+      .lock_gen       (lock_gen)
+  );
+
+  // ==========================================================================
+  // Frequency recovery and pilot phases
+  // ==========================================================================
+  wire                        derot_valid;
+  wire [SYM_BEAT_W-1:0]       derot_data;
+  wire [`PKD_TAG_W-1:0]       derot_tag;
+  wire                        pilot_valid;
+  wire [`PKD_PHASE_W-1:0]     pilot_phase_x;
+  wire [`PKD_PHASE_W-1:0]     pilot_phase_y;
+  wire [`PKD_BSEQ_W-1:0]      pilot_block_seq;
+  wire                        pilot_sf;
+  wire                        pilot_epoch;
+  wire [`PKD_GEN_W-1:0]       pilot_gen;
+
+  pkd_freq_rec #(
+      .LANES(LANES)
+  ) u_freq_rec (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .s_valid        (sync_valid),
+      .s_data         (sync_data),
+      .s_tag          (sync_tag),
+      .freq_step      (freq_step),
+      .m_valid        (derot_valid),
+      .m_data         (derot_data),
+      .m_tag          (derot_tag),
+      .pilot_valid    (pilot_valid),
+      .pilot_phase_x  (pilot_phase_x),
+      .pilot_phase_y  (pilot_phase_y),
+      .pilot_block_seq(pilot_block_seq),
+      .pilot_sf       (pilot_sf),
+      .pilot_epoch    (pilot_epoch),
+      .pilot_gen      (pilot_gen)
+  );
+
+  // ==========================================================================
+  // Kalman smoother
+  // ==========================================================================
+  wire                        rec_valid;
+  wire [`PKD_REC_W-1:0]       rec_data;
+
+  pkd_kalman u_kalman (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .pilot_valid    (pilot_valid),
+      .pilot_phase_x  (pilot_phase_x),
+      .pilot_phase_y  (pilot_phase_y),
+      .pilot_block_seq(pilot_block_seq),
+      .pilot_sf       (pilot_sf),
+      .pilot_epoch    (pilot_epoch),
+      .pilot_gen      (pilot_gen),
+      .cfg_bank0      (cfg_bank0),
+      .cfg_bank1      (cfg_bank1),
+      .commit_start   (commit_start),
+      .commit_bank    (commit_bank),
+      .n0_default     (n0_default),
+      .lock_gen       (lock_gen),
+      .rec_valid      (rec_valid),
+      .rec_data       (rec_data),
+      .gains_busy     (gains_busy)
+  );
+
+  // ==========================================================================
+  // Lookahead store
+  // ==========================================================================
+  wire                        store_valid;
+  wire [SYM_BEAT_W-1:0]       store_data;
+  wire [`PKD_TAG_W-1:0]       store_tag;
+  wire [`PKD_REC_W-1:0]       store_rec_head;
+  wire [`PKD_REC_W-1:0]       store_rec_next;
+
+  pkd_sym_store #(
+      .LANES(LANES)
+  ) u_sym_store (
+      .clk       (clk),
+      .aresetn   (aresetn),
+      .s_valid   (derot_valid),
+      .s_data    (derot_data),
+      .s_tag     (derot_tag),
+      .rec_valid (rec_valid),
+      .rec_data  (rec_data),
+      .lock_gen  (lock_gen),
+      .m_valid   (store_valid),
+      .m_data    (store_data),
+      .m_tag     (store_tag),
+      .m_rec_head(store_rec_head),
+      .m_rec_next(store_rec_next)
+  );
+
+  // ==========================================================================
+  // Prior and EM
+  // ==========================================================================
+  wire                        em_valid;
+  wire [SYM_BEAT_W-1:0]       em_data;
+  wire [`PKD_TAG_W-1:0]       em_tag;
+  wire [PHASE_BEAT_W-1:0]     em_phase;
+  wire [23:0]                 em_llr_scale;
+
+  pkd_em #(
+      .LANES(LANES)
+  ) u_em (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .s_valid    (store_valid),
+      .s_data     (store_data),
+      .s_tag      (store_tag),
+      .s_rec_head (store_rec_head),
+      .s_rec_next (store_rec_next),
+      .cfg_bank0  (cfg_bank0),
+      .cfg_bank1  (cfg_bank1),
+      .m_valid    (em_valid),
+      .m_data     (em_data),
+      .m_tag      (em_tag),
+      .m_phase    (em_phase),
+      .m_llr_scale(em_llr_scale)
+  );
+
+  // ==========================================================================
+  // Phase output
+  // ==========================================================================
+  wire                        out_valid;
+  wire [SYM_BEAT_W-1:0]       out_data;
+  wire [`PKD_TAG_W-1:0]       out_tag;
+  wire [23:0]                 out_llr_scale;
+
+  // The final phases and hard decisions feed the decision-directed error of
+  // equalizer adaptation, which is not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PHASE_BEAT_W-1:0]     out_phase;
+  wire [SYM_BEAT_W-1:0]       out_decision;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pkd_phase_out #(
+      .LANES(LANES)
+  ) u_phase_out (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .s_valid    (em_valid),
+      .s_data     (em_data),
+      .s_tag      (em_tag),
+      .s_phase    (em_phase),
+      .s_llr_scale(em_llr_scale),
+      .cfg_bank0  (cfg_bank0),
+      .cfg_bank1  (cfg_bank1),
+      .m_valid    (out_valid),
+      .m_data     (out_data),
+      .m_tag      (out_tag),
+      .m_phase    (out_phase),
+      .m_decision (out_decision),
+      .m_llr_scale(out_llr_scale)
+  );
+
+  // ==========================================================================
+  // Demapper and output stage
+  // ==========================================================================
+  // Until the acquisition sequencer exists, output is enabled by frame lock.
+  wire out_enable = (sync_state == 2'd2);
+
+  pkd_demap #(
+      .LANES(LANES)
+  ) u_demap (
+      .clk          (clk),
+      .aresetn      (aresetn),
+      .s_valid      (out_valid),
+      .s_data       (out_data),
+      .s_tag        (out_tag),
+      .s_llr_scale  (out_llr_scale),
+      .cfg_bank0    (cfg_bank0),
+      .cfg_bank1    (cfg_bank1),
+      .out_enable   (out_enable),
+      .lock_gen     (lock_gen),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .out_epoch    (out_epoch),
+      .sf_discard   (sf_discard)
+  );
+
+endmodule
