@@ -47,7 +47,8 @@ module pkd_rx #(
   // Input stream
   // ==========================================================================
   // The stream never stalls, so tready only shows that the datapath is out of
-  // reset. It rises one cycle after aresetn is released.
+  // reset. It rises one cycle after aresetn is released and falls in the first
+  // cycle of a reset, so no beat is taken while the datapath is in reset.
   reg s_axis_tready_reg;
 
   always @(posedge clk) begin
@@ -58,9 +59,9 @@ module pkd_rx #(
     end
   end
 
-  assign s_axis_tready = s_axis_tready_reg;
+  assign s_axis_tready = s_axis_tready_reg & aresetn;
 
-  wire in_valid = s_axis_tvalid & s_axis_tready_reg;
+  wire in_valid = s_axis_tvalid & s_axis_tready;
 
   // ==========================================================================
   // Control and settings
@@ -441,6 +442,11 @@ module pkd_rx #(
   // ==========================================================================
   // Until the acquisition sequencer exists, output is enabled by frame lock.
   wire out_enable = (sync_state == 2'd2);
+  wire demap_tvalid;
+
+  // The output stage resets at the next edge, so its valid is masked in the
+  // first cycle of a reset.
+  assign m_axis_tvalid = demap_tvalid & aresetn;
 
   pkd_demap #(
       .LANES(LANES)
@@ -458,7 +464,7 @@ module pkd_rx #(
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tlast (m_axis_tlast),
-      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tvalid(demap_tvalid),
       .m_axis_tready(m_axis_tready),
       .out_epoch    (out_epoch),
       .sf_discard   (sf_discard)

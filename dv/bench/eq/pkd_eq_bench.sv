@@ -1,0 +1,77 @@
+// ============================================================================
+// pkd_eq_bench.sv : equalizer filter with its tap bank
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_eq_bench #(
+    parameter LANES = 16
+) (
+    input wire clk,
+    input wire aresetn,
+
+    input wire                      s_valid,
+    input wire [`PKD_MAX_LANES-1:0] s_lane_valid,
+    input wire [   `PKD_LANE_W-1:0] s_head_lane,
+    input wire [      80*LANES-1:0] s_data,
+
+    output wire                      m_valid,
+    output wire [`PKD_MAX_LANES-1:0] m_lane_valid,
+    output wire [   `PKD_LANE_W-1:0] m_head_lane,
+    output wire [      48*LANES-1:0] m_data,
+
+    input  wire [`PKD_CFG_W-1:0] cfg_active,
+    input  wire [           7:0] tap_addr,
+    input  wire [          31:0] tap_wdata,
+    input  wire                  tap_write,
+    output wire [          31:0] tap_rdata,
+    input  wire                  row_shift,
+    input  wire [           3:0] row_shift_symbols,
+    input  wire                  row_reload,
+    input  wire                  bank_reset,
+
+    output wire [4*`PKD_MAX_TAPS*`PKD_TAP_CPX_W-1:0] taps,
+    output wire                                      taps_load
+);
+
+  // --------------------------------------------------------------------------
+  // Tap bank
+  // --------------------------------------------------------------------------
+  pkd_eq_adapt #(
+      .LANES(LANES)
+  ) u_eq_adapt (
+      .clk              (clk),
+      .aresetn          (aresetn),
+      .cfg_active       (cfg_active),
+      .tap_addr         (tap_addr),
+      .tap_wdata        (tap_wdata),
+      .tap_write        (tap_write),
+      .tap_rdata        (tap_rdata),
+      .row_shift        (row_shift),
+      .row_shift_symbols(row_shift_symbols),
+      .row_reload       (row_reload),
+      .bank_reset       (bank_reset),
+      .taps             (taps),
+      .taps_load        (taps_load)
+  );
+
+  // --------------------------------------------------------------------------
+  // Filter
+  // --------------------------------------------------------------------------
+  pkd_mimo_eq #(
+      .LANES(LANES)
+  ) u_mimo_eq (
+      .clk         (clk),
+      .aresetn     (aresetn),
+      .s_valid     (s_valid),
+      .s_lane_valid(s_lane_valid),
+      .s_head_lane (s_head_lane),
+      .s_data      (s_data),
+      .taps        (taps),
+      .taps_load   (taps_load),
+      .m_valid     (m_valid),
+      .m_lane_valid(m_lane_valid),
+      .m_head_lane (m_head_lane),
+      .m_data      (m_data)
+  );
+
+endmodule

@@ -1,0 +1,204 @@
+# =============================================================================
+# chain.py : the whole receiver model in datapath order
+# =============================================================================
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .beat import Settings, lanes_in_order
+from .cond import CondControls, InputCond
+from .demap import DemapModel
+from .em import EmModel
+from .eq_adapt import window_mask
+from .freq import FreqRec
+from .kalman import KalmanModel
+from .mimo import MimoEq, centre_spike
+from .phase_out import PhaseOutModel
+from .regs import commit_errors
+from .store import StoreModel
+from .sync import LOCK, FrameSync, SyncControls
+from .timing import STEP_NOMINAL, TimingRec
+
+
+# =============================================================================
+# Controls
+# =============================================================================
+@dataclass
+class Controls:
+    cond: CondControls = field(default_factory=CondControls)
+    tim_step: int = STEP_NOMINAL
+    sync: SyncControls = field(default_factory=SyncControls)
+    freq_step: int = 0
+    n0_default: int = 10436
+
+
+@dataclass
+class ChainTrace:
+    """Per-beat observations kept for tests that look inside the chain."""
+
+    symbol_counts: list = field(default_factory=list)
+    head_lanes: list = field(default_factory=list)
+    tags: list = field(default_factory=list)
+    pilots: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+
+
+# =============================================================================
+# Model
+# =============================================================================
+class Chain:
+    """pkd_rx from accepted input beats to output beats, with pkd_ctrl's banks."""
+
+    def __init__(self, lanes=16, settings=None, controls=None, lof_delay_beats=3, keep_trace=False):
+        self.lanes = lanes
+        self.accepted = settings.with_recip() if settings is not None else Settings().with_recip()
+        self.controls = controls or Controls()
+        self.lof_delay_beats = lof_delay_beats
+        self.keep_trace = keep_trace
+        self.tap_i, self.tap_q = centre_spike()
+        self.output = []
+        self.archived = []
+        self.demap = None
+        self.reset()
+
+    # -------------------------------------------------------------------------
+    # Resets and settings
+    # -------------------------------------------------------------------------
+    def reset(self):
+        """aresetn: every unit restarts and both banks load from the last accepted set."""
+        if self.demap is not None:
+            self.archived.append(self.demap.superframes + self._open_superframe())
+        self.banks = [self.accepted, self.accepted]
+        self.active_epoch = 0
+        self.pending = False
+        self.cond = InputCond(self.lanes)
+        self.timing = TimingRec(self.lanes)
+        self.mimo = MimoEq(self.lanes)
+        self.tap_i, self.tap_q = centre_spike()
+        self.sync = FrameSync(self.lanes, banks=self.banks, lof_delay_beats=self.lof_delay_beats)
+        self.freq = FreqRec(self.lanes)
+        self.kalman = KalmanModel(self.banks[0], self.banks[1], self.controls.n0_default)
+        self.store = StoreModel(self.lanes)
+        self.em = EmModel(self.lanes)
+        self.phase_out = PhaseOutModel(self.lanes)
+        self.demap = DemapModel(self.lanes)
+        self.lock_gen = 0
+        self.beats_in = 0
+        self.trace = ChainTrace()
+        self._load_taps()
+
+    def reset_registers(self):
+        """presetn: the last accepted set returns to the register reset values."""
+        self.accepted = Settings().with_recip()
+        self.pending = False
+        self.sync.commit_released()
+
+    def commit(self, settings):
+        """A commit request that is not held; returns the COMMIT_ERROR bits."""
+        settings = settings.with_recip()
+        errors = commit_errors(settings, self.banks[self.active_epoch], self.lanes)
+        if errors:
+            return errors
+        free = self.active_epoch ^ 1
+        self.banks[free] = settings
+        self.accepted = settings
+        self.kalman.commit(free, settings, self.controls.n0_default)
+        self.pending = True
+        before = len(self.sync.events)
+        self.sync.commit_pending()
+        self._watch_flips(before)
+        return 0
+
+    def _watch_flips(self, before):
+        for event in self.sync.events[before:]:
+            if event.kind == "epoch_flip":
+                self.active_epoch = event.detail["epoch"]
+                self.pending = False
+                self.sync.commit_released()
+                self._load_taps()
+
+    def set_controls(self, controls):
+        self.controls = controls
+
+    def write_tap(self, output, source, tap, real, imag):
+        self.tap_i[output, source, tap] = real
+        self.tap_q[output, source, tap] = imag
+        self._load_taps()
+
+    def _load_taps(self):
+        keep = window_mask(self.banks[self.active_epoch].eq_taps)
+        self.tap_i[..., ~keep] = 0
+        self.tap_q[..., ~keep] = 0
+        self.mimo.load(self.tap_i, self.tap_q)
+
+    # -------------------------------------------------------------------------
+    # Beats
+    # -------------------------------------------------------------------------
+    def step(self, in_beat):
+        controls = self.controls
+        cond_beat = self.cond.step(in_beat, controls.cond)
+        half_beat = self.timing.step(cond_beat, controls.tim_step)
+        sym_beat = self.mimo.step(half_beat)
+
+        before = len(self.sync.events)
+        tagged = self.sync.step(sym_beat, controls.sync)
+        self._watch_flips(before)
+        derotated, pilot = self.freq.step(tagged, controls.freq_step)
+
+        if self.sync.lock_gen != self.lock_gen:
+            self.lock_gen = self.sync.lock_gen
+            self.kalman.set_lock_gen(self.lock_gen)
+            self.store.set_lock_gen(self.lock_gen)
+
+        self.store.beat(derotated)
+        if pilot is not None:
+            records = self.kalman.pilot(pilot.phase_x, pilot.phase_y, pilot.block_seq, pilot.sf,
+                                        pilot.epoch, pilot.gen, controls.n0_default)
+            for record in records:
+                self.store.record(record)
+            if self.keep_trace:
+                self.trace.pilots.append(pilot)
+                self.trace.records.extend(records)
+
+        out_enable = self.sync.state == LOCK
+        rows = self.store.take()
+        if not rows:
+            self.demap.event(out_enable, self.lock_gen)
+        for row in rows:
+            em_row = self.em.row(row.beat, row.rec_head, row.rec_next, self.banks)
+            for phase_row in self.phase_out.row(em_row, self.banks):
+                self.output.extend(self.demap.row(phase_row, self.banks, out_enable, self.lock_gen))
+
+        if self.keep_trace:
+            self.trace.symbol_counts.append(bin(half_beat.lane_valid).count("1"))
+            self.trace.head_lanes.append(half_beat.head_lane)
+            self.trace.tags.append(tagged.tag)
+        self.beats_in += 1
+        return tagged
+
+    def run(self, beats):
+        for in_beat in beats:
+            self.step(in_beat)
+        return self
+
+    def take_output(self):
+        out = self.output
+        self.output = []
+        return out
+
+    def finished_superframes(self):
+        return list(self.demap.superframes)
+
+    def _open_superframe(self):
+        return [self.demap.open] if self.demap.open is not None and self.demap.open.beats else []
+
+    def segments(self):
+        """Superframes between datapath resets, the last one open at the end of input."""
+        return self.archived + [self.demap.superframes + self._open_superframe()]
+
+
+def symbols_of(sym_beat):
+    order = lanes_in_order(sym_beat.head_lane, sym_beat.lane_valid, sym_beat.i.shape[1])
+    return np.array([[complex(sym_beat.i[pol, lane], sym_beat.q[pol, lane]) for lane in order]
+                     for pol in range(2)])
+

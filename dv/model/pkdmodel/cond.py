@@ -1,0 +1,139 @@
+# =============================================================================
+# cond.py : bit-true model of input conditioning
+# =============================================================================
+from collections import deque
+from dataclasses import dataclass
+
+import numpy as np
+
+from .beat import POLS, CondBeat
+
+# =============================================================================
+# Formats
+# =============================================================================
+DC_RESET = 0
+PHASE_RESET = 0
+GAIN_RESET = 1 << 23
+PHASE_LIMIT = 1 << 23
+GAIN_LIMIT = (1 << 27) - 1
+OUT_LIMIT = 511
+
+ENABLE_DC = 1
+ENABLE_IQ = 2
+ENABLE_AGC = 4
+
+
+@dataclass
+class CondControls:
+    enable: int = 0b111
+    dc_shift: int = 8
+    iq_shift: int = 8
+    agc_shift: int = 6
+    agc_target: int = 91
+
+
+def update_delay(lanes):
+    return 9 if lanes == 16 else 8
+
+
+def saturate(values, limit=OUT_LIMIT):
+    return np.clip(values, -limit, limit)
+
+
+# =============================================================================
+# Model
+# =============================================================================
+class InputCond:
+    """One conditioned beat per input beat, estimates per polarization."""
+
+    def __init__(self, lanes=16):
+        self.lanes = lanes
+        self.samples = 2 * lanes
+        self.log2_samples = int(np.log2(self.samples))
+        self.delay = update_delay(lanes)
+        self.reset()
+
+    def reset(self):
+        self.dc_i = [DC_RESET] * POLS
+        self.dc_q = [DC_RESET] * POLS
+        self.phase = [PHASE_RESET] * POLS
+        self.gain_i = [GAIN_RESET] * POLS
+        self.gain_q = [GAIN_RESET] * POLS
+        self.statistics = deque()
+        self.beats_seen = 0
+
+    def _hold_disabled(self, enable):
+        for pol in range(POLS):
+            if not enable & ENABLE_DC:
+                self.dc_i[pol] = DC_RESET
+                self.dc_q[pol] = DC_RESET
+            if not enable & ENABLE_IQ:
+                self.phase[pol] = PHASE_RESET
+            if not enable & ENABLE_AGC:
+                self.gain_i[pol] = GAIN_RESET
+                self.gain_q[pol] = GAIN_RESET
+
+    def correct(self, pol, raw_i, raw_q):
+        raw_i = np.asarray(raw_i, dtype=np.int64)
+        raw_q = np.asarray(raw_q, dtype=np.int64)
+        dc_i = (self.dc_i[pol] + (1 << 11)) >> 12
+        dc_q = (self.dc_q[pol] + (1 << 11)) >> 12
+        phase = self.phase[pol] >> 8
+        gain_i = self.gain_i[pol] >> 12
+        gain_q = self.gain_q[pol] >> 12
+        u_i = 16 * raw_i - dc_i
+        u_q = 16 * raw_q - dc_q
+        v_q = u_q - ((phase * u_i + (1 << 13)) >> 14)
+        y_i = saturate((gain_i * u_i + (1 << 14)) >> 15)
+        y_q = saturate((gain_q * v_q + (1 << 14)) >> 15)
+        return y_i, y_q
+
+    def _update(self, stats, controls):
+        shift = self.log2_samples
+        for pol in range(POLS):
+            sum_i, sum_q, power_i, power_q, cross = stats[pol]
+            if controls.enable & ENABLE_DC:
+                self.dc_i[pol] += ((sum_i << (16 - shift)) - self.dc_i[pol]) >> controls.dc_shift
+                self.dc_q[pol] += ((sum_q << (16 - shift)) - self.dc_q[pol]) >> controls.dc_shift
+            if controls.enable & ENABLE_IQ:
+                step = (cross << (9 - shift)) >> controls.iq_shift
+                self.phase[pol] = min(max(self.phase[pol] + step, -PHASE_LIMIT), PHASE_LIMIT - 1)
+            if controls.enable & ENABLE_AGC:
+                target = self.samples * controls.agc_target * controls.agc_target
+                step_i = ((target - power_i) << (10 - shift)) >> controls.agc_shift
+                step_q = ((target - power_q) << (10 - shift)) >> controls.agc_shift
+                self.gain_i[pol] = min(max(self.gain_i[pol] + step_i, 0), GAIN_LIMIT)
+                self.gain_q[pol] = min(max(self.gain_q[pol] + step_q, 0), GAIN_LIMIT)
+
+    def step(self, in_beat, controls=None):
+        """Condition one beat with the controls in force at its arrival."""
+        controls = controls or CondControls()
+        self._hold_disabled(controls.enable)
+        out_i = np.zeros_like(in_beat.i)
+        out_q = np.zeros_like(in_beat.q)
+        stats = []
+        for pol in range(POLS):
+            out_i[pol], out_q[pol] = self.correct(pol, in_beat.i[pol], in_beat.q[pol])
+            stats.append((
+                int(np.sum(in_beat.i[pol])),
+                int(np.sum(in_beat.q[pol])),
+                int(np.sum(out_i[pol] * out_i[pol])),
+                int(np.sum(out_q[pol] * out_q[pol])),
+                int(np.sum(out_i[pol] * out_q[pol])),
+            ))
+
+        # statistics of beat k update the estimates at the arrival of beat k + D, after its correction
+        if self.beats_seen >= self.delay:
+            self._update(self.statistics.popleft(), controls)
+        self.statistics.append(stats)
+        self.beats_seen += 1
+        return CondBeat(out_i, out_q)
+
+    def estimates(self, pol):
+        return {
+            "dc_i": self.dc_i[pol],
+            "dc_q": self.dc_q[pol],
+            "phase": self.phase[pol],
+            "gain_i": self.gain_i[pol],
+            "gain_q": self.gain_q[pol],
+        }

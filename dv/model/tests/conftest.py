@@ -1,0 +1,7 @@
+# =============================================================================
+# conftest.py : model tests import path
+# =============================================================================
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))

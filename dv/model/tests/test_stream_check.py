@@ -1,0 +1,81 @@
+# =============================================================================
+# test_stream_check.py : the top-level output check on made-up streams
+# =============================================================================
+import sys
+from pathlib import Path
+
+import numpy as np
+
+from pkdmodel.beat import LlrBeat, Tuser
+from pkdmodel.demap import Superframe
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from top.stream_check import compare_streams  # noqa: E402
+
+
+def make_superframe(rng, beats):
+    frame = Superframe(gen=0, format=2)
+    for index in range(beats):
+        llr = rng.integers(-15, 16, (2, 16, 8))
+        frame.beats.append(LlrBeat(llr, Tuser(lane_valid=0xFFFF, format=2), int(index == beats - 1)))
+    frame.complete = True
+    return frame
+
+
+def discard_beat():
+    return LlrBeat(np.zeros((2, 16, 8), dtype=np.int64), Tuser(format=2, discard=1), 1)
+
+
+def model_stream(seed=1, count=4, beats=6):
+    rng = np.random.default_rng(seed)
+    return [make_superframe(rng, beats) for _ in range(count)]
+
+
+def test_identical_stream_passes():
+    frames = model_stream()
+    got = [item for frame in frames for item in frame.beats]
+    result = compare_streams(got, frames, backpressure=False)
+    assert not result.errors and result.superframes == 4 and result.beats == 24
+
+
+def test_changed_llr_fails():
+    frames = model_stream()
+    got = [LlrBeat(item.llr.copy(), item.tuser, item.tlast) for frame in frames for item in frame.beats]
+    got[8].llr[1, 3, 2] += 1
+    assert compare_streams(got, frames, backpressure=False).errors
+
+
+def test_lost_beat_fails():
+    frames = model_stream()
+    got = [item for frame in frames for item in frame.beats]
+    del got[9]
+    assert compare_streams(got, frames, backpressure=False).errors
+
+
+def test_cut_superframe_then_skip_passes():
+    frames = model_stream()
+    got = frames[0].beats + frames[1].beats[:3] + [discard_beat()] + frames[3].beats
+    result = compare_streams(got, frames, backpressure=True)
+    assert not result.errors and result.discards == 1 and result.skipped == 1
+
+
+def test_skip_without_cut_or_backpressure_fails():
+    frames = model_stream()
+    got = frames[0].beats + frames[2].beats
+    assert compare_streams(got, frames, backpressure=False).errors
+
+
+def test_whole_delivery_of_a_cut_superframe_fails():
+    frames = model_stream()
+    frames[1].discarded = True
+    frames[1].beats = frames[1].beats[:2] + [discard_beat()]
+    got = frames[0].beats + frames[1].beats[:2]
+    got[-1] = LlrBeat(got[-1].llr, got[-1].tuser, 1)
+    assert compare_streams(got, frames, backpressure=False).errors
+
+
+def test_unfinished_tail_is_compared():
+    frames = model_stream()
+    got = frames[0].beats + [LlrBeat(frames[1].beats[0].llr + 1, frames[1].beats[0].tuser, 0)]
+    assert compare_streams(got, frames, backpressure=False).errors

@@ -1,0 +1,484 @@
+# =============================================================================
+# rx_env.py : pyuvm environment for the pkd_rx top level
+# =============================================================================
+import sys
+from dataclasses import dataclass, replace
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from pkdmodel import beat, channel, regs  # noqa: E402
+from pkdmodel.chain import Chain, Controls  # noqa: E402
+from pkdmodel.cond import CondControls  # noqa: E402
+from pkdmodel.sync import SyncControls  # noqa: E402
+from top.stream_check import Comparison, compare_streams  # noqa: E402
+
+CLOCK_NS = 3.0
+RESET_CYCLES = 8
+DRAIN_CYCLES = 64
+MAX_REPORTED = 12
+
+
+# =============================================================================
+# Ready patterns
+# =============================================================================
+def always_ready():
+    while True:
+        yield False
+
+
+def random_ready(seed, ready_fraction):
+    rng = np.random.default_rng(seed)
+    while True:
+        yield bool(rng.random() >= ready_fraction)
+
+
+def burst_ready(period, low_cycles, offset=0):
+    cycle = offset
+    while True:
+        yield cycle % period < low_cycles
+        cycle += 1
+
+
+# =============================================================================
+# Shared cycle count
+# =============================================================================
+class CycleCounter(uvm_component):
+    """Counts rising edges; other components stamp their samples with it."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.count = 0
+        self.limit = ConfigDB().get(self, "", "MAX_CYCLES")
+
+    async def run_phase(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.count += 1
+            if self.count > self.limit:
+                raise TimeoutError(f"watchdog: test ran past {self.limit} cycles")
+
+
+# =============================================================================
+# Registers
+# =============================================================================
+class RegisterAgent(uvm_component):
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.lanes = ConfigDB().get(self, "", "LANES")
+        self.map = regs.register_map(self.lanes)
+
+    def start(self):
+        self.apb = ApbMaster(ApbBus.from_entity(self.dut), self.dut.clk, timeout_max=64)
+        self.apb.return_int = True
+
+    def offset(self, name):
+        return self.map[name].offset if isinstance(name, str) else name
+
+    async def read(self, name, error=False):
+        return await self.apb.read(self.offset(name), error_expected=error)
+
+    async def write(self, name, value, strb=-1, error=False):
+        await self.apb.write(self.offset(name), value, strb=strb, error_expected=error)
+
+
+# =============================================================================
+# Input stream
+# =============================================================================
+class InputAgent(uvm_component):
+    """Sends input beats back to back and records every accepted one."""
+
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.counter = ConfigDB().get(self, "", "COUNTER")
+        self.accepted = []
+        self.errors = []
+
+    def start(self):
+        dut = self.dut
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk, dut.aresetn,
+                                      reset_active_level=False)
+
+    def send(self, beats):
+        for in_beat in beats:
+            self.source.send_nowait(AxiStreamFrame(in_beat.to_bytes()))
+
+    async def wait_sent(self):
+        await self.source.wait()
+
+    async def run_phase(self):
+        dut = self.dut
+        lanes = ConfigDB().get(self, "", "LANES")
+        previous_reset = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            reset = int(dut.aresetn.value)
+            ready = int(dut.s_axis_tready.value)
+            # tready is low in reset and in the first cycle after its release
+            expected_ready = 1 if (reset and previous_reset) else 0
+            if ready != expected_ready and len(self.errors) < MAX_REPORTED:
+                self.errors.append(f"cycle {self.counter.count}: s_axis_tready {ready}, expected {expected_ready}")
+            previous_reset = reset
+            if reset and ready and int(dut.s_axis_tvalid.value):
+                word = int(dut.s_axis_tdata.value)
+                self.accepted.append((self.counter.count, beat.InputBeat.unpack(word, lanes)))
+
+
+# =============================================================================
+# Output stream
+# =============================================================================
+@dataclass
+class OutputBeat:
+    cycle: int
+    llr_beat: object
+
+
+class OutputAgent(uvm_component):
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.counter = ConfigDB().get(self, "", "COUNTER")
+        self.lanes = ConfigDB().get(self, "", "LANES")
+        self.received = []
+        self.errors = []
+        self.stalled_cycles = 0
+
+    def start(self, pattern=None):
+        dut = self.dut
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.aresetn,
+                                  reset_active_level=False)
+        self.sink.set_pause_generator(pattern or always_ready())
+        cocotb.start_soon(self._drain())
+
+    def set_pattern(self, pattern):
+        self.sink.set_pause_generator(pattern)
+
+    async def _drain(self):
+        while True:
+            await self.sink.recv()
+
+    def error(self, text):
+        if len(self.errors) < MAX_REPORTED:
+            self.errors.append(text)
+
+    async def run_phase(self):
+        dut = self.dut
+        held = None
+        previous_reset = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            reset = int(dut.aresetn.value)
+            valid = int(dut.m_axis_tvalid.value)
+            ready = int(dut.m_axis_tready.value)
+            if not reset:
+                if valid:
+                    self.error(f"cycle {self.counter.count}: m_axis_tvalid high in reset")
+                # a datapath reset starts a new output segment
+                if previous_reset:
+                    self.received.append(None)
+                previous_reset = reset
+                held = None
+                continue
+            previous_reset = reset
+            if valid:
+                current = (int(dut.m_axis_tdata.value), int(dut.m_axis_tuser.value), int(dut.m_axis_tlast.value))
+                if held is not None and current != held:
+                    self.error(f"cycle {self.counter.count}: m_axis changed while stalled")
+                if ready:
+                    self.received.append(OutputBeat(self.counter.count,
+                                                    beat.LlrBeat.unpack(*current, lanes=self.lanes)))
+                    held = None
+                else:
+                    held = current
+                    self.stalled_cycles += 1
+            elif held is not None:
+                self.error(f"cycle {self.counter.count}: m_axis_tvalid fell while stalled")
+                held = None
+
+
+# =============================================================================
+# Scoreboard
+# =============================================================================
+@dataclass
+class Marker:
+    """A change applied between two accepted input beats."""
+
+    kind: str
+    beats_before: int
+    value: object = None
+
+
+class Scoreboard(uvm_component):
+    """Runs the chain over the accepted beats and checks the output stream."""
+
+    def build_phase(self):
+        self.input = ConfigDB().get(self, "", "INPUT")
+        self.output = ConfigDB().get(self, "", "OUTPUT")
+        self.test = ConfigDB().get(self, "", "TEST")
+        self.markers = []
+        self.chain = None
+        self.result = None
+
+    def mark(self, kind, value=None):
+        self.markers.append(Marker(kind, len(self.input.accepted), value))
+
+    def run_model(self):
+        test = self.test
+        chain = Chain(test.lanes, test.initial_settings, replace(test.initial_controls),
+                      lof_delay_beats=test.lof_delay_beats, keep_trace=True)
+        markers = sorted(self.markers, key=lambda item: item.beats_before)
+        index = 0
+        for position, (_, in_beat) in enumerate(self.input.accepted):
+            while index < len(markers) and markers[index].beats_before <= position:
+                self.apply(chain, markers[index])
+                index += 1
+            chain.step(in_beat)
+        while index < len(markers):
+            self.apply(chain, markers[index])
+            index += 1
+        self.chain = chain
+        return chain
+
+    def apply(self, chain, marker):
+        if marker.kind == "aresetn":
+            chain.reset()
+        elif marker.kind == "presetn":
+            chain.reset_registers()
+        elif marker.kind == "controls":
+            chain.set_controls(marker.value)
+        elif marker.kind == "commit":
+            marker.value["errors"] = chain.commit(marker.value["settings"])
+        elif marker.kind == "tap":
+            chain.write_tap(*marker.value)
+        else:
+            raise ValueError(f"unknown marker {marker.kind}")
+
+    def check_phase(self):
+        errors = list(self.input.errors) + list(self.output.errors)
+        if self.test.compare_output:
+            chain = self.run_model()
+            segments = chain.segments()
+            got_segments = [[]]
+            for item in self.output.received:
+                if item is None:
+                    got_segments.append([])
+                else:
+                    got_segments[-1].append(item.llr_beat)
+            # a reset before any output leaves an empty segment on both sides
+            total = Comparison()
+            if len(got_segments) > len(segments):
+                errors.append(f"{len(got_segments)} output segments between resets, model {len(segments)}")
+            for number, got in enumerate(got_segments):
+                if number >= len(segments):
+                    break
+                part = compare_streams(got, segments[number], self.test.backpressure)
+                total.superframes += part.superframes
+                total.beats += part.beats
+                total.discards += part.discards
+                total.skipped += part.skipped
+                total.llr_mismatches += part.llr_mismatches
+                total.errors += [f"segment {number}: {text}" for text in part.errors]
+            self.result = total
+            errors += total.errors
+            counted = sum(len(segment) for segment in segments)
+            self.logger.info(f"model: {len(self.input.accepted)} input beats, {counted} superframes; "
+                             f"compared {total.superframes} superframes and {total.beats} beats, "
+                             f"{total.discards} cut, {total.skipped} skipped, "
+                             f"{total.llr_mismatches} LLRs differ")
+            if self.result.superframes < self.test.min_superframes:
+                errors.append(f"only {self.result.superframes} superframes compared, "
+                              f"{self.test.min_superframes} needed")
+        for text in errors[:MAX_REPORTED]:
+            self.logger.error(text)
+        assert not errors, f"{len(errors)} errors"
+
+
+# =============================================================================
+# Environment and base test
+# =============================================================================
+class RxEnv(uvm_env):
+    def build_phase(self):
+        self.counter = CycleCounter("counter", self)
+        ConfigDB().set(None, "*", "COUNTER", self.counter)
+        self.registers = RegisterAgent("registers", self)
+        self.input = InputAgent("input", self)
+        self.output = OutputAgent("output", self)
+        ConfigDB().set(None, "*", "INPUT", self.input)
+        ConfigDB().set(None, "*", "OUTPUT", self.output)
+        self.scoreboard = Scoreboard("scoreboard", self)
+
+
+class RxBaseTest(uvm_test):
+    """Clock, resets, register helpers and the channel feed of every top-level test."""
+
+    seed = 1
+    max_cycles = 200_000
+    compare_output = True
+    min_superframes = 1
+    backpressure = False
+    lof_delay_beats = 3
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.lanes = len(self.dut.s_axis_tdata) // 64
+        self.rng = np.random.default_rng(self.seed)
+        self.initial_settings = beat.Settings().with_recip()
+        self.initial_controls = Controls()
+        self.live_controls = replace(self.initial_controls)
+        ConfigDB().set(None, "*", "DUT", self.dut)
+        ConfigDB().set(None, "*", "LANES", self.lanes)
+        ConfigDB().set(None, "*", "MAX_CYCLES", self.max_cycles)
+        ConfigDB().set(None, "*", "TEST", self)
+        self.env = RxEnv("env", self)
+
+    # -------------------------------------------------------------------------
+    # Clock and resets
+    # -------------------------------------------------------------------------
+    async def start(self, pattern=None):
+        dut = self.dut
+        dut.aresetn.value = 0
+        dut.presetn.value = 0
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tdata.value = 0
+        dut.m_axis_tready.value = 0
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self.env.registers.start()
+        self.env.input.start()
+        self.env.output.start(pattern)
+        await self.cycles(RESET_CYCLES)
+        dut.aresetn.value = 1
+        dut.presetn.value = 1
+        await self.cycles(2)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def reset_datapath(self, cycles=RESET_CYCLES):
+        self.env.scoreboard.mark("aresetn")
+        self.dut.aresetn.value = 0
+        await self.cycles(cycles)
+        self.dut.aresetn.value = 1
+
+    async def reset_registers(self, cycles=RESET_CYCLES):
+        self.env.scoreboard.mark("presetn")
+        self.dut.presetn.value = 0
+        await self.cycles(cycles)
+        self.dut.presetn.value = 1
+
+    # -------------------------------------------------------------------------
+    # Stream helpers
+    # -------------------------------------------------------------------------
+    def send(self, beats):
+        self.env.input.send(beats)
+
+    async def drain_input(self):
+        """Wait until every queued beat is accepted and the front units are empty."""
+        await self.env.input.wait_sent()
+        await self.cycles(DRAIN_CYCLES)
+
+    async def run_until_sent(self, extra_cycles=0):
+        await self.env.input.wait_sent()
+        await self.cycles(extra_cycles)
+
+    # -------------------------------------------------------------------------
+    # Register helpers
+    # -------------------------------------------------------------------------
+    async def read(self, name, error=False):
+        return await self.env.registers.read(name, error)
+
+    async def write(self, name, value, strb=-1, error=False):
+        await self.env.registers.write(name, value, strb, error)
+
+    async def apply_controls(self, controls):
+        """Write every live control while the input is idle and tell the model."""
+        await self.drain_input()
+        await self.write("COND_CTRL", regs.cond_word(controls.cond))
+        await self.write("TIM_STEP", controls.tim_step)
+        sync_word = controls.sync.enable | (controls.sync.confirm << 8) | (controls.sync.miss_limit << 16)
+        await self.write("SYNC_CTRL", sync_word)
+        await self.write("SYNC_THRESHOLD", controls.sync.threshold)
+        await self.write("FREQ_STEP", controls.freq_step & 0xFFFF)
+        await self.write("N0_DEFAULT", controls.n0_default)
+        self.live_controls = replace(controls)
+        self.env.scoreboard.mark("controls", replace(controls))
+        await self.cycles(4)
+
+    async def commit(self, settings, wait_cycles=DRAIN_CYCLES):
+        """Write a set and commit it while the input is idle; the model checks it too."""
+        await self.drain_input()
+        await self.write("CFG_FRAME", regs.frame_word(settings))
+        await self.write("CFG_MODE", regs.mode_word(settings))
+        await self.write("CFG_PN_VAR", settings.pn_var)
+        record = {"settings": settings}
+        self.env.scoreboard.mark("commit", record)
+        await self.write("COMMIT", 1)
+        await self.cycles(wait_cycles)
+        return record
+
+    async def write_tap(self, output, source, tap, real, imag):
+        await self.drain_input()
+        await self.write("TAP_INDEX", (output << 5) | (source << 4) | tap)
+        await self.write("TAP_DATA", (real & 0xFFFF) | ((imag & 0xFFFF) << 16))
+        self.env.scoreboard.mark("tap", (output, source, tap, real, imag))
+        await self.cycles(4)
+
+
+def default_controls(**changes):
+    controls = Controls(cond=CondControls(), sync=SyncControls())
+    return replace(controls, **changes)
+
+
+# =============================================================================
+# Traffic
+# =============================================================================
+class TrafficTest(RxBaseTest):
+    """Commits a frame before any input, then streams a channel into the block.
+
+    The channel uses a timing offset of 15/16 symbol, which puts the earlier
+    half of every T/2 pair on a symbol centre, and the equalizer keeps its
+    centre spike, so the block locks without adaptation.
+    """
+
+    frame = beat.Settings(p=16, m=64, k=2)
+    symbols = 14_000
+    snr_db = 24.0
+    ready_fraction = 0.98
+    backpressure = True
+    min_superframes = 2
+    drain_cycles = 1500
+
+    def channel_config(self):
+        return channel.ChannelConfig(
+            fmt=self.frame.format, p=self.frame.p, m=self.frame.m, symbols=self.symbols,
+            frame_offset=int(self.rng.integers(0, self.frame.length)), seed=self.seed,
+            snr_db=self.snr_db, timing_offset=15.0 / 16.0, lanes=self.lanes,
+        )
+
+    def ready_pattern(self):
+        if self.ready_fraction >= 1.0:
+            return always_ready()
+        return random_ready(self.seed + 1000, self.ready_fraction)
+
+    async def begin(self, controls=None):
+        await self.start(self.ready_pattern())
+        await self.cycles(300)
+        if controls is not None:
+            await self.apply_controls(controls)
+        record = await self.commit(self.frame, wait_cycles=300)
+        return record
+
+    async def stream(self, beats, drain=True):
+        self.send(beats)
+        await self.env.input.wait_sent()
+        if drain:
+            await self.cycles(self.drain_cycles)

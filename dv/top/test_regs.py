@@ -1,0 +1,458 @@
+# =============================================================================
+# test_regs.py : register map, errors, interrupts and the commit check
+# =============================================================================
+import cocotb
+import pyuvm
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from top.rx_env import RxBaseTest
+from pkdmodel import beat, regs
+
+ENGINE_CYCLES = 300
+UNMAPPED = (0x004, 0x008, 0x00C, 0x028, 0x02C, 0x058, 0x05C, 0x064, 0x07C, 0x088, 0x0A4, 0x0BC,
+            0x0D8, 0x0FC, 0x100, 0x400, 0xFFC)
+
+
+def tap_index(number):
+    """TAP_INDEX of tap number (o·2 + i)·15 + k: k in bits 3:0, i in 4, o in 5."""
+    output, rest = divmod(number, 30)
+    source, tap = divmod(rest, 15)
+    return (output << 5) | (source << 4) | tap
+
+
+class RegisterTest(RxBaseTest):
+    compare_output = False
+    max_cycles = 60_000
+
+    async def settle(self):
+        # the release of aresetn starts the gain engine on bank 0, which holds commits
+        await self.cycles(ENGINE_CYCLES)
+
+    async def expect(self, name, value, mask=0xFFFFFFFF):
+        got = await self.read(name)
+        assert got & mask == value & mask, f"{name}: read {got:#010x}, expected {value & mask:#010x}"
+        return got
+
+    async def wait_commit_done(self, limit=2000):
+        for _ in range(limit // 3):
+            if not (await self.read("COMMIT_STATUS")) & regs.STATUS_PENDING:
+                return
+        raise AssertionError("COMMIT_STATUS.PENDING stayed high")
+
+    def active_words(self, settings):
+        return {
+            "ACTIVE_FRAME": regs.frame_word(settings),
+            "ACTIVE_MODE": regs.mode_word(settings),
+            "ACTIVE_PN_VAR": settings.pn_var,
+            "ACTIVE_RECIP_P": settings.with_recip().recip_p,
+        }
+
+    async def irq_level(self):
+        await RisingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+        await ReadOnly()
+        level = int(self.dut.irq.value)
+        await RisingEdge(self.dut.clk)
+        return level
+
+    async def program(self, settings):
+        await self.write("CFG_FRAME", regs.frame_word(settings))
+        await self.write("CFG_MODE", regs.mode_word(settings))
+        await self.write("CFG_PN_VAR", settings.pn_var)
+
+
+# =============================================================================
+# Reset values and access types
+# =============================================================================
+@pyuvm.test()
+class RegisterResetValues(RegisterTest):
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        for register in regs.register_map(self.lanes).values():
+            if register.reset is None:
+                continue
+            await self.expect(register.name, register.reset)
+        # TAP_DATA reads the centre-spike bank through TAP_INDEX
+        for number in range(60):
+            index = tap_index(number)
+            await self.write("TAP_INDEX", index)
+            spike = number in (7, 52)
+            await self.expect("TAP_DATA", 16384 if spike else 0)
+        self.drop_objection()
+
+
+@pyuvm.test()
+class RegisterReadWrite(RegisterTest):
+    seed = 11
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        writable = [register for register in regs.register_map(self.lanes).values()
+                    if register.access == regs.RW and register.name not in ("TAP_INDEX", "TAP_DATA")]
+        for _ in range(4):
+            for register in writable:
+                value = int(self.rng.integers(0, 2**32))
+                await self.write(register.name, value)
+                await self.expect(register.name, value & register.mask)
+        for index in (0, 1, 17, 33, 59):
+            await self.write("TAP_INDEX", index)
+            await self.expect("TAP_INDEX", index)
+        # back to the reset values so the datapath controls are sane again
+        for register in writable:
+            await self.write(register.name, register.reset)
+        self.drop_objection()
+
+
+@pyuvm.test()
+class RegisterErrors(RegisterTest):
+    seed = 12
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        table = regs.register_map(self.lanes)
+
+        # writes to read-only registers fail and change nothing
+        for register in table.values():
+            if register.access != regs.RO:
+                continue
+            before = await self.read(register.name)
+            await self.write(register.name, 0xFFFFFFFF ^ before, error=True)
+            await self.expect(register.name, before)
+
+        # unmapped and misaligned addresses fail both ways
+        for offset in UNMAPPED:
+            await self.read(offset, error=True)
+            await self.write(offset, 0x5A5A5A5A, error=True)
+        for offset in (0x011, 0x042, 0x083, 0x075):
+            await self.read(offset, error=True)
+            await self.write(offset, 0x1, error=True)
+
+        # partial strobes fail and leave the register alone
+        for strobe in (0x0, 0x1, 0x3, 0x7, 0xE, 0x8):
+            await self.write("N0_DEFAULT", 0x123456)
+            await self.write("N0_DEFAULT", 0x0ABCDE, strb=strobe, error=True)
+            await self.expect("N0_DEFAULT", 0x123456)
+        await self.write("N0_DEFAULT", table["N0_DEFAULT"].reset)
+
+        # an index with tap field 15 fails and keeps the old index
+        await self.write("TAP_INDEX", 21)
+        for index in (15, 31, 47, 63):
+            await self.write("TAP_INDEX", index, error=True)
+            await self.expect("TAP_INDEX", 21)
+
+        # write-only registers read as zero, reserved ones ignore writes without an error
+        for name in ("COMMIT", "TAP_CTRL", "COUNTER_CLEAR"):
+            await self.expect(name, 0)
+        for register in table.values():
+            if register.access == regs.RSV:
+                await self.write(register.name, 0xFFFFFFFF)
+                await self.expect(register.name, 0)
+
+        # IRQ bits 4 to 6 are reserved in both registers
+        await self.write("IRQ_ENABLE", 0x7F)
+        await self.expect("IRQ_ENABLE", 0x0F)
+        await self.write("IRQ_ENABLE", 0)
+        self.drop_objection()
+
+
+@pyuvm.test()
+class RegisterApbTiming(RegisterTest):
+    """One wait state on every transfer, watched on the pins."""
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        dut = self.dut
+        observed = []
+
+        async def watch():
+            while True:
+                await RisingEdge(dut.clk)
+                await ReadOnly()
+                if int(dut.psel.value) and int(dut.penable.value):
+                    observed.append(int(dut.pready.value))
+                if not int(dut.pready.value) and int(dut.prdata.value):
+                    observed.append("prdata")
+
+        task = cocotb.start_soon(watch())
+        for name in ("CFG_FRAME", "TIM_STEP", "BUILD", "IRQ_STATUS"):
+            await self.read(name)
+        await self.write("FREQ_STEP", 0x1234)
+        await self.write("FREQ_STEP", 0)
+        task.cancel()
+        # each access phase shows pready low then high
+        assert observed == [0, 1] * 6, f"access phases {observed}"
+        self.drop_objection()
+
+
+# =============================================================================
+# Commit check, W1C status and counters
+# =============================================================================
+@pyuvm.test()
+class CommitRefusedAndW1C(RegisterTest):
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        active = beat.Settings().with_recip()
+
+        await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_REFUSED)
+        assert await self.irq_level() == 0
+        bad = active.replace(p=8)
+        await self.program(bad)
+        await self.write("COMMIT", 1)
+        await self.wait_commit_done()
+        await self.expect("COMMIT_ERROR", regs.commit_errors(bad.with_recip(), active, self.lanes))
+        await self.expect("IRQ_STATUS", regs.IRQ_COMMIT_REFUSED, 0xF)
+        await self.expect("COMMIT_REFUSE_COUNT", 1)
+        await self.expect("COMMIT_ACCEPT_COUNT", 0)
+        for name, value in self.active_words(active).items():
+            await self.expect(name, value)
+        assert await self.irq_level() == 1, "irq low with COMMIT_REFUSED set and enabled"
+
+        # disabling masks irq, and a write of 0 leaves the status bit
+        await self.write("IRQ_ENABLE", 0)
+        assert await self.irq_level() == 0
+        await self.write("IRQ_STATUS", 0)
+        await self.expect("IRQ_STATUS", regs.IRQ_COMMIT_REFUSED, 0xF)
+        await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_REFUSED)
+        assert await self.irq_level() == 1
+
+        # W1C clears the bit and irq falls
+        await self.write("IRQ_STATUS", regs.IRQ_COMMIT_REFUSED)
+        await self.expect("IRQ_STATUS", 0, 0xF)
+        assert await self.irq_level() == 0
+
+        # a second refusal counts again, then the counter clear
+        await self.write("COMMIT", 1)
+        await self.wait_commit_done()
+        await self.expect("COMMIT_REFUSE_COUNT", 2)
+        await self.write("COUNTER_CLEAR", 1 << 3)
+        await self.expect("COMMIT_REFUSE_COUNT", 0)
+        self.drop_objection()
+
+
+def random_settings(rng, valid_bias=0.85):
+    """A set with each field in range or, now and then, just outside it."""
+    def pick(low, high, outside):
+        if rng.random() < valid_bias:
+            return int(rng.integers(low, high + 1))
+        return int(rng.choice(outside))
+
+    p = pick(16, 256, [0, 8, 15, 257, 300, 511])
+    # M from a legal length most of the time, so that L is rarely the only fault
+    length = int(rng.integers(1024, 32769))
+    m = -(-length // max(p, 1)) if rng.random() < 0.85 else int(rng.integers(0, 4096))
+    while m * max(p, 1) > 32768 and rng.random() < 0.85:
+        m -= 1
+    return beat.Settings(
+        format=int(rng.integers(0, 4)),
+        p=p,
+        m=min(m, 4095),
+        k=pick(1, 4, [0, 5, 7]),
+        em_iter=int(rng.integers(0, 4)),
+        em_cand=pick(0, 2, [3]),
+        ma_len=pick(1, 31, [0]),
+        eq_taps=(int(rng.choice([3, 5, 7, 9, 11, 13, 15])) if rng.random() < valid_bias
+                 else int(rng.choice([0, 1, 2, 4, 8, 14]))),
+        pn_var=int(rng.integers(0, 2**24)),
+    )
+
+
+@pyuvm.test()
+class CommitCheckRandom(RegisterTest):
+    """Random sets against the check, accepted ones flipping at once before lock."""
+
+    seed = 13
+    max_cycles = 150_000
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        active = beat.Settings().with_recip()
+        accepted = refused = 0
+        await self.write("IRQ_ENABLE", 0)
+        for trial in range(40):
+            settings = random_settings(self.rng).with_recip()
+            expected = regs.commit_errors(settings, active, self.lanes)
+            epoch_before = (await self.read("COMMIT_STATUS") >> 4) & 1
+            await self.program(settings)
+            await self.write("COMMIT", 1)
+            await self.wait_commit_done()
+            status = await self.read("COMMIT_STATUS")
+            if expected:
+                refused += 1
+                await self.expect("COMMIT_ERROR", expected)
+                assert (status >> 4) & 1 == epoch_before, f"trial {trial}: epoch moved on a refused set"
+            else:
+                accepted += 1
+                active = settings
+                await self.expect("COMMIT_ERROR", 0)
+                assert (status >> 4) & 1 != epoch_before, f"trial {trial}: epoch did not flip"
+            for name, value in self.active_words(active).items():
+                await self.expect(name, value)
+            await self.expect("COMMIT_ACCEPT_COUNT", accepted)
+            await self.expect("COMMIT_REFUSE_COUNT", refused)
+            await self.cycles(ENGINE_CYCLES)
+        self.logger.info(f"{accepted} sets accepted and {refused} refused")
+        assert accepted >= 5 and refused >= 5
+        self.drop_objection()
+
+
+@pyuvm.test()
+class CommitCapacityEdges(RegisterTest):
+    """The store capacity rule at its edge, with the transition bound from the active set."""
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        largest = regs.largest_span(self.lanes)
+        active = beat.Settings().with_recip()
+        cases = [
+            beat.Settings(p=256, m=32, k=4),
+            beat.Settings(p=229, m=64, k=4),
+            beat.Settings(p=largest // 4, m=64, k=4),
+            beat.Settings(p=largest // 4 + 1, m=64, k=4),
+            beat.Settings(p=256, m=128, k=4),
+            beat.Settings(p=16, m=64, k=1),
+            beat.Settings(p=256, m=4, k=1),
+            beat.Settings(p=240, m=5, k=2),
+            beat.Settings(p=64, m=15, k=1),
+            beat.Settings(p=64, m=16, k=1),
+            beat.Settings(p=488, m=40, k=1),
+            beat.Settings(p=300, m=8, k=4),
+        ]
+        for settings in cases:
+            settings = settings.with_recip()
+            expected = regs.commit_errors(settings, active, self.lanes)
+            await self.program(settings)
+            await self.write("COMMIT", 1)
+            await self.wait_commit_done()
+            await self.expect("COMMIT_ERROR", expected)
+            if not expected:
+                active = settings
+            for name, value in self.active_words(active).items():
+                await self.expect(name, value)
+            await self.cycles(ENGINE_CYCLES)
+        self.drop_objection()
+
+
+class PinWatch:
+    """Stamps the first access cycle of writes to one offset and the rises of irq."""
+
+    def __init__(self, test, offset):
+        self.test = test
+        self.offset = offset
+        self.writes = []
+        self.irq_rises = []
+
+    async def run(self):
+        dut = self.test.dut
+        previous_irq = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            count = self.test.env.counter.count
+            if (int(dut.psel.value) and int(dut.penable.value) and not int(dut.pready.value)
+                    and int(dut.pwrite.value) and int(dut.paddr.value) == self.offset):
+                if not self.writes or self.writes[-1] != count - 1:
+                    self.writes.append(count)
+            level = int(dut.irq.value)
+            if level and not previous_irq:
+                self.irq_rises.append(count)
+            previous_irq = level
+
+
+# commit write in cycle a: bank and commit_pending in a + 29, epoch_flip in a + 30,
+# IRQ_STATUS in a + 31 and irq in a + 32
+FLIP_IRQ_DELAY = 32
+# a refused set: COMMIT_ERROR in a + 29, IRQ_STATUS in a + 30 and irq in a + 31
+REFUSE_IRQ_DELAY = 31
+
+
+@pyuvm.test()
+class CommitFlipBeforeLock(RegisterTest):
+    """Before lock the flip follows the check at once, on a fixed cycle count."""
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        watch = PinWatch(self, self.env.registers.offset("COMMIT"))
+        cocotb.start_soon(watch.run())
+
+        # accepted set, seen through EPOCH_FLIP
+        await self.write("IRQ_ENABLE", regs.IRQ_EPOCH_FLIP)
+        settings = beat.Settings(p=64, m=32, k=3, format=1).with_recip()
+        await self.program(settings)
+        await self.write("COMMIT", 1)
+        await self.cycles(80)
+        assert len(watch.writes) == 1 and len(watch.irq_rises) == 1, (watch.writes, watch.irq_rises)
+        delay = watch.irq_rises[0] - watch.writes[0]
+        self.logger.info(f"accepted commit: irq {delay} cycles after the first access cycle")
+        assert delay == FLIP_IRQ_DELAY, f"irq {delay} cycles after the commit write, expected {FLIP_IRQ_DELAY}"
+        status = await self.read("COMMIT_STATUS")
+        assert status & 0x7 == 0, f"COMMIT_STATUS {status:#x} still pending after the flip"
+        assert (status >> 4) & 1 == 1
+        await self.expect("IRQ_STATUS", regs.IRQ_EPOCH_FLIP, 0xF)
+        for name, value in self.active_words(settings).items():
+            await self.expect(name, value)
+        await self.write("IRQ_STATUS", 0xF)
+
+        # refused set, seen through COMMIT_REFUSED
+        await self.cycles(ENGINE_CYCLES)
+        await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_REFUSED)
+        await self.program(settings.replace(ma_len=0))
+        await self.write("COMMIT", 1)
+        await self.cycles(80)
+        assert len(watch.writes) == 2 and len(watch.irq_rises) == 2, (watch.writes, watch.irq_rises)
+        delay = watch.irq_rises[1] - watch.writes[1]
+        self.logger.info(f"refused commit: irq {delay} cycles after the first access cycle")
+        assert delay == REFUSE_IRQ_DELAY, f"irq {delay} cycles after the commit write, expected {REFUSE_IRQ_DELAY}"
+        await self.expect("COMMIT_ERROR", regs.ERR_MA_LEN_RANGE)
+
+        # programmed registers written after a request do not reach the active bank
+        await self.program(beat.Settings(p=100, m=20))
+        await self.cycles(ENGINE_CYCLES)
+        for name, value in self.active_words(settings).items():
+            await self.expect(name, value)
+        self.drop_objection()
+
+
+@pyuvm.test()
+class TapWindowAccess(RegisterTest):
+    """Tap writes and bank requests through the window, read back by index."""
+
+    seed = 14
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        written = {}
+        for number in self.rng.permutation(60)[:24]:
+            index = tap_index(int(number))
+            real, imag = (int(value) for value in self.rng.integers(-32768, 32768, 2))
+            await self.write("TAP_INDEX", index)
+            await self.write("TAP_DATA", (real & 0xFFFF) | ((imag & 0xFFFF) << 16))
+            written[index] = (real & 0xFFFF) | ((imag & 0xFFFF) << 16)
+        for index, word in written.items():
+            await self.write("TAP_INDEX", index)
+            await self.expect("TAP_DATA", word)
+        await self.write("TAP_CTRL", regs.TAP_CTRL_BANK_RESET)
+        await self.cycles(4)
+        centre = (tap_index(7), tap_index(52))
+        for number in range(60):
+            index = tap_index(number)
+            await self.write("TAP_INDEX", index)
+            await self.expect("TAP_DATA", 16384 if index in centre else 0)
+        self.drop_objection()

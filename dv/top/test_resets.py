@@ -1,0 +1,140 @@
+# =============================================================================
+# test_resets.py : each reset alone in mid-traffic
+# =============================================================================
+import cocotb
+import pyuvm
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from top.rx_env import RESET_CYCLES, TrafficTest, default_controls
+from pkdmodel import channel, regs
+
+
+class ResetTest(TrafficTest):
+    symbols = 34_000
+    min_superframes = 3
+
+    def channel_config(self):
+        config = super().channel_config()
+        config.frame_offset = 0
+        return config
+
+    async def watch_pready(self, errors):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.presetn.value) and int(dut.pready.value):
+                errors.append(f"cycle {self.env.counter.count}: pready high while presetn is low")
+
+    async def status_in_reset(self, errors):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.aresetn.value) and int(dut.m_axis_tvalid.value):
+                errors.append(f"cycle {self.env.counter.count}: m_axis_tvalid high in aresetn")
+
+
+# =============================================================================
+# Datapath reset
+# =============================================================================
+@pyuvm.test()
+class DatapathResetMidTraffic(ResetTest):
+    """aresetn alone while beats stream in, with an APB read and a beat in the first cycle after."""
+
+    seed = 201
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin(default_controls())
+        await self.write("N0_DEFAULT", 10436)
+        await self.write("CFG_FRAME", 0x00400040)
+        output = channel.generate(self.channel_config())
+        beats = output.beats
+        self.send(beats)
+
+        # wait for lock and some output, then reset the datapath in mid-stream
+        while len(self.env.output.received) < 200:
+            await RisingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+        self.env.scoreboard.mark("aresetn")
+        self.dut.aresetn.value = 0
+        await self.cycles(2)
+        status = await self.read("SYNC_STATUS")
+        assert status == 0, f"SYNC_STATUS {status:#x} in aresetn"
+        await self.cycles(RESET_CYCLES - 1)
+
+        # queue a read one cycle early so its setup phase is the first cycle after release
+        read_task = cocotb.start_soon(self.read("CFG_FRAME"))
+        await RisingEdge(self.dut.clk)
+        self.dut.aresetn.value = 1
+        await ReadOnly()
+        release = self.env.counter.count
+        value = await read_task
+        assert value == 0x00400040, f"CFG_FRAME {value:#x} after aresetn"
+        assert await self.read("N0_DEFAULT") == 10436
+
+        await self.env.input.wait_sent()
+        await self.cycles(self.drain_cycles)
+
+        # samples are stamped with the edge before them, so the second cycle after the release is release + 1
+        after = [cycle for cycle, _ in self.env.input.accepted if cycle >= release]
+        assert after and after[0] == release + 1, f"first beat at {after[:1]}, release at {release}"
+        state = await self.read("SYNC_STATUS")
+        assert state & 0x3 == 2 and (state >> 16) & 0x7 == 0, f"SYNC_STATUS {state:#x} after relock"
+        self.drop_objection()
+
+
+# =============================================================================
+# Register reset
+# =============================================================================
+@pyuvm.test()
+class RegisterResetMidTraffic(ResetTest):
+    """presetn alone while locked: registers return to reset, the datapath and its output go on."""
+
+    seed = 202
+
+    async def run_phase(self):
+        self.raise_objection()
+        errors = []
+        cocotb.start_soon(self.watch_pready(errors))
+        await self.begin(default_controls())
+        await self.write("IRQ_ENABLE", 0xF)
+        await self.write("CFG_MODE", 0x0F1F3373)
+        await self.write("TAP_INDEX", 33)
+        output = channel.generate(self.channel_config())
+        self.send(output.beats)
+
+        while len(self.env.output.received) < 200:
+            await RisingEdge(self.dut.clk)
+        before = await self.read("SYNC_STATUS")
+        assert before & 0x3 == 2, f"not locked before presetn, SYNC_STATUS {before:#x}"
+
+        await RisingEdge(self.dut.clk)
+        self.env.scoreboard.mark("presetn")
+        self.dut.presetn.value = 0
+        await self.cycles(RESET_CYCLES - 1)
+        read_task = cocotb.start_soon(self.read("CFG_MODE"))
+        await RisingEdge(self.dut.clk)
+        self.dut.presetn.value = 1
+        value = await read_task
+        assert value == regs.CFG_MODE_RESET, f"CFG_MODE {value:#x} after presetn"
+
+        table = regs.register_map(self.lanes)
+        for name in ("IRQ_ENABLE", "IRQ_STATUS", "TAP_INDEX", "CFG_FRAME", "COND_CTRL", "TIM_STEP",
+                     "LOF_COUNT", "COMMIT_ACCEPT_COUNT", "COMMIT_ERROR"):
+            got = await self.read(name)
+            assert got == table[name].reset, f"{name} {got:#x} after presetn"
+        # the epoch is datapath state and stays at the bank of the frame commit
+        status = await self.read("COMMIT_STATUS")
+        assert status & 0x7 == 0 and (status >> 4) & 1 == 1, f"COMMIT_STATUS {status:#x} after presetn"
+        # the datapath keeps its active settings and its lock
+        active = await self.read("ACTIVE_FRAME")
+        assert active == regs.frame_word(self.frame), f"ACTIVE_FRAME {active:#x} after presetn"
+        after = await self.read("SYNC_STATUS")
+        assert after == before, f"SYNC_STATUS {after:#x} after presetn, {before:#x} before"
+
+        await self.env.input.wait_sent()
+        await self.cycles(self.drain_cycles)
+        assert not errors, errors[:4]
+        self.drop_objection()
