@@ -1,0 +1,261 @@
+Prior and EM
+------------
+
+pkd_em estimates the carrier phase of every symbol of a row on its own. Each
+lane of each polarization forms the Gaussian phase prior of its symbol from the
+Kalman record of the symbol's block and then refines it with up to three
+expectation-maximization (EM) iterations, following the paper "Two-Stage
+Pilot-Aided Carrier Phase Estimation", section "Processing Stage 2: Estimation
+of Information Symbol Phases". All 2·LANES symbols of a row are processed in
+parallel, a row enters every cycle if one is offered, and the latency is fixed.
+The row, its tag and the head record's REC_LLR_SCALE leave unchanged beside the
+phases.
+
+Algorithm
+~~~~~~~~~
+
+A symbol is modelled as y = x·e^(jθ) + w, where x is the transmitted point and
+w is circular Gaussian noise of variance N0. The smoother gives θ a Gaussian
+prior with mean μn and variance σn² for the symbol n positions after its
+block's pilot, as the specification's Kalman record section gives it:
+
+* μn = m_K + Jn·Δ, with Jn = J0 + n·J1,
+* σn² = R·an, with an = V0 + n·V1 − Jn²·V2 and R = N0/(2·Es), Es = 512².
+
+EM alternates two steps from θ = μn. Both are applied to the derotated sample
+u = y·e^(−jθ).
+
+The E-step finds the posterior of x given θ. With equiprobable points the
+posterior weight of a point is proportional to exp(−\|u − x\|²/N0). For a square
+constellation \|u − x\|² splits into an I and a Q term, so the posterior is a
+product of an I factor and a Q factor and each axis is handled alone. Only the
+nearest 1, 2 or 3 levels of each axis are kept, which gives 1, 4 or 9
+candidate points. The soft symbol x̄ is the posterior mean over them. Between
+two adjacent levels xj and xj+1, with spacing D and midpoint mj, the
+log-likelihood ratio is
+
+Zj = (\|u − xj\|² − \|u − xj+1\|²)/N0 = 2·D·(u − mj)/N0,
+
+so every weight follows from the ratios of the adjacent pairs inside the
+window.
+
+The M-step maximizes the expected log-posterior
+
+Q(θ) = 2·Re(y·e^(−jθ)·x̄*)/N0 − (θ − μn)²/(2·σn²) + const,
+
+in which \|x\|² has dropped out because it does not depend on θ. Its first
+derivative is 2·Im(u·x̄*)/N0 − (θ − μn)/σn², and its second derivative is
+−2·Re(u·x̄*)/N0 − 1/σn². One Newton step replaces θ by θ − Q′/Q″. Multiplying
+the numerator and the denominator by σn² and using 2·σn²/N0 = an/Es gives the
+normalized step
+
+θ′ = θ + (an·s − (θ − μn)) / (1 + an·r),
+
+with r = Re(u·x̄*)/Es and s = Im(u·x̄*)/Es. Here an is the record's own
+quantity and 1/N0 enters only through the weights, where REC_LLR_SCALE =
+round(2^34/N0) serves as 1/N0. When r is negative the curvature term an·r is
+taken as zero, so the denominator is never below 1 and the step never leaves
+the direction of the gradient. Pilot and training symbols skip the E-step and
+use their known value as x̄.
+
+Position and record
+~~~~~~~~~~~~~~~~~~~
+
+The settings come from cfg_bank1 when TAG_EPOCH is 1 and from cfg_bank0
+otherwise. Lane l of a row holds the symbol at position n′ = TAG_BLOCK_OFS + l
+of block TAG_BLOCK_SEQ. When n′ ≥ CFG_P the symbol belongs to the next block,
+its position is n = n′ − CFG_P and it uses s_rec_next. Otherwise n = n′ and it
+uses s_rec_head. Lane 0 always uses s_rec_head, whose REC_LLR_SCALE leaves as
+m_llr_scale.
+
+A lane holds a known symbol in two cases. When TAG_TRAIN_MASK[l] is set, the
+lane holds training symbol t = (TAG_TRAIN_INDEX + l − f) mod 64, where f is the
+lowest lane set in TAG_TRAIN_MASK, and its code is that of the LFSR of the
+specification's Known symbols section. Otherwise, when TAG_GRID is set and l
+equals TAG_GRID_LANE, the lane holds a pilot whose codes are TAG_GRID_SYM_X and
+TAG_GRID_SYM_Y. The training codes of both polarizations are a constant table
+of 64 entries that is computed at elaboration from the LFSR definition.
+
+Notation
+~~~~~~~~
+
+All values are integers in two's complement. a >> k is an arithmetic shift
+right, which rounds toward minus infinity. sat16(a) limits a to −32,768 to
+32,767. wrap16(a) is a mod 2^16 read as signed. A phase is an unsigned 16-bit
+value modulo 2^16.
+
+Row constants
+~~~~~~~~~~~~~
+
+The format gives m = CFG_FORMAT + 1 bits per axis and L = 2^m levels per axis.
+The levels x0 < x1 < … < xL−1 are the specification's rounded levels with both
+signs, and the nominal spacing D used in the ratios is given below.
+
+==========  ======  ====================================================
+Format      D       Levels xk
+==========  ======  ====================================================
+QPSK        724     ±362
+16-QAM      324     ±162, ±486
+64-QAM      158     ±79, ±237, ±395, ±553
+256-QAM     79      ±39, ±118, ±196, ±275, ±353, ±432, ±510, ±589
+==========  ======  ====================================================
+
+Sample values below carry 3 fractional bits. The midpoints in that scale are
+Mj = 4·(xj + xj+1) for j = 0 to L − 2. For each of the two records of a row
+the unit forms
+
+#. LS = min((REC_LLR_SCALE + 2^7) >> 8, 65535),
+#. K = min((LS·D + 2^5) >> 6, 65535), which is close to 2^20·D/N0,
+#. Kj = Mj·K for every midpoint.
+
+K saturates once REC_LLR_SCALE exceeds about 2^30/D, which is an Es/N0 of
+13.5 dB for QPSK, 17.0 dB for 16-QAM, 20.2 dB for 64-QAM and 23.2 dB for
+256-QAM. Above these the ratios are flatter than exact, although the soft
+symbols there are already close to hard decisions.
+
+Prior
+~~~~~
+
+Each lane forms the following from its record, in this order.
+
+#. J = J0 + n·J1, exact, and Jq = min((J + 2^8) >> 9, 65535), U1.15.
+#. μp = (MEAN_p + ((Jq·DELTA_p + 2^14) >> 15)) mod 2^16 for p = X and Y, with
+   DELTA_p read as signed.
+#. Jsq = min((Jq·Jq + 2^14) >> 15, 65535), U1.15.
+#. V2q = min((V2 + 2^7) >> 8, 65535), U5.11.
+#. an19 = V0 + n·V1 − ((Jsq·V2q + 2^6) >> 7), exact, in units of 2^−19.
+#. a = min(max((an19 + 2^7) >> 8, 0), 32767), which is an in U4.11.
+#. b = (a·41722 + 2^15) >> 16, which is 2·an/π in U4.11 (41722 is
+   round(2^17/π)).
+
+The variance term a shares one value between the polarizations. The factor 2/π
+in b turns the radian numerator into phase units, in which 2^16 is a turn.
+
+Iterations
+~~~~~~~~~~
+
+Three iteration stages are chained on each polarization. Stage k takes θk and
+gives θk+1, with θ1 = μp. Stage k updates θ only when k ≤ CFG_EM_ITER and
+otherwise passes θk through, so CFG_EM_ITER = 0 returns the prior mean. Every
+stage does the steps below with the lane's own a, b, K, Kj, μp and y.
+
+Derotation
+''''''''''
+
+#. d = wrap16(θ − μp).
+#. (c, s) is the output of pkd_sincos with OUT_W = 16 for the phase θ.
+#. uI = (yI·c + yQ·s + 2^11) >> 12 and uQ = (yQ·c − yI·s + 2^11) >> 12, both
+   S12.3 in 16 bits. They cannot overflow.
+
+Soft symbol
+'''''''''''
+
+Each axis is handled alone with u = uI or u = uQ. A known symbol skips these
+steps and takes x̄ = +2896 on an axis whose code bit is 1 and −2896 where it is
+0, with bit 0 of the code for I and bit 1 for Q.
+
+#. The 2L − 1 thresholds in ascending order are 8·x0, M0, 8·x1, M1, … ,
+   8·xL−1. p is the number of thresholds that are ≤ u. The nearest level is
+   i = p >> 1, and t = (p + 1) >> 1 is the number of levels ≤ u.
+#. The window and the reference follow from CFG_EM_CAND as listed below. The
+   reference is always the nearest level i, so every other weight is at most
+   one in exact arithmetic.
+#. Zj = (u·K − Kj) >> 16 for the pairs that the window uses. Zj is
+   64·(log-likelihood of xj+1 − log-likelihood of xj).
+#. Each other candidate ck gets the value tk of the table below, clamped to
+   0 to 1023. A candidate that does not exist gets tk = 1023.
+#. wk = E[tk] from the weight table, U0.15.
+#. δk = x(ck) − xi, an integer.
+#. qs = (δ1·w1 + δ2·w2 + 2^11) >> 12, in units of 1/8.
+#. g = (w1 + w2) >> 7, and v = INV[g] from the normalizer table, U0.15.
+#. x̄ = 8·xi + ((qs·v + 2^14) >> 15), S12.3.
+
+The window, its other candidates c1 and c2 and their values t1 and t2 are
+listed below. With
+CFG_EM_CAND = 2 and QPSK the window has two levels, because QPSK has only two.
+CFG_EM_CAND = 3 acts as 2.
+
+========================  ==============================  ============================
+Window                    Other candidates                Values t
+========================  ==============================  ============================
+1 level                   none                            none
+2 levels                  c1 = the level of {b, b + 1}    t1 = −Zb if c1 > i,
+                          that is not i, with             t1 = Zb if c1 < i
+                          b = min(max(t − 1, 0), L − 2)
+3 levels, 0 < i < L − 1   c1 = i − 1, c2 = i + 1          t1 = Zi−1, t2 = −Zi
+3 levels, i = 0           c1 = 1, c2 = 2                  t1 = −Z0, t2 = −Z0 − Z1
+3 levels, i = L − 1       c1 = L − 2, c2 = L − 3          t1 = ZL−2, t2 = ZL−2 + ZL−3
+========================  ==============================  ============================
+
+CFG_EM_CAND = 0 uses one level, 1 uses two and 2 uses three. A missing
+candidate has w = 0 and δ = 0.
+
+Newton step
+'''''''''''
+
+#. cr = uI·x̄I + uQ·x̄Q and ci = uQ·x̄I − uI·x̄Q, exact.
+#. r = sat16((cr + 2^11) >> 12) and s = sat16((ci + 2^11) >> 12), both
+   S3.12, which are Re(u·x̄*)/Es and Im(u·x̄*)/Es.
+#. Dn = (2^23 + a·max(r, 0) + 2^11) >> 12, U8.11 in 19 bits, at least 2048.
+#. N = b·s − 512·d, exact, in units of 2^−9 phase steps.
+#. {e, R} = pkd_recip(Dn) with IN_W = 19 and OUT_W = 20, so e = floor(log2 Dn)
+   lies between 11 and 18 and R has 15 bits.
+#. Ns = sat16(N >> (e − 2)).
+#. θk+1 = (θk + ((Ns·R + 2^14) >> 15)) mod 2^16.
+
+The output m_phase of lane l and polarization p is θ4 at bit offset
+(p·LANES + l)·16.
+
+Tables
+~~~~~~
+
+The weight table E holds 1,024 entries of 15 bits:
+
+E[t] = floor(2^15·exp(−(t + 0.5)/64) + 0.5),  t = 0 to 1023.
+
+It falls from 32,513 at t = 0 to 1 at t = 709 and is 0 from there on. It is the
+module pkd_em_exp_rom, written by the script dv/tools/gen_em_exp_rom.py, and
+must not be edited by hand.
+
+The normalizer table INV holds 512 entries of 15 bits:
+
+INV[g] = floor((2^25 + h) / (2·h)),  h = 513 + 2·g,  g = 0 to 511,
+
+which is 2^15/(1 + (g + 0.5)/256) rounded half up. It is built at elaboration
+in integer arithmetic.
+
+Latency
+~~~~~~~
+
+The prior takes three cycles up to μ. Each iteration stage takes fifteen, as
+listed below. The remaining prior terms a and b are formed while the first
+iteration runs.
+
+=====  ===================================================================
+Cycle  Work within an iteration stage
+=====  ===================================================================
+1      table lookup of pkd_sincos and quarter turn of y
+2      products of the derotation
+3      sums of the derotation and threshold compares
+4      window selection and the product u·K
+5      ratios Zj and values tc
+6      weight table lookup
+7      products δ·w and the normalizer index
+8      sum qs and normalizer table lookup
+9      soft symbol x̄
+10     products of u·x̄*
+11     r, s
+12     Dn and N
+13     leading one of Dn, first stage of pkd_recip
+14     shift of N, second stage of pkd_recip
+15     θk+1
+=====  ===================================================================
+
+A row at s_valid in cycle t leaves at m_valid in cycle t + 48, with its phases.
+The unit has no backpressure and no state between rows.
+
+Reset
+~~~~~
+
+aresetn clears the valid pipeline, so no row leaves for 48 cycles after its
+release. The data pipeline is not reset.

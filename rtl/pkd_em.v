@@ -1,0 +1,309 @@
+// ============================================================================
+// pkd_em.v : prior interpolation and parallel EM
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_em #(
+    parameter LANES = 16
+) (
+    input  wire                  clk,
+    input  wire                  aresetn,
+    input  wire                  s_valid,
+    input  wire [  48*LANES-1:0] s_data,
+    input  wire [`PKD_TAG_W-1:0] s_tag,
+    input  wire [`PKD_REC_W-1:0] s_rec_head,
+    input  wire [`PKD_REC_W-1:0] s_rec_next,
+    input  wire [`PKD_CFG_W-1:0] cfg_bank0,
+    input  wire [`PKD_CFG_W-1:0] cfg_bank1,
+    output wire                  m_valid,
+    output wire [  48*LANES-1:0] m_data,
+    output wire [`PKD_TAG_W-1:0] m_tag,
+    output wire [  32*LANES-1:0] m_phase,
+    output wire [          23:0] m_llr_scale
+);
+
+  // ==========================================================================
+  // Widths, constants and timing
+  // ==========================================================================
+  localparam CPX_W = `PKD_SYM_CPX_W;
+  localparam PHASE_W = `PKD_PHASE_W;
+  localparam LEVEL_W = 11;
+  localparam INDEX_W = 4;
+  localparam MK_W = 30;
+  localparam PAIRS = 15;
+  localparam TRAIN_BITS = 2 * `PKD_TRAIN_LEN;
+
+  localparam LATENCY = 48;
+  localparam FIRST_ITER = 3;
+  localparam ITER_STAGES = 15;
+  localparam MK_LEAD = 3;
+  localparam ROW_W = `PKD_TAG_W + 24;
+
+  // ==========================================================================
+  // Constant tables
+  // ==========================================================================
+  `include "pkd_em_levels.vh"
+
+  // Training bits of one polarization: bit 2t is the I bit and bit 2t + 1
+  // the Q bit of training symbol t.
+  function [TRAIN_BITS-1:0] training_bits;
+    input [`PKD_TRAIN_LFSR_W-1:0] seed;
+    reg [`PKD_TRAIN_LFSR_W-1:0] state;
+    reg new_bit;
+    integer step;
+    begin
+      state = seed;
+      training_bits = {TRAIN_BITS{1'b0}};
+      for (step = 0; step < TRAIN_BITS; step = step + 1) begin
+        new_bit = state[6] ^ state[5];
+        state = {state[5:0], new_bit};
+        training_bits[step] = new_bit;
+      end
+    end
+  endfunction
+
+  localparam [TRAIN_BITS-1:0] TRAIN_X = training_bits(`PKD_TRAIN_SEED_X);
+  localparam [TRAIN_BITS-1:0] TRAIN_Y = training_bits(`PKD_TRAIN_SEED_Y);
+
+  // ==========================================================================
+  // Settings of the row's epoch
+  // ==========================================================================
+  // Only format, P and the EM fields are used here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`PKD_CFG_W-1:0] cfg = s_tag[`PKD_TAG_EPOCH] ? cfg_bank1 : cfg_bank0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [8:0] pilot_spacing = cfg[`PKD_CFG_P];
+
+  // ==========================================================================
+  // Stage 1: LLR scales, known lanes and training indices
+  // ==========================================================================
+  wire [23:0] llr_head = s_rec_head[`PKD_REC_LLR_SCALE];
+  wire [23:0] llr_next = s_rec_next[`PKD_REC_LLR_SCALE];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [24:0] llr_head_rounded = {1'b0, llr_head} + 25'd128;
+  wire [24:0] llr_next_rounded = {1'b0, llr_next} + 25'd128;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [15:0] train_mask = s_tag[`PKD_TAG_TRAIN_MASK];
+  reg [3:0] train_first;
+  integer bit_index;
+
+  always @* begin
+    train_first = 4'd0;
+    for (bit_index = 15; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (train_mask[bit_index]) begin
+        train_first = bit_index[3:0];
+      end
+    end
+  end
+
+  reg [1:0] format_1_reg;
+  reg [1:0] cand_1_reg;
+  reg [1:0] iter_1_reg;
+  reg [15:0] ls_head_1_reg;
+  reg [15:0] ls_next_1_reg;
+  reg [LANES-1:0] train_1_reg;
+  reg [LANES-1:0] grid_1_reg;
+  reg [6*LANES-1:0] train_index_1_reg;
+  reg [1:0] grid_code_x_1_reg;
+  reg [1:0] grid_code_y_1_reg;
+  integer lane_index;
+
+  always @(posedge clk) begin
+    format_1_reg      <= cfg[`PKD_CFG_FORMAT];
+    cand_1_reg        <= cfg[`PKD_CFG_EM_CAND];
+    iter_1_reg        <= cfg[`PKD_CFG_EM_ITER];
+    ls_head_1_reg     <= llr_head_rounded[24] ? 16'hffff : llr_head_rounded[23:8];
+    ls_next_1_reg     <= llr_next_rounded[24] ? 16'hffff : llr_next_rounded[23:8];
+    grid_code_x_1_reg <= s_tag[`PKD_TAG_GRID_SYM_X];
+    grid_code_y_1_reg <= s_tag[`PKD_TAG_GRID_SYM_Y];
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      train_1_reg[lane_index] <= train_mask[lane_index];
+      grid_1_reg[lane_index] <= s_tag[`PKD_TAG_GRID]
+                                && (s_tag[`PKD_TAG_GRID_LANE] == lane_index[3:0]);
+      train_index_1_reg[6*lane_index+:6] <= s_tag[`PKD_TAG_TRAIN_INDEX]
+                                            + {2'b00, lane_index[3:0]} - {2'b00, train_first};
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2: pair scales and known symbol codes
+  // ==========================================================================
+  wire [LEVEL_W-1:0] spacing_1 = level_spacing(format_1_reg);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [26:0] scale_head_full = ls_head_1_reg * spacing_1 + 27'd32;
+  wire [26:0] scale_next_full = ls_next_1_reg * spacing_1 + 27'd32;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [15:0] scale_head_2_reg;
+  reg [15:0] scale_next_2_reg;
+  reg [1:0] format_2_reg;
+  reg [1:0] cand_2_reg;
+  reg [1:0] iter_2_reg;
+  reg [LANES-1:0] known_2_reg;
+  reg [2*LANES-1:0] code_x_2_reg;
+  reg [2*LANES-1:0] code_y_2_reg;
+
+  always @(posedge clk) begin
+    scale_head_2_reg <= (|scale_head_full[26:22]) ? 16'hffff : scale_head_full[21:6];
+    scale_next_2_reg <= (|scale_next_full[26:22]) ? 16'hffff : scale_next_full[21:6];
+    format_2_reg     <= format_1_reg;
+    cand_2_reg       <= cand_1_reg;
+    iter_2_reg       <= iter_1_reg;
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      known_2_reg[lane_index] <= train_1_reg[lane_index] | grid_1_reg[lane_index];
+      if (train_1_reg[lane_index]) begin
+        code_x_2_reg[2*lane_index+:2] <= TRAIN_X[2*train_index_1_reg[6*lane_index+:6]+:2];
+        code_y_2_reg[2*lane_index+:2] <= TRAIN_Y[2*train_index_1_reg[6*lane_index+:6]+:2];
+      end else begin
+        code_x_2_reg[2*lane_index+:2] <= grid_code_x_1_reg;
+        code_y_2_reg[2*lane_index+:2] <= grid_code_y_1_reg;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Row context to the iterations
+  // ==========================================================================
+  // Pair scales and format, kept per row until each iteration needs its
+  // midpoint products. Entry k holds the row k cycles after s_valid.
+  localparam CTX_W = 16 + 16 + 2;
+  localparam CTX_DEPTH = FIRST_ITER + 2 * ITER_STAGES + MK_LEAD - 1;
+
+  reg [CTX_W-1:0] ctx_reg[FIRST_ITER:CTX_DEPTH];
+  integer stage;
+
+  always @(posedge clk) begin
+    ctx_reg[FIRST_ITER] <= {scale_head_2_reg, scale_next_2_reg, format_2_reg};
+    for (stage = FIRST_ITER + 1; stage <= CTX_DEPTH; stage = stage + 1) begin
+      ctx_reg[stage] <= ctx_reg[stage-1];
+    end
+  end
+
+  reg [1:0] cand_3_reg;
+  reg [1:0] iter_3_reg;
+
+  always @(posedge clk) begin
+    cand_3_reg <= cand_2_reg;
+    iter_3_reg <= iter_2_reg;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CTX_W-1:0] ctx_first = ctx_reg[FIRST_ITER];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] format_3 = ctx_first[1:0];
+
+  // ==========================================================================
+  // Midpoint products, one set per iteration
+  // ==========================================================================
+  wire [PAIRS*MK_W-1:0] mk_head[0:2];
+  wire [PAIRS*MK_W-1:0] mk_next[0:2];
+
+  genvar pass;
+  genvar pair;
+  generate
+    for (pass = 0; pass < 3; pass = pass + 1) begin : g_mk
+      localparam TAP = FIRST_ITER + pass * ITER_STAGES + MK_LEAD - 1;
+      wire [CTX_W-1:0] ctx_tap = ctx_reg[TAP];
+      wire [1:0] tap_format = ctx_tap[1:0];
+      wire signed [16:0] tap_head = {1'b0, ctx_tap[CTX_W-1-:16]};
+      wire signed [16:0] tap_next = {1'b0, ctx_tap[17:2]};
+
+      reg [PAIRS*MK_W-1:0] head_reg;
+      reg [PAIRS*MK_W-1:0] next_reg;
+
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+        wire signed [LEVEL_W+2:0] midpoint = midpoint_eighths(tap_format, pair[INDEX_W-1:0]);
+
+        // Both products fit in MK_W bits, so the top bit is a copy of the sign.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire signed [MK_W:0] product_head = midpoint * tap_head;
+        wire signed [MK_W:0] product_next = midpoint * tap_next;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        always @(posedge clk) begin
+          head_reg[pair*MK_W+:MK_W] <= product_head[MK_W-1:0];
+          next_reg[pair*MK_W+:MK_W] <= product_next[MK_W-1:0];
+        end
+      end
+
+      assign mk_head[pass] = head_reg;
+      assign mk_next[pass] = next_reg;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Lanes
+  // ==========================================================================
+  wire [PHASE_W-1:0] lane_phase_x [0:LANES-1];
+  wire [PHASE_W-1:0] lane_phase_y [0:LANES-1];
+  wire [  CPX_W-1:0] lane_symbol_x[0:LANES-1];
+  wire [  CPX_W-1:0] lane_symbol_y[0:LANES-1];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      pkd_em_lane #(
+          .LANE(lane),
+          .MK_W(MK_W)
+      ) u_lane (
+          .clk          (clk),
+          .block_ofs    (s_tag[`PKD_TAG_BLOCK_OFS]),
+          .pilot_spacing(pilot_spacing),
+          .rec_head     (s_rec_head),
+          .rec_next     (s_rec_next),
+          .symbol_x     (s_data[lane*CPX_W+:CPX_W]),
+          .symbol_y     (s_data[(LANES+lane)*CPX_W+:CPX_W]),
+          .known        (known_2_reg[lane]),
+          .known_code_x (code_x_2_reg[2*lane+:2]),
+          .known_code_y (code_y_2_reg[2*lane+:2]),
+          .scale_head   (scale_head_2_reg),
+          .scale_next   (scale_next_2_reg),
+          .format       (format_3),
+          .cand         (cand_3_reg),
+          .iter         (iter_3_reg),
+          .mk_head_1    (mk_head[0]),
+          .mk_next_1    (mk_next[0]),
+          .mk_head_2    (mk_head[1]),
+          .mk_next_2    (mk_next[1]),
+          .mk_head_3    (mk_head[2]),
+          .mk_next_3    (mk_next[2]),
+          .phase_x      (lane_phase_x[lane]),
+          .phase_y      (lane_phase_y[lane]),
+          .symbol_out_x (lane_symbol_x[lane]),
+          .symbol_out_y (lane_symbol_y[lane])
+      );
+
+      assign m_phase[lane*PHASE_W+:PHASE_W] = lane_phase_x[lane];
+      assign m_phase[(LANES+lane)*PHASE_W+:PHASE_W] = lane_phase_y[lane];
+      assign m_data[lane*CPX_W+:CPX_W] = lane_symbol_x[lane];
+      assign m_data[(LANES+lane)*CPX_W+:CPX_W] = lane_symbol_y[lane];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Row pipeline
+  // ==========================================================================
+  reg [LATENCY-1:0] valid_reg;
+  reg [ROW_W-1:0] row_reg[0:LATENCY-1];
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      valid_reg <= {LATENCY{1'b0}};
+    end else begin
+      valid_reg <= {valid_reg[LATENCY-2:0], s_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    row_reg[0] <= {s_tag, llr_head};
+    for (stage = 1; stage < LATENCY; stage = stage + 1) begin
+      row_reg[stage] <= row_reg[stage-1];
+    end
+  end
+
+  assign m_valid = valid_reg[LATENCY-1];
+  assign m_tag = row_reg[LATENCY-1][ROW_W-1:24];
+  assign m_llr_scale = row_reg[LATENCY-1][23:0];
+
+endmodule

@@ -1,0 +1,220 @@
+// ============================================================================
+// pkd_em_prior.v : phase prior of one lane
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_em_prior #(
+    parameter LANE = 0
+) (
+    input  wire                    clk,
+    input  wire [             7:0] block_ofs,
+    input  wire [             8:0] pilot_spacing,
+    input  wire [  `PKD_REC_W-1:0] rec_head,
+    input  wire [  `PKD_REC_W-1:0] rec_next,
+    output wire                    use_next,
+    output wire [`PKD_PHASE_W-1:0] mean_x,
+    output wire [`PKD_PHASE_W-1:0] mean_y,
+    output wire [            14:0] var_norm,
+    output wire [            14:0] var_turn
+);
+
+  // ==========================================================================
+  // Widths and constants
+  // ==========================================================================
+  localparam PHASE_W = `PKD_PHASE_W;
+  localparam COEF_W = 24;
+  localparam POS_W = 9;
+  localparam J_W = 32;
+  localparam A_W = 33;
+  localparam Q_W = 16;
+  localparam VAR_W = 15;
+
+  localparam [POS_W-1:0] LANE_POS = LANE;
+
+  // 2/π in U0.16, because one radian is 2/π quarter turns of 2^14 steps
+  localparam [15:0] TWO_OVER_PI = 16'd41722;
+
+  // ==========================================================================
+  // Stage 1: position and record
+  // ==========================================================================
+  wire [POS_W-1:0] position = {1'b0, block_ofs} + LANE_POS;
+  wire [POS_W:0] past_pilot = {1'b0, position} - {1'b0, pilot_spacing};
+  wire in_next = ~past_pilot[POS_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [POS_W-1:0] symbol_pos = in_next ? past_pilot[POS_W-1:0] : position;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Sequence, generation, epoch and LLR scale are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`PKD_REC_W-1:0] record = in_next ? rec_next : rec_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg p1_next_reg;
+  reg [7:0] p1_pos_reg;
+  reg [PHASE_W-1:0] p1_mean_x_reg;
+  reg [PHASE_W-1:0] p1_delta_x_reg;
+  reg [PHASE_W-1:0] p1_mean_y_reg;
+  reg [PHASE_W-1:0] p1_delta_y_reg;
+  reg [COEF_W-1:0] p1_j0_reg;
+  reg [COEF_W-1:0] p1_j1_reg;
+  reg [COEF_W-1:0] p1_v0_reg;
+  reg [COEF_W-1:0] p1_v1_reg;
+  reg [COEF_W-1:0] p1_v2_reg;
+
+  // The position is below P, which is at most 256, so it fits in 8 bits.
+  always @(posedge clk) begin
+    p1_next_reg    <= in_next;
+    p1_pos_reg     <= symbol_pos[7:0];
+    p1_mean_x_reg  <= record[`PKD_REC_MEAN_X];
+    p1_delta_x_reg <= record[`PKD_REC_DELTA_X];
+    p1_mean_y_reg  <= record[`PKD_REC_MEAN_Y];
+    p1_delta_y_reg <= record[`PKD_REC_DELTA_Y];
+    p1_j0_reg      <= record[`PKD_REC_J0];
+    p1_j1_reg      <= record[`PKD_REC_J1];
+    p1_v0_reg      <= record[`PKD_REC_V0];
+    p1_v1_reg      <= record[`PKD_REC_V1];
+    p1_v2_reg      <= record[`PKD_REC_V2];
+  end
+
+  // ==========================================================================
+  // Stage 2: interpolation gain and linear variance
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [J_W-1:0] gain_full = p1_pos_reg * p1_j1_reg + {8'd0, p1_j0_reg} + 32'd256;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire gain_over = |gain_full[J_W-1:9+Q_W];
+  wire [Q_W-1:0] gain_q = gain_over ? {Q_W{1'b1}} : gain_full[9+:Q_W];
+
+  wire [A_W-1:0] linear_var = p1_pos_reg * p1_v1_reg + {9'd0, p1_v0_reg};
+
+  wire [COEF_W:0] v2_rounded = {1'b0, p1_v2_reg} + 25'd128;
+  wire [Q_W-1:0] v2_q = v2_rounded[COEF_W] ? {Q_W{1'b1}} : v2_rounded[8+:Q_W];
+
+  reg p2_next_reg;
+  reg [Q_W-1:0] p2_gain_reg;
+  reg [A_W-1:0] p2_linear_reg;
+  reg [Q_W-1:0] p2_v2_reg;
+  reg [PHASE_W-1:0] p2_mean_x_reg;
+  reg [PHASE_W-1:0] p2_delta_x_reg;
+  reg [PHASE_W-1:0] p2_mean_y_reg;
+  reg [PHASE_W-1:0] p2_delta_y_reg;
+
+  always @(posedge clk) begin
+    p2_next_reg    <= p1_next_reg;
+    p2_gain_reg    <= gain_q;
+    p2_linear_reg  <= linear_var;
+    p2_v2_reg      <= v2_q;
+    p2_mean_x_reg  <= p1_mean_x_reg;
+    p2_delta_x_reg <= p1_delta_x_reg;
+    p2_mean_y_reg  <= p1_mean_y_reg;
+    p2_delta_y_reg <= p1_delta_y_reg;
+  end
+
+  // ==========================================================================
+  // Stage 3: prior means and squared gain
+  // ==========================================================================
+  wire signed [Q_W:0] gain_signed = {1'b0, p2_gain_reg};
+  wire signed [PHASE_W-1:0] delta_x = p2_delta_x_reg;
+  wire signed [PHASE_W-1:0] delta_y = p2_delta_y_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [32:0] mean_x_full = gain_signed * delta_x + $signed(
+      {2'b00, p2_mean_x_reg, 15'h4000}
+  );
+  wire signed [32:0] mean_y_full = gain_signed * delta_y + $signed(
+      {2'b00, p2_mean_y_reg, 15'h4000}
+  );
+  wire [32:0] gain_sq_full = p2_gain_reg * p2_gain_reg + 33'h4000;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire gain_sq_over = |gain_sq_full[32:15+Q_W];
+  wire [Q_W-1:0] gain_sq = gain_sq_over ? {Q_W{1'b1}} : gain_sq_full[15+:Q_W];
+
+  reg p3_next_reg;
+  reg [PHASE_W-1:0] p3_mean_x_reg;
+  reg [PHASE_W-1:0] p3_mean_y_reg;
+  reg [Q_W-1:0] p3_gain_sq_reg;
+  reg [Q_W-1:0] p3_v2_reg;
+  reg [A_W-1:0] p3_linear_reg;
+
+  always @(posedge clk) begin
+    p3_next_reg    <= p2_next_reg;
+    p3_mean_x_reg  <= mean_x_full[15+:PHASE_W];
+    p3_mean_y_reg  <= mean_y_full[15+:PHASE_W];
+    p3_gain_sq_reg <= gain_sq;
+    p3_v2_reg      <= p2_v2_reg;
+    p3_linear_reg  <= p2_linear_reg;
+  end
+
+  // ==========================================================================
+  // Stage 4: quadratic variance term
+  // ==========================================================================
+  reg [31:0] p4_quad_reg;
+  reg [A_W-1:0] p4_linear_reg;
+
+  always @(posedge clk) begin
+    p4_quad_reg   <= p3_gain_sq_reg * p3_v2_reg;
+    p4_linear_reg <= p3_linear_reg;
+  end
+
+  // ==========================================================================
+  // Stage 5: normalized variance in units of 2^-19
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [32:0] quad_rounded = {1'b0, p4_quad_reg} + 33'd64;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [A_W:0] var_19 = $signed({1'b0, p4_linear_reg}) - $signed({8'd0, quad_rounded[32:7]});
+
+  reg signed [A_W:0] p5_var_reg;
+
+  always @(posedge clk) begin
+    p5_var_reg <= var_19;
+  end
+
+  // ==========================================================================
+  // Stage 6: variance in U4.11
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [A_W:0] var_rounded = p5_var_reg + 34'sd128;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [A_W-8:0] var_11 = var_rounded[A_W:8];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire var_negative = var_11[A_W-8];
+  wire var_over = |var_11[A_W-9:VAR_W];
+
+  reg [VAR_W-1:0] p6_var_reg;
+
+  always @(posedge clk) begin
+    if (var_negative) begin
+      p6_var_reg <= {VAR_W{1'b0}};
+    end else if (var_over) begin
+      p6_var_reg <= {VAR_W{1'b1}};
+    end else begin
+      p6_var_reg <= var_11[VAR_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Stage 7: variance scaled to phase steps
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] turn_full = p6_var_reg * TWO_OVER_PI + 32'h8000;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg [VAR_W-1:0] p7_var_reg;
+  reg [VAR_W-1:0] p7_turn_reg;
+
+  always @(posedge clk) begin
+    p7_var_reg  <= p6_var_reg;
+    p7_turn_reg <= turn_full[16+:VAR_W];
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign use_next = p3_next_reg;
+  assign mean_x   = p3_mean_x_reg;
+  assign mean_y   = p3_mean_y_reg;
+  assign var_norm = p7_var_reg;
+  assign var_turn = p7_turn_reg;
+
+endmodule

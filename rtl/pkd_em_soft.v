@@ -1,0 +1,511 @@
+// ============================================================================
+// pkd_em_soft.v : EM soft symbol of one axis
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_em_soft #(
+    parameter PROD_W   = 29,
+    parameter MK_W     = 30,
+    parameter SUBTRACT = 0
+) (
+    input  wire                      clk,
+    input  wire signed [ PROD_W-1:0] prod_first,
+    input  wire signed [ PROD_W-1:0] prod_second,
+    input  wire        [        1:0] format,
+    input  wire        [        1:0] cand,
+    input  wire        [       15:0] scale,
+    input  wire                      use_next,
+    input  wire                      known,
+    input  wire                      known_bit,
+    input  wire        [15*MK_W-1:0] mk_head,
+    input  wire        [15*MK_W-1:0] mk_next,
+    output wire signed [       15:0] u_out,
+    output wire signed [       15:0] xbar_out
+);
+
+  // ==========================================================================
+  // Widths and constants
+  // ==========================================================================
+  localparam U_W = 16;
+  localparam LEVEL_W = 11;
+  localparam INDEX_W = 4;
+  localparam POS_W = 5;
+  localparam THRESH_N = 31;
+  localparam SUM_W = PROD_W + 1;
+  localparam UK_W = U_W + 17;
+  localparam DIFF_W = UK_W + 1;
+  localparam Z_W = DIFF_W - 16;
+  localparam T_W = Z_W + 1;
+  localparam WEIGHT_IDX_W = 10;
+  localparam WEIGHT_W = 15;
+  localparam DELTA_W = 12;
+  localparam WPROD_W = DELTA_W + WEIGHT_W + 1;
+  localparam INV_IDX_W = 9;
+  localparam INV_N = 1 << INV_IDX_W;
+  localparam INV_W = 15;
+
+  localparam signed [U_W-1:0] KNOWN_HIGH = 16'sd2896;
+  localparam signed [U_W-1:0] KNOWN_LOW = -16'sd2896;
+
+  // which pair ratios form the weight of the first candidate
+  localparam [1:0] A_POS_Z1 = 2'd0;
+  localparam [1:0] A_NEG_Z1 = 2'd1;
+  localparam [1:0] A_POS_Z2 = 2'd2;
+
+  // and of the second candidate
+  localparam [1:0] B_NEG_Z2 = 2'd0;
+  localparam [1:0] B_NEG_SUM = 2'd1;
+  localparam [1:0] B_POS_SUM = 2'd2;
+
+  // ==========================================================================
+  // Constellation
+  // ==========================================================================
+  `include "pkd_em_levels.vh"
+
+  // Thresholds in eighths, levels on even q and midpoints on odd q.
+  function signed [U_W-1:0] threshold;
+    input [1:0] fmt;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input integer q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [INDEX_W-1:0] low;
+    reg signed [LEVEL_W-1:0] low_level;
+    reg signed [LEVEL_W-1:0] high_level;
+    reg signed [U_W-1:0] low_value;
+    reg signed [U_W-1:0] high_value;
+    begin
+      low = q[INDEX_W:1];
+      low_level = level_value(fmt, low);
+      high_level = level_value(fmt, low + 4'd1);
+      low_value = {{(U_W - LEVEL_W) {low_level[LEVEL_W-1]}}, low_level};
+      high_value = {{(U_W - LEVEL_W) {high_level[LEVEL_W-1]}}, high_level};
+      if (q[0]) begin
+        threshold = (low_value + high_value) <<< 2;
+      end else begin
+        threshold = low_value <<< 3;
+      end
+    end
+  endfunction
+
+  function threshold_used;
+    input [1:0] fmt;
+    input integer q;
+    begin
+      threshold_used = (q < (4 << fmt) - 1);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Normalizer table
+  // ==========================================================================
+  // Entry g is 2^15/(1 + (g + 0.5)/256), rounded. The divide is on constants.
+  function [INV_W-1:0] inv_entry;
+    input integer g;
+    reg [31:0] half_bin;
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [31:0] quot;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      half_bin = 32'd513 + 2 * g;
+      quot = ((32'd1 << 25) + half_bin) / (half_bin << 1);
+      inv_entry = quot[INV_W-1:0];
+    end
+  endfunction
+
+  wire [INV_W*INV_N-1:0] inv_table;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < INV_N; entry = entry + 1) begin : g_inv
+      assign inv_table[entry*INV_W+:INV_W] = inv_entry(entry);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Stage A: derotated value and threshold compares
+  // ==========================================================================
+  wire signed [SUM_W-1:0] first_wide = {prod_first[PROD_W-1], prod_first};
+  wire signed [SUM_W-1:0] second_wide = {prod_second[PROD_W-1], prod_second};
+  wire signed [SUM_W-1:0] round_half = {{(SUM_W - 12) {1'b0}}, 12'h800};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] rounded_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (SUBTRACT != 0) begin : g_difference
+      assign rounded_sum = first_wide - second_wide + round_half;
+    end else begin : g_sum
+      assign rounded_sum = first_wide + second_wide + round_half;
+    end
+  endgenerate
+
+  // |u| stays below 2^15 because |y| < 2^11·sqrt(2) and the table is below one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-13:0] u_full = rounded_sum[SUM_W-1:12];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [U_W-1:0] u_value = u_full[U_W-1:0];
+
+  wire [THRESH_N-1:0] above;
+
+  genvar q_index;
+  generate
+    for (q_index = 0; q_index < THRESH_N; q_index = q_index + 1) begin : g_thresh
+      assign above[q_index] = threshold_used(
+          format, q_index
+      ) && (u_value >= threshold(
+          format, q_index
+      ));
+    end
+  endgenerate
+
+  reg signed [U_W-1:0] a_u_reg;
+  reg [THRESH_N-1:0] a_above_reg;
+  reg [1:0] a_format_reg;
+  reg [1:0] a_cand_reg;
+  reg [15:0] a_scale_reg;
+  reg a_use_next_reg;
+  reg a_known_reg;
+  reg a_known_bit_reg;
+
+  always @(posedge clk) begin
+    a_u_reg         <= u_value;
+    a_above_reg     <= above;
+    a_format_reg    <= format;
+    a_cand_reg      <= cand;
+    a_scale_reg     <= scale;
+    a_use_next_reg  <= use_next;
+    a_known_reg     <= known;
+    a_known_bit_reg <= known_bit;
+  end
+
+  // ==========================================================================
+  // Stage L: candidate window and u·K
+  // ==========================================================================
+  reg [POS_W-1:0] position;
+  integer bit_index;
+
+  always @* begin
+    position = {POS_W{1'b0}};
+    for (bit_index = 0; bit_index < THRESH_N; bit_index = bit_index + 1) begin
+      position = position + {{(POS_W - 1) {1'b0}}, a_above_reg[bit_index]};
+    end
+  end
+
+  wire [INDEX_W-1:0] nearest = position[POS_W-1:1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [POS_W:0] position_up = {1'b0, position} + 6'd1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [INDEX_W:0] levels_below = position_up[POS_W:1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [INDEX_W:0] level_count = 5'd2 << a_format_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [INDEX_W-1:0] last_level = level_count[INDEX_W-1:0] - 4'd1;
+  wire [INDEX_W-1:0] last_pair = level_count[INDEX_W-1:0] - 4'd2;
+
+  reg [INDEX_W-1:0] other_a;
+  reg [INDEX_W-1:0] other_b;
+  reg [INDEX_W-1:0] pair_first;
+  reg [INDEX_W-1:0] pair_second;
+  reg [1:0] combo_a;
+  reg [1:0] combo_b;
+  reg valid_a;
+  reg valid_b;
+  reg [INDEX_W-1:0] bracket;
+
+  always @* begin
+    other_a     = nearest;
+    other_b     = nearest;
+    pair_first  = {INDEX_W{1'b0}};
+    pair_second = {INDEX_W{1'b0}};
+    combo_a     = A_POS_Z1;
+    combo_b     = B_NEG_Z2;
+    valid_a     = 1'b0;
+    valid_b     = 1'b0;
+
+    if (levels_below == {(INDEX_W + 1) {1'b0}}) begin
+      bracket = {INDEX_W{1'b0}};
+    end else if (levels_below > {1'b0, last_level}) begin
+      bracket = last_pair;
+    end else begin
+      bracket = levels_below[INDEX_W-1:0] - 4'd1;
+    end
+
+    if (a_cand_reg == `PKD_CAND_4 || (a_cand_reg != `PKD_CAND_1 && a_format_reg == `PKD_FMT_QPSK))
+    begin
+      // two levels
+      valid_a    = 1'b1;
+      pair_first = bracket;
+      if (nearest == bracket) begin
+        other_a = bracket + 4'd1;
+        combo_a = A_NEG_Z1;
+      end else begin
+        other_a = bracket;
+        combo_a = A_POS_Z1;
+      end
+    end else if (a_cand_reg != `PKD_CAND_1) begin
+      // three levels
+      valid_a = 1'b1;
+      valid_b = 1'b1;
+      if (nearest == {INDEX_W{1'b0}}) begin
+        other_a     = 4'd1;
+        other_b     = 4'd2;
+        pair_first  = 4'd0;
+        pair_second = 4'd1;
+        combo_a     = A_NEG_Z1;
+        combo_b     = B_NEG_SUM;
+      end else if (nearest == last_level) begin
+        other_a     = last_level - 4'd1;
+        other_b     = last_level - 4'd2;
+        pair_first  = last_level - 4'd2;
+        pair_second = last_level - 4'd1;
+        combo_a     = A_POS_Z2;
+        combo_b     = B_POS_SUM;
+      end else begin
+        other_a     = nearest - 4'd1;
+        other_b     = nearest + 4'd1;
+        pair_first  = nearest - 4'd1;
+        pair_second = nearest;
+        combo_a     = A_POS_Z1;
+        combo_b     = B_NEG_Z2;
+      end
+    end
+  end
+
+  wire signed [LEVEL_W-1:0] nearest_level = level_value(a_format_reg, nearest);
+  wire signed [DELTA_W-1:0] delta_a = valid_a ? level_value(
+      a_format_reg, other_a
+  ) - nearest_level : $signed(
+      {DELTA_W{1'b0}}
+  );
+  wire signed [DELTA_W-1:0] delta_b = valid_b ? level_value(
+      a_format_reg, other_b
+  ) - nearest_level : $signed(
+      {DELTA_W{1'b0}}
+  );
+
+  // A sixteenth, unused entry pads the table to a power of two.
+  wire [16*MK_W-1:0] mk_row = {{MK_W{1'b0}}, a_use_next_reg ? mk_next : mk_head};
+  wire signed [MK_W-1:0] mk_first = mk_row[pair_first*MK_W+:MK_W];
+  wire signed [MK_W-1:0] mk_second = mk_row[pair_second*MK_W+:MK_W];
+
+  wire signed [16:0] scale_signed = {1'b0, a_scale_reg};
+  wire signed [UK_W-1:0] u_scaled = a_u_reg * scale_signed;
+
+  reg signed [UK_W-1:0] l_u_scaled_reg;
+  reg signed [MK_W-1:0] l_mk_first_reg;
+  reg signed [MK_W-1:0] l_mk_second_reg;
+  reg [1:0] l_combo_a_reg;
+  reg [1:0] l_combo_b_reg;
+  reg l_valid_a_reg;
+  reg l_valid_b_reg;
+  reg signed [DELTA_W-1:0] l_delta_a_reg;
+  reg signed [DELTA_W-1:0] l_delta_b_reg;
+  reg signed [LEVEL_W-1:0] l_nearest_reg;
+  reg signed [U_W-1:0] l_u_reg;
+  reg l_known_reg;
+  reg l_known_bit_reg;
+
+  always @(posedge clk) begin
+    l_u_scaled_reg  <= u_scaled;
+    l_mk_first_reg  <= mk_first;
+    l_mk_second_reg <= mk_second;
+    l_combo_a_reg   <= combo_a;
+    l_combo_b_reg   <= combo_b;
+    l_valid_a_reg   <= valid_a;
+    l_valid_b_reg   <= valid_b;
+    l_delta_a_reg   <= delta_a;
+    l_delta_b_reg   <= delta_b;
+    l_nearest_reg   <= nearest_level;
+    l_u_reg         <= a_u_reg;
+    l_known_reg     <= a_known_reg;
+    l_known_bit_reg <= a_known_bit_reg;
+  end
+
+  // ==========================================================================
+  // Stage Z: pair ratios and weight indices
+  // ==========================================================================
+  // The low 16 bits are dropped, so each ratio is floored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [DIFF_W-1:0] diff_first = {l_u_scaled_reg[UK_W-1], l_u_scaled_reg}
+                                      - {{(DIFF_W - MK_W) {l_mk_first_reg[MK_W-1]}}, l_mk_first_reg};
+  wire signed [DIFF_W-1:0] diff_second = {l_u_scaled_reg[UK_W-1], l_u_scaled_reg}
+                                       - {{(DIFF_W - MK_W) {l_mk_second_reg[MK_W-1]}}, l_mk_second_reg};
+  wire signed [Z_W-1:0] ratio_first = diff_first[DIFF_W-1:16];
+  wire signed [Z_W-1:0] ratio_second = diff_second[DIFF_W-1:16];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [T_W-1:0] first_wide_z = {ratio_first[Z_W-1], ratio_first};
+  wire signed [T_W-1:0] second_wide_z = {ratio_second[Z_W-1], ratio_second};
+
+  reg signed [T_W-1:0] log_a;
+  reg signed [T_W-1:0] log_b;
+
+  always @* begin
+    case (l_combo_a_reg)
+      A_NEG_Z1: log_a = -first_wide_z;
+      A_POS_Z2: log_a = second_wide_z;
+      default:  log_a = first_wide_z;
+    endcase
+    case (l_combo_b_reg)
+      B_NEG_SUM: log_b = -first_wide_z - second_wide_z;
+      B_POS_SUM: log_b = first_wide_z + second_wide_z;
+      default:   log_b = -second_wide_z;
+    endcase
+  end
+
+  function [WEIGHT_IDX_W-1:0] clamp_index;
+    input signed [T_W-1:0] value;
+    input used;
+    begin
+      if (!used || (value > $signed({{(T_W - WEIGHT_IDX_W) {1'b0}}, {WEIGHT_IDX_W{1'b1}}}))) begin
+        clamp_index = {WEIGHT_IDX_W{1'b1}};
+      end else if (value[T_W-1]) begin
+        clamp_index = {WEIGHT_IDX_W{1'b0}};
+      end else begin
+        clamp_index = value[WEIGHT_IDX_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [WEIGHT_IDX_W-1:0] z_index_a_reg;
+  reg [WEIGHT_IDX_W-1:0] z_index_b_reg;
+  reg signed [DELTA_W-1:0] z_delta_a_reg;
+  reg signed [DELTA_W-1:0] z_delta_b_reg;
+  reg signed [LEVEL_W-1:0] z_nearest_reg;
+  reg signed [U_W-1:0] z_u_reg;
+  reg z_known_reg;
+  reg z_known_bit_reg;
+
+  always @(posedge clk) begin
+    z_index_a_reg   <= clamp_index(log_a, l_valid_a_reg);
+    z_index_b_reg   <= clamp_index(log_b, l_valid_b_reg);
+    z_delta_a_reg   <= l_delta_a_reg;
+    z_delta_b_reg   <= l_delta_b_reg;
+    z_nearest_reg   <= l_nearest_reg;
+    z_u_reg         <= l_u_reg;
+    z_known_reg     <= l_known_reg;
+    z_known_bit_reg <= l_known_bit_reg;
+  end
+
+  // ==========================================================================
+  // Stage E: weight lookup
+  // ==========================================================================
+  wire [WEIGHT_W-1:0] weight_a;
+  wire [WEIGHT_W-1:0] weight_b;
+
+  pkd_em_exp_rom u_weight_a (
+      .index(z_index_a_reg),
+      .value(weight_a)
+  );
+
+  pkd_em_exp_rom u_weight_b (
+      .index(z_index_b_reg),
+      .value(weight_b)
+  );
+
+  reg [WEIGHT_W-1:0] e_weight_a_reg;
+  reg [WEIGHT_W-1:0] e_weight_b_reg;
+  reg signed [DELTA_W-1:0] e_delta_a_reg;
+  reg signed [DELTA_W-1:0] e_delta_b_reg;
+  reg signed [LEVEL_W-1:0] e_nearest_reg;
+  reg signed [U_W-1:0] e_u_reg;
+  reg e_known_reg;
+  reg e_known_bit_reg;
+
+  always @(posedge clk) begin
+    e_weight_a_reg  <= weight_a;
+    e_weight_b_reg  <= weight_b;
+    e_delta_a_reg   <= z_delta_a_reg;
+    e_delta_b_reg   <= z_delta_b_reg;
+    e_nearest_reg   <= z_nearest_reg;
+    e_u_reg         <= z_u_reg;
+    e_known_reg     <= z_known_reg;
+    e_known_bit_reg <= z_known_bit_reg;
+  end
+
+  // ==========================================================================
+  // Stage P: weighted offsets and normalizer index
+  // ==========================================================================
+  wire signed [WEIGHT_W:0] weight_a_signed = {1'b0, e_weight_a_reg};
+  wire signed [WEIGHT_W:0] weight_b_signed = {1'b0, e_weight_b_reg};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WEIGHT_W:0] weight_total = {1'b0, e_weight_a_reg} + {1'b0, e_weight_b_reg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [WPROD_W-1:0] p_offset_a_reg;
+  reg signed [WPROD_W-1:0] p_offset_b_reg;
+  reg [INV_IDX_W-1:0] p_inv_index_reg;
+  reg signed [LEVEL_W-1:0] p_nearest_reg;
+  reg signed [U_W-1:0] p_u_reg;
+  reg p_known_reg;
+  reg p_known_bit_reg;
+
+  always @(posedge clk) begin
+    p_offset_a_reg  <= e_delta_a_reg * weight_a_signed;
+    p_offset_b_reg  <= e_delta_b_reg * weight_b_signed;
+    p_inv_index_reg <= weight_total[WEIGHT_W:7];
+    p_nearest_reg   <= e_nearest_reg;
+    p_u_reg         <= e_u_reg;
+    p_known_reg     <= e_known_reg;
+    p_known_bit_reg <= e_known_bit_reg;
+  end
+
+  // ==========================================================================
+  // Stage S: offset sum and normalizer lookup
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [WPROD_W:0] offset_sum = {p_offset_a_reg[WPROD_W-1], p_offset_a_reg}
+                                     + {p_offset_b_reg[WPROD_W-1], p_offset_b_reg}
+                                     + {{(WPROD_W - 11) {1'b0}}, 12'h800};
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [WPROD_W-12:0] offset_eighths = offset_sum[WPROD_W:12];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [U_W-1:0] s_offset_reg;
+  reg [INV_W-1:0] s_inv_reg;
+  reg signed [LEVEL_W-1:0] s_nearest_reg;
+  reg signed [U_W-1:0] s_u_reg;
+  reg s_known_reg;
+  reg s_known_bit_reg;
+
+  always @(posedge clk) begin
+    s_offset_reg    <= offset_eighths[U_W-1:0];
+    s_inv_reg       <= inv_table[p_inv_index_reg*INV_W+:INV_W];
+    s_nearest_reg   <= p_nearest_reg;
+    s_u_reg         <= p_u_reg;
+    s_known_reg     <= p_known_reg;
+    s_known_bit_reg <= p_known_bit_reg;
+  end
+
+  // ==========================================================================
+  // Stage X: soft symbol
+  // ==========================================================================
+  wire signed [INV_W:0] inv_signed = {1'b0, s_inv_reg};
+  wire signed [U_W+INV_W:0] nearest_scaled = {
+    {(U_W + INV_W + 1 - LEVEL_W - 18) {s_nearest_reg[LEVEL_W-1]}}, s_nearest_reg, 18'd0
+  };
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [U_W+INV_W:0] soft_full = s_offset_reg * inv_signed + nearest_scaled + $signed(
+      {{(U_W + INV_W - 14) {1'b0}}, 15'h4000}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [U_W:0] soft_value = soft_full[U_W+INV_W:INV_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [U_W-1:0] x_xbar_reg;
+  reg signed [U_W-1:0] x_u_reg;
+
+  always @(posedge clk) begin
+    if (s_known_reg) begin
+      x_xbar_reg <= s_known_bit_reg ? KNOWN_HIGH : KNOWN_LOW;
+    end else begin
+      x_xbar_reg <= soft_value[U_W-1:0];
+    end
+    x_u_reg <= s_u_reg;
+  end
+
+  assign u_out = x_u_reg;
+  assign xbar_out = x_xbar_reg;
+
+endmodule
