@@ -563,6 +563,7 @@ m_valid             out  1               beat valid
 m_data              out  48·LANES        derotated symbol beat
 m_tag               out  TAG_W           frame tag
 m_phase             out  32·LANES        final phase per lane and polarization
+m_decision          out  48·LANES        hard decisions, symbol beat layout
 m_llr_scale         out  24              REC_LLR_SCALE of the head lane's record
 ==================  ===  ==============  ========================================
 
@@ -618,9 +619,9 @@ pkd_frame_sync        6         symbol beat to tagged beat
 pkd_freq_rec          8         tagged beat to derotated beat
 pkd_freq_rec          14        derotated beat to its pilot phase
 pkd_kalman            24        last pilot of a window to its record
-pkd_em                36        store output to EM phases
-pkd_phase_out         20        EM phases to derotated symbols
-pkd_demap             24        derotated symbols to m_axis, FIFO empty
+pkd_em                48        store output to EM phases
+pkd_phase_out         19        EM phases to derotated symbols, rows back to back
+pkd_demap             13        derotated symbols to m_axis, FIFO empty
 ====================  ========  ===============================================
 
 Shared module interfaces

@@ -1,0 +1,140 @@
+// ============================================================================
+// pkd_phase_out_chk.sv : row order and decision assertions for pkd_phase_out
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_phase_out_chk #(
+    parameter LANES = 16
+) (
+    input logic                  clk,
+    input logic                  aresetn,
+    input logic                  s_valid,
+    input logic [`PKD_TAG_W-1:0] s_tag,
+    input logic [          23:0] s_llr_scale,
+    input logic [`PKD_CFG_W-1:0] cfg_bank0,
+    input logic [`PKD_CFG_W-1:0] cfg_bank1,
+    input logic                  m_valid,
+    input logic [`PKD_TAG_W-1:0] m_tag,
+    input logic [          23:0] m_llr_scale,
+    input logic [  48*LANES-1:0] m_decision
+);
+
+  localparam LEVEL_W = 11;
+  localparam INDEX_W = 4;
+  localparam AHEAD = (15 + LANES - 1) / LANES;
+  localparam IN_FLIGHT = AHEAD + 18;
+  localparam DEPTH = 64;
+  localparam PTR_W = 6;
+  localparam ROW_W = `PKD_TAG_W + 24;
+
+  `include "pkd_em_levels.vh"
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ==========================================================================
+  // Checks start with the first reset
+  // ==========================================================================
+  // The bookkeeping below only means something once a reset has cleared it,
+  // so nothing is checked before the first reset. The start value is the
+  // only one in the checker, which is never synthesized.
+  /* verilator lint_off PROCASSINIT */
+  logic reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Rows in order, none lost or repeated
+  // ==========================================================================
+  logic [ROW_W-1:0] rows_in[0:DEPTH-1];
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic [7:0] held;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      held      <= '0;
+    end else begin
+      if (s_valid) begin
+        rows_in[write_ptr] <= {s_tag, s_llr_scale};
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (m_valid) begin
+        read_ptr <= read_ptr + 1'b1;
+      end
+      held <= held + s_valid - m_valid;
+    end
+  end
+
+  row_follows_input_order :
+  assert property (disable iff (!aresetn || !reset_seen) m_valid |-> ({m_tag, m_llr_scale} == rows_in[read_ptr]));
+
+  no_row_before_input :
+  assert property (disable iff (!aresetn || !reset_seen) m_valid |-> (held != 8'd0));
+
+  rows_held_bounded :
+  assert property (disable iff (!aresetn || !reset_seen) held <= IN_FLIGHT);
+
+  // ==========================================================================
+  // Decisions are points of the row's format
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [`PKD_CFG_W-1:0] out_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] out_format;
+  logic decisions_on_grid;
+
+  assign out_cfg = m_tag[`PKD_TAG_EPOCH] ? cfg_bank1 : cfg_bank0;
+  assign out_format = out_cfg[`PKD_CFG_FORMAT];
+
+  function automatic logic is_level(input logic [1:0] fmt, input logic [11:0] value);
+    logic found;
+    found = 1'b0;
+    for (int k = 0; k < 16; k++) begin
+      if ((k < (2 << fmt)) && ($signed(value) == 12'($signed(level_value(fmt, k[3:0]))))) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  always_comb begin
+    decisions_on_grid = 1'b1;
+    for (int element = 0; element < 2 * LANES; element++) begin
+      if (!is_level(
+              out_format, m_decision[element*24+:12]
+          ) || !is_level(
+              out_format, m_decision[element*24+12+:12]
+          )) begin
+        decisions_on_grid = 1'b0;
+      end
+    end
+  end
+
+  decision_is_constellation_point :
+  assert property (disable iff (!aresetn || !reset_seen) m_valid |-> decisions_on_grid);
+
+endmodule
+
+bind pkd_phase_out pkd_phase_out_chk #(
+    .LANES(LANES)
+) u_pkd_phase_out_chk (
+    .clk        (clk),
+    .aresetn    (aresetn),
+    .s_valid    (s_valid),
+    .s_tag      (s_tag),
+    .s_llr_scale(s_llr_scale),
+    .cfg_bank0  (cfg_bank0),
+    .cfg_bank1  (cfg_bank1),
+    .m_valid    (m_valid),
+    .m_tag      (m_tag),
+    .m_llr_scale(m_llr_scale),
+    .m_decision (m_decision)
+);
