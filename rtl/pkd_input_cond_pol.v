@@ -348,7 +348,8 @@ module pkd_input_cond_pol #(
   // ==========================================================================
 
   // DC leaky mean
-  // Written as DC - DC/2^s + target/2^s so that the recursion is one add.
+  // Keep the two shifts apart. Shifting the difference of target and DC
+  // instead rounds differently and can come out one lower.
   wire signed [DC_W-1:0] dc_i_target = {head_raw_i, {(DC_W - RAW_SUM_W) {1'b0}}};
   wire signed [DC_W-1:0] dc_q_target = {head_raw_q, {(DC_W - RAW_SUM_W) {1'b0}}};
   wire signed [DC_W-1:0] dc_i_gain = dc_i_target >>> dc_shift;

@@ -76,8 +76,11 @@ With T = cond_agc_target, s_dc = cond_dc_shift, s_iq = cond_iq_shift and
 s_agc = cond_agc_shift, the updates are the following.
 
 * DC_I ← DC_I − (DC_I >> s_dc) + ((A_I << (16 − n)) >> s_dc), and likewise
-  for Q. The result stays within the range of A_I·2^(16−n), so no limit is
-  needed.
+  for Q. Each of the two terms is shifted on its own before the sum. Shifting
+  their difference instead, as in DC_I + (((A_I << (16 − n)) − DC_I) >> s_dc),
+  is not equivalent, because it gives a result lower by one whenever the
+  value of the low s_dc bits of DC_I exceeds that of A_I << (16 − n). The
+  result stays within the range of A_I·2^(16−n), so no limit is needed.
 * C ← clamp(C + ((X << (9 − n)) >> s_iq), −2^23, 2^23 − 1).
 * G_I ← clamp(G_I + (((N·T² − P_I) << (10 − n)) >> s_agc), 0, 2^27 − 1),
   and likewise for Q.

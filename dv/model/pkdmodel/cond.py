@@ -93,8 +93,11 @@ class InputCond:
         for pol in range(POLS):
             sum_i, sum_q, power_i, power_q, cross = stats[pol]
             if controls.enable & ENABLE_DC:
-                self.dc_i[pol] += ((sum_i << (16 - shift)) - self.dc_i[pol]) >> controls.dc_shift
-                self.dc_q[pol] += ((sum_q << (16 - shift)) - self.dc_q[pol]) >> controls.dc_shift
+                # Each term is shifted on its own before the sum.
+                self.dc_i[pol] = (self.dc_i[pol] - (self.dc_i[pol] >> controls.dc_shift)
+                                  + ((sum_i << (16 - shift)) >> controls.dc_shift))
+                self.dc_q[pol] = (self.dc_q[pol] - (self.dc_q[pol] >> controls.dc_shift)
+                                  + ((sum_q << (16 - shift)) >> controls.dc_shift))
             if controls.enable & ENABLE_IQ:
                 step = (cross << (9 - shift)) >> controls.iq_shift
                 self.phase[pol] = min(max(self.phase[pol] + step, -PHASE_LIMIT), PHASE_LIMIT - 1)
