@@ -37,7 +37,7 @@ UNITS      := pkd_ctrl pkd_input_cond pkd_timing_rec pkd_eq_adapt pkd_mimo_eq \
               pkd_phase_out pkd_demap
 PNR_BLOCKS := $(addsuffix _16,$(UNITS)) pkd_rx_4
 
-.PHONY: elab synth synth-units pnr eqcheck $(addprefix synth-,$(UNITS)) \
+.PHONY: tools-check elab synth synth-units pnr eqcheck $(addprefix synth-,$(UNITS)) \
         $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix eqcheck-,$(PNR_BLOCKS))
 
 # Block name to top, lanes ("-" where the top has no LANES) and reset ports
@@ -226,3 +226,11 @@ gls-test:
 	  sys.exit(0 if cases and not bad else 1)' $(GLS_DIR)/test/results.xml \
 	  || { echo "FAIL: netlist top-level test"; exit 1; }
 	@echo "PASS: netlist passes $(GLS_MODULE).$(GLS_TESTCASE)"
+
+# =============================================================================
+# Tool presence
+# =============================================================================
+tools-check:
+	@for tool in $(GATESYN); do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
