@@ -655,6 +655,43 @@ start, numer, denom (unsigned), busy, done (one-cycle pulse) and quot (NUM_W
 bits, unsigned), with quot = floor(numer / denom). It takes NUM_W + 2 cycles
 and a new start while busy is ignored.
 
+Acquisition functions
+=====================
+
+The functions below complete acquisition. Their rules are fixed here so that
+the units built so far leave room for them. None of them is built in this
+release.
+
+* The Gardner detector sums over both polarizations and every symbol of a
+  beat, and a PI loop filter updates tim_step once per beat within the range
+  that the timing recovery chapter gives.
+* Equalizer adaptation starts with CMA, moves to radius-directed adaptation,
+  and after frame and frequency lock uses decision-directed LMS on data and
+  known-symbol LMS on pilots. The decision-directed error comes from the hard
+  decisions of pkd_phase_out, rotated back by the carrier and NCO phases.
+* The singularity detector reloads the second row when the normalized
+  correlation of the two outputs over a block is high at any symbol lag within
+  the equalizer's span, or when both outputs match the same training sequence
+  in frame sync. A zero-lag test alone misses two outputs that carry one
+  polarization at different delays.
+* The coarse frequency estimate is the angle of the lag-1 training correlation
+  at the confirmed peak, taken after the conjugation fix and negated for the
+  conjugated hypotheses. A refinement fits the phase slope of the 64 training
+  symbols of both polarizations, and a PI loop then tracks the wrapped phase
+  difference of consecutive pilots.
+* The alias check runs in FINE and LOCKED. It averages the fourth power of the
+  data symbols derotated by the pilot-interpolated phase over FINE. That mean
+  is clearly nonzero at true lock and cancels at a false lock on a multiple of
+  1/(P·Ts), where data rotate against the pilots, whereas an EVM comparison of
+  data and pilots cannot tell the two apart at 64-QAM and 10 dB. On a false
+  lock the sequencer steps the NCO by ±1/(P·Ts) and repeats FINE.
+* The acquisition sequencer in pkd_ctrl moves through SETTLE, CMA, RDE, FRAME,
+  FINE and LOCKED with programmed timeouts, and enables the output from the
+  next superframe start in LOCKED. Until it exists, the output is enabled by
+  frame lock.
+* The SNR and EVM monitors measure the pilots. A new N0 estimate follows the
+  switch rule of the Kalman smoother chapter.
+
 Units
 =====
 

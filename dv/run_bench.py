@@ -58,6 +58,7 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--waves", action="store_true")
+    parser.add_argument("--opt", help="C++ optimization level of the model build, such as -O1")
     args = parser.parse_args()
 
     sources = []
@@ -90,6 +91,11 @@ def main():
         build_args = [arg for arg in build_args if arg != "--coverage-toggle"]
 
     build_dir = Path(args.build).resolve()
+    # The C++ optimization level of the model build, set per bench because the
+    # largest benches spend far longer compiling than simulating.
+    if args.opt:
+        os.environ["MAKEFLAGS"] = f"OPT_FAST={args.opt} OPT_GLOBAL={args.opt} " + os.environ.get(
+            "MAKEFLAGS", "")
     runner = get_runner("verilator")
     try:
         runner.build(

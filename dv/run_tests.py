@@ -40,6 +40,8 @@ def run_bench(bench, coverage, log_dir):
         command += ["--param", f"{name}={value}"]
     for case in bench.get("testcases", []):
         command += ["--testcase", case]
+    if bench.get("opt"):
+        command += ["--opt", bench["opt"]]
     if coverage:
         command.append("--coverage")
     log = log_dir / f"{bench['name']}.log"

@@ -316,7 +316,8 @@ module pkd_demap #(
   // --------------------------------------------------------------------------
   assign m_axis_tdata = out_entry[TDATA_W-1:0];
   assign m_axis_tuser = out_entry[TDATA_W+TUSER_W-1:TDATA_W];
-  assign m_axis_tlast = out_entry[ENTRY_W-1];
+  // tlast is held low between beats so that it is known from reset on.
+  assign m_axis_tlast = m_axis_tvalid & out_entry[ENTRY_W-1];
   assign out_epoch    = out_epoch_reg;
 
 endmodule

@@ -59,6 +59,8 @@ def run_row(row):
         command += ["--param", f"{name}={value}"]
     for case in bench.get("testcases", []):
         command += ["--testcase", case]
+    if bench.get("opt"):
+        command += ["--opt", bench["opt"]]
     log = work / "run.log"
     try:
         with open(log, "w") as handle:

@@ -118,10 +118,20 @@ class InputAgent(uvm_component):
         dut = self.dut
         lanes = ConfigDB().get(self, "", "LANES")
         previous_reset = 0
+        seen_reset = False
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
+            if not (dut.aresetn.value.is_resolvable and dut.s_axis_tready.value.is_resolvable):
+                # A four-state simulator shows unknown values until the first
+                # reset cycle, which is the only time they are allowed.
+                if not seen_reset:
+                    continue
+                if len(self.errors) < MAX_REPORTED:
+                    self.errors.append(f"cycle {self.counter.count}: s_axis_tready or aresetn unknown")
+                continue
             reset = int(dut.aresetn.value)
+            seen_reset = seen_reset or not reset
             ready = int(dut.s_axis_tready.value)
             # tready is low in reset and in the first cycle after its release
             expected_ready = 1 if (reset and previous_reset) else 0
