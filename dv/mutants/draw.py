@@ -130,7 +130,7 @@ def main():
             next_id += 1
 
     with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
         writer.writeheader()
         writer.writerows(existing + rows)
     print(f"{len(rows)} rows added to {TABLE.relative_to(ROOT)}")

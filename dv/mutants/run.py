@@ -13,7 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 sys.path.insert(0, str(ROOT / "dv"))
-from test_list import BENCHES  # noqa: E402
+from test_list import BENCHES, MUTANT_BENCHES  # noqa: E402
 
 BUILD_FAILED = 3
 WALL_LIMIT_SECONDS = 1800
@@ -49,7 +49,7 @@ def run_row(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    bench = next(b for b in BENCHES if b["name"] == row["test"])
+    bench = next(b for b in BENCHES + MUTANT_BENCHES if b["name"] == row["test"])
     command = [sys.executable, str(work / "dv" / "run_bench.py"),
                "--top", bench["top"], "--module", bench["module"],
                "--build", str(work / "build"), "--seed", str(bench.get("seed", 1))]
