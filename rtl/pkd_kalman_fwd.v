@@ -34,6 +34,8 @@ module pkd_kalman_fwd (
   localparam SLOTS = 4;
   localparam SLOT_W = 2;
   localparam SLOT_LSB = META_W - SLOT_W;
+  localparam K_LSB = 14;
+  localparam K_W = 3;
   localparam SLOT_GAINS_W = STEPS * GAIN_W;
   localparam [GAIN_W-1:0] HALF = 16'h8000;
 
@@ -64,6 +66,7 @@ module pkd_kalman_fwd (
     for (step = 0; step < STEPS; step = step + 1) begin : g_step
       // position of the pilot that this step takes, counted from 1
       localparam POSITION = step + 2;
+      localparam [K_W:0] SPAN_NEEDED = POSITIONS - POSITION + 2;
 
       // ----------------------------------------------------------------------
       // Innovation and gain
@@ -81,6 +84,14 @@ module pkd_kalman_fwd (
       reg  [           GAIN_W-1:0] gain_reg;
 
       wire [           SLOT_W-1:0] slot = chain_meta[step][SLOT_LSB+:SLOT_W];
+      wire [              K_W-1:0] window_k = chain_meta[step][K_LSB+:K_W];
+      wire [          PHASE_W-1:0] taken_x = chain_phase_x[step][(POSITION-1)*PHASE_W+:PHASE_W];
+      wire [          PHASE_W-1:0] taken_y = chain_phase_y[step][(POSITION-1)*PHASE_W+:PHASE_W];
+
+      // Positions before p1 may never have been written. Their innovation is
+      // forced to zero, because a zero gain alone would still pass an unknown
+      // phase into the mean in four-state simulation.
+      wire                         in_window = ({window_k, 1'b0} >= SPAN_NEEDED);
 
       always @(posedge clk) begin
         if (!aresetn) begin
@@ -98,8 +109,8 @@ module pkd_kalman_fwd (
         innovation_saved_x_reg <= chain_saved_x[step];
         innovation_saved_y_reg <= chain_saved_y[step];
         innovation_meta_reg <= chain_meta[step];
-        innovation_x_reg <= chain_phase_x[step][(POSITION-1)*PHASE_W+:PHASE_W] - chain_mean_x[step];
-        innovation_y_reg <= chain_phase_y[step][(POSITION-1)*PHASE_W+:PHASE_W] - chain_mean_y[step];
+        innovation_x_reg <= in_window ? taken_x - chain_mean_x[step] : {PHASE_W{1'b0}};
+        innovation_y_reg <= in_window ? taken_y - chain_mean_y[step] : {PHASE_W{1'b0}};
         gain_reg <= slot_fwd_gain[slot*SLOT_GAINS_W+step*GAIN_W+:GAIN_W];
       end
 

@@ -32,17 +32,27 @@ module pkd_kalman_gain (
   localparam NUM_W = 40;
   localparam DEN_W = 24;
   localparam VAL_W = 24;
+  localparam S_W = 29;
+  localparam Q_W = 29;
+  localparam D_W = Q_W + 1;
   localparam GAIN_W = 16;
-  localparam MUL_W = 24;
-  localparam PROD_W = 2 * MUL_W;
-  localparam HALF_W = MUL_W / 2;
-  localparam T_W = 30;
-  localparam U_W = 31;
+  localparam MUL_A_W = 30;
+  localparam MUL_B_W = 24;
+  localparam PROD_W = MUL_A_W + MUL_B_W;
+  localparam LIMB_A_W = MUL_A_W / 2;
+  localparam LIMB_B_W = MUL_B_W / 2;
+  localparam PART_W = LIMB_A_W + LIMB_B_W;
+  localparam MID_W = PART_W + 4;
+  localparam T_W = 35;
+  localparam U_W = 35;
+  localparam SHIFT_W = 5;
   localparam RATIO_W = 16;
   localparam STEP_W = 4;
   localparam TABLE = 16;
   localparam [3:0] BACK_BASE_INDEX = DIV_BACK_BASE;
   localparam [VAL_W-1:0] VAL_MAX = {VAL_W{1'b1}};
+  localparam [S_W-1:0] S_MAX = {S_W{1'b1}};
+  localparam [Q_W-1:0] Q_MAX = {Q_W{1'b1}};
   localparam [VAL_W-1:0] ONE_U519 = 24'h080000;
   localparam [VAL_W-1:0] AB_START = 24'h800000;
   localparam [NUM_W-1:0] LLR_NUMER = 40'h08_0000_0000;
@@ -71,17 +81,31 @@ module pkd_kalman_gain (
   // Helpers
   // ==========================================================================
   function [VAL_W-1:0] sat24;
-    input [47:0] value;
+    input [PROD_W-1:0] value;
     begin
-      sat24 = (|value[47:VAL_W]) ? VAL_MAX : value[VAL_W-1:0];
+      sat24 = (|value[PROD_W-1:VAL_W]) ? VAL_MAX : value[VAL_W-1:0];
+    end
+  endfunction
+
+  function [S_W-1:0] sat_s;
+    input [NUM_W-1:0] value;
+    begin
+      sat_s = (|value[NUM_W-1:S_W]) ? S_MAX : value[S_W-1:0];
+    end
+  endfunction
+
+  function [Q_W-1:0] sat_q;
+    input [PROD_W-1:0] value;
+    begin
+      sat_q = (|value[PROD_W-1:Q_W]) ? Q_MAX : value[Q_W-1:0];
     end
   endfunction
 
   // Only the low bits of the shift and the rounded bits of a sum are kept.
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // shift that brings a value of up to 31 bits below 2^width
-  function [3:0] norm_shift;
+  // shift that brings a value of up to 35 bits below 2^width
+  function [SHIFT_W-1:0] norm_shift;
     input [U_W-1:0] value;
     input integer width;
     integer bit_index;
@@ -93,7 +117,7 @@ module pkd_kalman_gain (
           shift = bit_index - width + 1;
         end
       end
-      norm_shift = shift[3:0];
+      norm_shift = shift[SHIFT_W-1:0];
     end
   endfunction
 
@@ -132,10 +156,10 @@ module pkd_kalman_gain (
   reg  [    STEP_W-1:0] step_next;
   reg  [     VAL_W-1:0] llr_reg;
   reg  [     VAL_W-1:0] llr_next;
-  reg  [     VAL_W-1:0] s_reg;
-  reg  [     VAL_W-1:0] s_next;
-  reg  [     VAL_W-1:0] q_reg;
-  reg  [     VAL_W-1:0] q_next;
+  reg  [       S_W-1:0] s_reg;
+  reg  [       S_W-1:0] s_next;
+  reg  [       Q_W-1:0] q_reg;
+  reg  [       Q_W-1:0] q_next;
   reg  [     VAL_W-1:0] a_reg;
   reg  [     VAL_W-1:0] a_next;
   reg  [     VAL_W-1:0] b_reg;
@@ -150,10 +174,10 @@ module pkd_kalman_gain (
   reg  [     VAL_W-1:0] w_next;
   reg  [     VAL_W-1:0] x_reg;
   reg  [     VAL_W-1:0] x_next;
-  reg  [     VAL_W-1:0] pred_reg;
-  reg  [     VAL_W-1:0] pred_next;
-  reg  [     VAL_W-1:0] d_reg;
-  reg  [     VAL_W-1:0] d_next;
+  reg  [       D_W-1:0] pred_reg;
+  reg  [       D_W-1:0] pred_next;
+  reg  [       D_W-1:0] d_reg;
+  reg  [       D_W-1:0] d_next;
   reg  [     VAL_W-1:0] vk_reg;
   reg  [     VAL_W-1:0] vk_next;
   reg  [     VAL_W-1:0] j1_reg;
@@ -201,30 +225,30 @@ module pkd_kalman_gain (
           .quot   (div_quot[div_index*NUM_W+:NUM_W])
       );
 
-      assign div_ratio[div_index*VAL_W+:VAL_W] = sat24({8'd0, div_quot[div_index*NUM_W+:NUM_W]});
+      assign div_ratio[div_index*VAL_W+:VAL_W] = sat24({14'd0, div_quot[div_index*NUM_W+:NUM_W]});
     end
   endgenerate
 
   // ==========================================================================
-  // Multiplier, 24x24 from four 12x12 products
+  // Multiplier, 30x24 from four 15x12 products
   // ==========================================================================
-  reg                 mul_issue;
-  reg  [   MUL_W-1:0] mul_a;
-  reg  [   MUL_W-1:0] mul_b;
-  reg  [   MUL_W-1:0] mul_a_reg;
-  reg  [   MUL_W-1:0] mul_b_reg;
-  reg  [2*HALF_W-1:0] part_ll_reg;
-  reg  [2*HALF_W-1:0] part_lh_reg;
-  reg  [2*HALF_W-1:0] part_hl_reg;
-  reg  [2*HALF_W-1:0] part_hh_reg;
-  reg  [  2*HALF_W:0] part_mid_reg;
-  reg  [  PROD_W-1:0] part_outer_reg;
-  reg  [  PROD_W-1:0] product_reg;
-  reg  [   VAL_W-1:0] round_q24_reg;
-  reg  [   VAL_W-1:0] round_q_reg;
-  reg  [   VAL_W-1:0] round_j1_reg;
-  reg  [         4:0] mul_pipe_reg;
-  wire                mul_done = mul_pipe_reg[4];
+  reg                mul_issue;
+  reg  [MUL_A_W-1:0] mul_a;
+  reg  [MUL_B_W-1:0] mul_b;
+  reg  [MUL_A_W-1:0] mul_a_reg;
+  reg  [MUL_B_W-1:0] mul_b_reg;
+  reg  [ PART_W-1:0] part_ll_reg;
+  reg  [ PART_W-1:0] part_lh_reg;
+  reg  [ PART_W-1:0] part_hl_reg;
+  reg  [ PART_W-1:0] part_hh_reg;
+  reg  [  MID_W-1:0] part_mid_reg;
+  reg  [ PROD_W-1:0] part_outer_reg;
+  reg  [ PROD_W-1:0] product_reg;
+  reg  [    D_W-1:0] round_q24_reg;
+  reg  [    Q_W-1:0] round_q_reg;
+  reg  [  VAL_W-1:0] round_j1_reg;
+  reg  [        4:0] mul_pipe_reg;
+  wire               mul_done = mul_pipe_reg[4];
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -236,11 +260,11 @@ module pkd_kalman_gain (
 
   // Rounded products drop their low bits on purpose.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [PROD_W-1:0] prod_rounded = product_reg + 48'h80_0000;
-  wire [ VAL_W-1:0] prod_q24 = prod_rounded[PROD_W-1:VAL_W];
-  wire [PROD_W-1:0] q_rounded = product_reg + 48'd16;
-  wire [ VAL_W-1:0] q_value = sat24({5'd0, q_rounded[PROD_W-1:5]});
-  wire [PROD_W-1:0] j1_rounded = product_reg + 48'h10_0000;
+  wire [PROD_W-1:0] prod_rounded = product_reg + (54'd1 << 23);
+  wire [   D_W-1:0] prod_q24 = prod_rounded[PROD_W-1:VAL_W];
+  wire [PROD_W-1:0] q_rounded = product_reg + 54'd16;
+  wire [   Q_W-1:0] q_value = sat_q({5'd0, q_rounded[PROD_W-1:5]});
+  wire [PROD_W-1:0] j1_rounded = product_reg + (54'd1 << 20);
   wire [ VAL_W-1:0] j1_value = sat24({21'd0, j1_rounded[PROD_W-1:21]});
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -250,15 +274,17 @@ module pkd_kalman_gain (
       mul_b_reg <= mul_b;
     end
 
-    part_ll_reg <= mul_a_reg[HALF_W-1:0] * mul_b_reg[HALF_W-1:0];
-    part_lh_reg <= mul_a_reg[HALF_W-1:0] * mul_b_reg[MUL_W-1:HALF_W];
-    part_hl_reg <= mul_a_reg[MUL_W-1:HALF_W] * mul_b_reg[HALF_W-1:0];
-    part_hh_reg <= mul_a_reg[MUL_W-1:HALF_W] * mul_b_reg[MUL_W-1:HALF_W];
+    part_ll_reg <= mul_a_reg[LIMB_A_W-1:0] * mul_b_reg[LIMB_B_W-1:0];
+    part_lh_reg <= mul_a_reg[LIMB_A_W-1:0] * mul_b_reg[MUL_B_W-1:LIMB_B_W];
+    part_hl_reg <= mul_a_reg[MUL_A_W-1:LIMB_A_W] * mul_b_reg[LIMB_B_W-1:0];
+    part_hh_reg <= mul_a_reg[MUL_A_W-1:LIMB_A_W] * mul_b_reg[MUL_B_W-1:LIMB_B_W];
 
-    part_mid_reg <= {1'b0, part_lh_reg} + {1'b0, part_hl_reg};
+    // the high limb of a weighs 2^3 more than the high limb of b
+    part_mid_reg <= {4'd0, part_lh_reg} + {1'b0, part_hl_reg, 3'd0};
     part_outer_reg <= {part_hh_reg, part_ll_reg};
 
-    product_reg <= part_outer_reg + {{(HALF_W - 1) {1'b0}}, part_mid_reg, {HALF_W{1'b0}}};
+    product_reg <= part_outer_reg + {{(PROD_W - MID_W - LIMB_B_W) {1'b0}}, part_mid_reg,
+                                     {LIMB_B_W{1'b0}}};
 
     // roundings that the sequencer reads
     round_q24_reg <= prod_q24;
@@ -273,7 +299,7 @@ module pkd_kalman_gain (
   wire [2:0] k_safe = (cfg_k == 3'd0) ? 3'd1 : (cfg_k > K_MAX) ? K_MAX[2:0] : cfg_k;
   wire [STEP_W-1:0] last_step = {k_reg, 1'b0};
 
-  wire [T_W-1:0] q_times_b = {1'b0, product_reg[PROD_W-1:19]};
+  wire [T_W-1:0] q_times_b = product_reg[T_W+18:19];
 
   // Normalized operands are below 2^16 and rounded products lose their low
   // bits, so the upper and lower slices below are dropped on purpose.
@@ -283,17 +309,17 @@ module pkd_kalman_gain (
   wire [31:0] back_div = DIV_BACK_BASE + step_int - 32'd1 - k_int;
   wire [31:0] gain_div = step_int - 32'd2;
 
-  wire [3:0] a_shift = norm_shift(u_reg, VAL_W);
-  wire [U_W-1:0] a_shifted = {1'b0, t_reg} >> a_shift;
+  wire [SHIFT_W-1:0] a_shift = norm_shift(u_reg, VAL_W);
+  wire [U_W-1:0] a_shifted = t_reg >> a_shift;
   wire [U_W-1:0] b_shifted = u_reg >> a_shift;
 
   // ratio operands, numerator first
-  wire [3:0] c_shift = norm_shift({1'b0, t_reg}, RATIO_W);
-  wire [T_W-1:0] c_num_wide = {6'd0, a_prev_reg} >> c_shift;
+  wire [SHIFT_W-1:0] c_shift = norm_shift(t_reg, RATIO_W);
+  wire [T_W-1:0] c_num_wide = {{(T_W - VAL_W) {1'b0}}, a_prev_reg} >> c_shift;
   wire [T_W-1:0] c_den_wide = t_reg >> c_shift;
   wire [RATIO_W-1:0] c_num = c_num_wide[RATIO_W-1:0];
   wire [RATIO_W-1:0] c_den = c_den_wide[RATIO_W-1:0];
-  wire [3:0] g_shift = norm_shift({7'd0, b_reg}, RATIO_W);
+  wire [SHIFT_W-1:0] g_shift = norm_shift({{(U_W - VAL_W) {1'b0}}, b_reg}, RATIO_W);
   wire [VAL_W-1:0] g_num_wide = a_reg >> g_shift;
   wire [VAL_W-1:0] g_den_wide = b_reg >> g_shift;
   wire [RATIO_W-1:0] g_num = g_num_wide[RATIO_W-1:0];
@@ -326,12 +352,17 @@ module pkd_kalman_gain (
   wire [VAL_W-1:0] j0 = c24[{1'b0, k_reg}];
   wire [VAL_W-1:0] v_k = (k_reg == 3'd1) ? ONE_U519 : to_u519(g24[{1'b0, k_reg}]);
   wire [VAL_W-1:0] v_step = to_u519(g24[step_reg]);
-  wire [VAL_W:0] pred_step = {1'b0, x_reg} + {1'b0, q_reg};
-  wire [VAL_W-1:0] pred_sat = pred_step[VAL_W] ? VAL_MAX : pred_step[VAL_W-1:0];
+  wire [D_W-1:0] pred_step = {{(D_W - VAL_W) {1'b0}}, x_reg} + {1'b0, q_reg};
   wire [VAL_W-1:0] one_minus_j0 = (j0 == {VAL_W{1'b0}}) ? VAL_MAX : (~j0 + 1'b1);
 
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [VAL_W+1:0] v2_sum = {2'b00, vk_reg} + {2'b00, q_reg} - {2'b00, w_reg};
+  wire [Q_W+1:0] v2_sum = {{(Q_W + 2 - VAL_W) {1'b0}}, vk_reg} + {2'b00, q_reg} -
+      {{(Q_W + 2 - VAL_W) {1'b0}}, w_reg};
+  wire [VAL_W-1:0] v2_value = v2_sum[Q_W+1] ? {VAL_W{1'b0}} : sat24(
+      {{(PROD_W - Q_W - 1) {1'b0}}, v2_sum[Q_W:0]}
+  );
+  wire [S_W:0] v1_rounded = {1'b0, s_reg} + 30'd16;
+  wire [VAL_W-1:0] v1_value = v1_rounded[S_W] ? VAL_MAX : v1_rounded[S_W-1:5];
 
   // ==========================================================================
   // Sequencer
@@ -374,8 +405,8 @@ module pkd_kalman_gain (
     div_numer = {(NUM_W * DIVS) {1'b0}};
     div_denom = {(DEN_W * DIVS) {1'b0}};
     mul_issue = 1'b0;
-    mul_a = {MUL_W{1'b0}};
-    mul_b = {MUL_W{1'b0}};
+    mul_a = {MUL_A_W{1'b0}};
+    mul_b = {MUL_B_W{1'b0}};
 
     case (state_reg)
       ST_IDLE: begin
@@ -396,11 +427,11 @@ module pkd_kalman_gain (
       // llr and s
       ST_DIV: begin
         if (div_done[0]) begin
-          llr_next = sat24(({8'd0, div_quot[0+:NUM_W]} + 48'd1) >> 1);
-          s_next = sat24({8'd0, div_quot[NUM_W+:NUM_W]});
+          llr_next = sat24(({14'd0, div_quot[0+:NUM_W]} + 54'd1) >> 1);
+          s_next = sat_s(div_quot[NUM_W+:NUM_W]);
           mul_issue = 1'b1;
-          mul_a = {15'd0, p_reg};
-          mul_b = sat24({8'd0, div_quot[NUM_W+:NUM_W]});
+          mul_a = {1'b0, sat_s(div_quot[NUM_W+:NUM_W])};
+          mul_b = {15'd0, p_reg};
           state_next = ST_Q;
         end
       end
@@ -413,7 +444,7 @@ module pkd_kalman_gain (
           b_next = AB_START;
           step_next = 4'd2;
           mul_issue = 1'b1;
-          mul_a = round_q_reg;
+          mul_a = {1'b0, round_q_reg};
           mul_b = AB_START;
           state_next = ST_REC_MUL;
         end
@@ -422,8 +453,8 @@ module pkd_kalman_gain (
       // recursion a, b
       ST_REC_MUL: begin
         if (mul_done) begin
-          t_next = {6'd0, a_reg} + q_times_b;
-          u_next = {7'd0, a_reg} + q_times_b + {7'd0, b_reg};
+          t_next = {{(T_W - VAL_W) {1'b0}}, a_reg} + q_times_b;
+          u_next = {{(U_W - VAL_W) {1'b0}}, a_reg} + q_times_b + {{(U_W - VAL_W) {1'b0}}, b_reg};
           state_next = ST_REC_ADD;
         end
       end
@@ -455,7 +486,7 @@ module pkd_kalman_gain (
         end else begin
           step_next = step_reg + 1'b1;
           mul_issue = 1'b1;
-          mul_a = q_reg;
+          mul_a = {1'b0, q_reg};
           mul_b = b_reg;
           state_next = ST_REC_MUL;
         end
@@ -464,7 +495,7 @@ module pkd_kalman_gain (
       ST_WAIT: begin
         if (div_busy == {DIVS{1'b0}}) begin
           mul_issue = 1'b1;
-          mul_a = one_minus_j0;
+          mul_a = {6'd0, one_minus_j0};
           mul_b = {6'd0, recip_p_reg};
           state_next = ST_J1;
         end
@@ -487,26 +518,27 @@ module pkd_kalman_gain (
       ST_BWD_PREP: begin
         x_next = v_step;
         mul_issue = 1'b1;
-        mul_a = c24[step_reg];
+        mul_a = {6'd0, c24[step_reg]};
         mul_b = c24[step_reg];
         state_next = ST_BWD_SQ;
       end
 
       // pred and d settle while the square is formed
       ST_BWD_SQ: begin
-        pred_next = pred_sat;
-        d_next = (pred_reg > w_reg) ? (pred_reg - w_reg) : {VAL_W{1'b0}};
+        pred_next = pred_step;
+        d_next = (pred_reg > {6'd0, w_reg}) ? (pred_reg - {6'd0, w_reg}) : {D_W{1'b0}};
         if (mul_done) begin
           mul_issue = 1'b1;
-          mul_a = round_q24_reg;
-          mul_b = d_reg;
+          mul_a = d_reg;
+          mul_b = round_q24_reg[VAL_W-1:0];
           state_next = ST_BWD_VAR;
         end
       end
 
       ST_BWD_VAR: begin
         if (mul_done) begin
-          w_next = (x_reg > round_q24_reg) ? (x_reg - round_q24_reg) : {VAL_W{1'b0}};
+          w_next = ({6'd0, x_reg} > round_q24_reg) ? (x_reg - round_q24_reg[VAL_W-1:0]) :
+              {VAL_W{1'b0}};
           if (step_reg == {1'b0, k_reg} + 1'b1) begin
             state_next = ST_VK;
           end else begin
@@ -536,14 +568,7 @@ module pkd_kalman_gain (
           back_gain_next[(position-K_MAX-1)*GAIN_W+:GAIN_W] = (pilot_index >= k_signed + 1) ?
               round_gain(c24[table_index]) : {GAIN_W{1'b0}};
         end
-        coef_next = {
-          llr_reg,
-          v2_sum[VAL_W+1] ? {VAL_W{1'b0}} : (v2_sum[VAL_W] ? VAL_MAX : v2_sum[VAL_W-1:0]),
-          to_u519(s_reg),
-          vk_reg,
-          j1_reg,
-          j0
-        };
+        coef_next  = {llr_reg, v2_value, v1_value, vk_reg, j1_reg, j0};
         state_next = ST_DONE;
       end
 

@@ -97,18 +97,21 @@ Gain engine
 The engine computes one gain set from K, P, RECIP_P and PN_VAR of a bank and
 from an N0. A K outside 1 to 4 is taken as the nearer of the two limits. In
 the text, floor division is written ⌊x/y⌋ and done by pkd_seq_div, x >> k is a
-shift right that truncates, and sat24(x) limits x to 0 to 2^24 − 1. The engine has eleven dividers (NUM_W = 40, DEN_W = 24) and one
-pipelined 24 by 24 multiplier built from four 12 by 12 products.
+shift right that truncates, and satN(x) limits x to 0 to 2^N − 1. The engine
+has eleven dividers (NUM_W = 40, DEN_W = 24) and one pipelined 30 by 24
+multiplier built from four 15 by 12 products.
 
 The engine first forms the LLR scale, s and q from N0, PN_VAR and P.
 
 #. LLR = sat24((⌊2^35/N0⌋ + 1) >> 1), which is round(2^34/N0).
-#. s24 = sat24(⌊PN_VAR·2^11 / N0⌋), which is s in U0.24.
-#. V1 = (s24 + 16) >> 5, which is s in U5.19.
-#. q19 = sat24((P·s24 + 16) >> 5), which is q in U5.19.
+#. s29 = sat29(⌊PN_VAR·2^11 / N0⌋), which is s in U5.24.
+#. V1 = sat24((s29 + 16) >> 5), which is s in U5.19.
+#. q19 = sat29((P·s29 + 16) >> 5), which is q in U10.19.
 
-A divisor of zero gives an all-ones quotient, which saturates. A q of 32 or
-more is held at 32 − 2^−19, where every gain is within 3 % of one.
+A divisor of zero gives an all-ones quotient, which saturates. A q of 1024 or
+more is held at 1024 − 2^−19, where every forward gain is within 0.1 % of one
+and every backward gain below 0.001. The unsaturated range holds P = 256 at
+Δν·Ts = 1e-4 up to 35 dB.
 
 The forward recursion is evaluated as a ratio of two sequences, so that every
 gain is an independent division. With vi = ai/bi the recursion becomes
@@ -116,8 +119,8 @@ ai = ai−1 + q·bi−1 and bi = ai + bi−1, and Ci−1 = ai−1/(ai−1 + q·b
 engine keeps 24-bit values a and b, starting with a1 = b1 = 2^23, and for
 i = 2 to 2K forms
 
-#. ti = ai−1 + ((q19·bi−1) >> 19), exact in 30 bits
-#. ui = ti + bi−1, exact in 31 bits
+#. ti = ai−1 + ((q19·bi−1) >> 19), exact in 35 bits
+#. ui = ti + bi−1, exact in 35 bits
 #. hi = max(0, bitlength(ui) − 24)
 #. ai = ti >> hi and bi = ui >> hi.
 
@@ -138,11 +141,24 @@ yi stand for the forward and smoothed variances vi and wi as U5.19 integers.
 
 #. xi = (g24,i + 16) >> 5 for i ≥ 2, and x1 = 2^19.
 #. y2K = x2K. For i = 2K − 1 down to K + 1 the engine forms
-   c = (C24,i² + 2^23) >> 24, d = max(0, sat24(xi + q19) − yi+1) and
-   yi = max(0, xi − ((c·d + 2^23) >> 24)).
+   c = (C24,i² + 2^23) >> 24, d = max(0, xi + q19 − yi+1), exact in 30 bits,
+   and yi = max(0, xi − ((c·d + 2^23) >> 24)).
 #. V0 = xK.
 #. V2 = sat24(max(0, xK + q19 − yK+1)).
 #. J1 = sat24((min(2^24 − J0, 2^24 − 1)·RECIP_P + 2^20) >> 21).
+
+Two record fields saturate inside the engine's range. LLR is held at 2^24 − 1
+for an N0 of 1,024 or less (an SNR of 24.1 dB or more), where it understates
+1/N0, so the soft weights and LLRs that use it are flatter than exact. V2 ends
+at 32 − 2^−19 in U5.19, which vK + q − wK+1 exceeds once q is above about 32
+(P = 256 at Δν·Ts = 1e-4 from about 20 dB, P = 128 from about 23 dB). The
+prior means are unaffected, but the prior variance of symbol n is then too
+large by Jn²·(vK + q − wK+1 − 32) in units of R. The excess grows toward the
+next pilot, where Jn approaches one. At q = 80.8 (P = 256, 24 dB) the last
+37 % of the block has more than twice its true prior variance, and the last
+symbol has about 50 instead of 1.3, so EM leans on those symbols' own samples
+more than the smoother's estimate warrants. V1 saturates only for s of 32 or
+more, which is q of 512 or more even at P = 16.
 
 The window pipeline uses the gains rounded to U0.16, which are
 G = min((g24 + 128) >> 8, 65535) and D = min((C24 + 128) >> 8, 65535).
@@ -270,9 +286,17 @@ Lock generation
 
 Pilots of a generation other than lock_gen are not taken, a change of lock_gen
 empties the register and the launch queue, and a record whose generation
-differs from lock_gen in the cycle it would leave is dropped. Records of
-one generation therefore leave in block order with consecutive block numbers,
-one per block.
+differs from lock_gen in the cycle it would leave is dropped.
+
+A run of the pilot register lasts from one restart to the next. The records of
+a run leave in block order with consecutive block numbers, one per block,
+except that blocks among the first K − 1 of the run may be passed over, so the
+first record of a run with first pilot f is that of a block from f to f + 3.
+Every record of a run leaves before the first record of the next run. The
+records of the old run leave at most 22 cycles after the restart pilot is
+taken and those of the new run at least 25 cycles after it. When lock_gen
+leaves a generation and returns to it within 24 cycles, the records dropped in
+between leave a gap in that generation's block numbers.
 
 Latency
 ~~~~~~~

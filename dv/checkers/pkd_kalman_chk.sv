@@ -4,24 +4,25 @@
 `include "pkd_defines.vh"
 
 module pkd_kalman_chk (
-    input logic                  clk,
-    input logic                  aresetn,
-    input logic                  pilot_take,
-    input logic                  pilot_epoch,
-    input logic                  commit_start,
-    input logic [`PKD_GEN_W-1:0] lock_gen,
-    input logic                  rec_valid,
-    input logic [`PKD_REC_W-1:0] rec_data,
-    input logic                  gains_busy,
-    input logic                  slot_write,
-    input logic [           1:0] slot_write_index,
-    input logic [           3:0] slot_bound,
-    input logic [           3:0] slot_used,
-    input logic [           1:0] bank_bound,
-    input logic                  job_n0,
-    input logic [           4:0] pilot_avail,
-    input logic                  win_valid,
-    input logic [           2:0] win_k
+    input logic                   clk,
+    input logic                   aresetn,
+    input logic                   pilot_take,
+    input logic [`PKD_BSEQ_W-1:0] pilot_block_seq,
+    input logic                   pilot_epoch,
+    input logic                   commit_start,
+    input logic [ `PKD_GEN_W-1:0] lock_gen,
+    input logic                   rec_valid,
+    input logic [ `PKD_REC_W-1:0] rec_data,
+    input logic                   gains_busy,
+    input logic                   slot_write,
+    input logic [            1:0] slot_write_index,
+    input logic [            3:0] slot_bound,
+    input logic [            3:0] slot_used,
+    input logic [            1:0] bank_bound,
+    input logic                   job_n0,
+    input logic [            4:0] pilot_avail,
+    input logic                   win_valid,
+    input logic [            2:0] win_k
 );
 
   // ==========================================================================
@@ -30,6 +31,61 @@ module pkd_kalman_chk (
   localparam logic [4:0] AVAIL_MAX = 5'd5;
   localparam logic [2:0] K_MAX = 3'd4;
   localparam int GAIN_CYCLES = 250;
+  localparam int LATENCY = 24;
+  localparam int AGE_W = 6;
+  localparam logic [`PKD_BSEQ_W-1:0] PASS_SPAN = `PKD_BSEQ_W'(K_MAX);
+
+  // ==========================================================================
+  // Register runs
+  // ==========================================================================
+  // A run starts at a taken pilot whose block number does not follow the last
+  // one taken, or at the first pilot taken after a change of lock_gen.
+  logic                   run_started_reg;
+  logic [`PKD_BSEQ_W-1:0] taken_seq_reg;
+  logic [ `PKD_GEN_W-1:0] gen_seen_reg;
+  logic                   gen_change;
+  logic                   run_restart;
+
+  assign gen_change = (lock_gen != gen_seen_reg);
+  assign run_restart = pilot_take &&
+      (!run_started_reg || gen_change || pilot_block_seq != taken_seq_reg + 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      run_started_reg <= 1'b0;
+      taken_seq_reg   <= '0;
+      gen_seen_reg    <= '0;
+    end else begin
+      gen_seen_reg <= lock_gen;
+      if (pilot_take) begin
+        run_started_reg <= 1'b1;
+        taken_seq_reg   <= pilot_block_seq;
+      end else if (gen_change) begin
+        run_started_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Records of the old run leave at most 22 cycles after a restart and those
+  // of the new run at least 25 cycles after it, so the restart delayed by 24
+  // cycles marks where the two runs meet at the output.
+  logic [    LATENCY-1:0] restart_pipe_reg;
+  logic [`PKD_BSEQ_W-1:0] first_pipe_reg   [LATENCY];
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      restart_pipe_reg <= '0;
+    end else begin
+      restart_pipe_reg <= {restart_pipe_reg[LATENCY-2:0], run_restart};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    first_pipe_reg[0] <= pilot_block_seq;
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      first_pipe_reg[stage] <= first_pipe_reg[stage-1];
+    end
+  end
 
   // ==========================================================================
   // Record order
@@ -39,27 +95,67 @@ module pkd_kalman_chk (
   logic [`PKD_BSEQ_W-1:0] last_seq_reg;
   logic [ `PKD_GEN_W-1:0] last_gen_reg;
   logic                   last_valid_reg;
+  logic                   run_new_reg;
+  logic [`PKD_BSEQ_W-1:0] run_first_reg;
+  logic                   gen_since_reg;
+  logic                   gen_near_reg;
+  logic [      AGE_W-1:0] gen_age_reg;
+  logic                   gen_relax;
+  logic [`PKD_BSEQ_W-1:0] rec_offset;
+  logic [`PKD_BSEQ_W-1:0] last_offset;
 
   assign rec_seq = rec_data[`PKD_REC_BLOCK_SEQ];
   assign rec_gen = rec_data[`PKD_REC_GEN];
+  assign rec_offset = rec_seq - run_first_reg;
+  assign last_offset = last_seq_reg - run_first_reg;
+
+  // A change of lock_gen drops records in flight, so records that leave
+  // within one latency of a change are not compared with each other.
+  assign gen_relax = gen_change || gen_since_reg || gen_near_reg;
 
   always_ff @(posedge clk) begin
     if (!aresetn) begin
       last_valid_reg <= 1'b0;
       last_seq_reg   <= '0;
       last_gen_reg   <= '0;
-    end else if (rec_valid) begin
-      last_valid_reg <= 1'b1;
-      last_seq_reg   <= rec_seq;
-      last_gen_reg   <= rec_gen;
+      run_new_reg    <= 1'b0;
+      run_first_reg  <= '0;
+      gen_since_reg  <= 1'b0;
+      gen_near_reg   <= 1'b0;
+      gen_age_reg    <= '1;
+    end else begin
+      if (rec_valid) begin
+        last_valid_reg <= 1'b1;
+        last_seq_reg   <= rec_seq;
+        last_gen_reg   <= rec_gen;
+        run_new_reg    <= 1'b0;
+        gen_since_reg  <= 1'b0;
+        gen_near_reg   <= gen_change || gen_age_reg <= AGE_W'(LATENCY);
+      end
+      if (restart_pipe_reg[LATENCY-1]) begin
+        run_new_reg   <= 1'b1;
+        run_first_reg <= first_pipe_reg[LATENCY-1];
+      end
+      if (gen_change) begin
+        gen_since_reg <= 1'b1;
+        gen_age_reg   <= '0;
+      end else if (gen_age_reg != '1) begin
+        gen_age_reg <= gen_age_reg + 1'b1;
+      end
     end
   end
 
-  // one record per block, in block order, within a generation
+  // Within a run, records follow in block order with consecutive numbers,
+  // except that the run's first K - 1 blocks may be passed over.
   a_record_order :
   assert property (@(posedge clk) disable iff (!aresetn)
-      rec_valid && last_valid_reg && rec_gen == last_gen_reg |->
-      rec_seq == last_seq_reg + 1'b1);
+      rec_valid && last_valid_reg && rec_gen == last_gen_reg && !run_new_reg && !gen_relax |->
+      rec_seq == last_seq_reg + 1'b1 || (rec_offset < PASS_SPAN && rec_offset > last_offset));
+
+  // the first record of a run is that of block f + K - 1 for its first pilot f
+  a_record_run_start :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      rec_valid && run_new_reg && !gen_relax |-> rec_offset < PASS_SPAN);
 
   a_record_generation :
   assert property (@(posedge clk) disable iff (!aresetn) rec_valid |-> rec_gen == lock_gen);
@@ -107,6 +203,11 @@ module pkd_kalman_chk (
   cover property (@(posedge clk) disable iff (!aresetn)
       rec_valid && last_valid_reg && rec_seq == '0 && rec_gen == last_gen_reg);
 
+  c_run_restart :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      rec_valid && last_valid_reg && rec_gen == last_gen_reg && run_new_reg && !gen_relax &&
+      rec_seq != last_seq_reg + 1'b1);
+
   c_queue_full :
   cover property (@(posedge clk) disable iff (!aresetn) pilot_avail == AVAIL_MAX);
 
@@ -116,6 +217,7 @@ bind pkd_kalman pkd_kalman_chk u_pkd_kalman_chk (
     .clk             (clk),
     .aresetn         (aresetn),
     .pilot_take      (pilot_take),
+    .pilot_block_seq (pilot_block_seq),
     .pilot_epoch     (pilot_epoch),
     .commit_start    (commit_start),
     .lock_gen        (lock_gen),

@@ -18,6 +18,10 @@ LATENCY = 24
 # =============================================================================
 # Gain engine arithmetic
 # =============================================================================
+def sat29(value):
+    return max(0, min(value, (1 << 29) - 1))
+
+
 def sat24(value):
     return max(0, min(int(value), U24_MAX))
 
@@ -57,9 +61,9 @@ def compute_gains(settings, n0):
     two_k = 2 * k
 
     llr_scale = sat24((divide(1 << 35, n0) + 1) >> 1)
-    s24 = sat24(divide(settings.pn_var << 11, n0))
-    v1 = sat24((s24 + 16) >> 5)
-    q19 = sat24((p * s24 + 16) >> 5)
+    s29 = sat29(divide(settings.pn_var << 11, n0))
+    v1 = sat24((s29 + 16) >> 5)
+    q19 = sat29((p * s29 + 16) >> 5)
 
     # forward ratio sequences
     a = {1: 1 << 23}
@@ -83,7 +87,7 @@ def compute_gains(settings, n0):
     w19 = {two_k: v19[two_k]}
     for i in range(two_k - 1, k, -1):
         c = (smooth24[i] ** 2 + (1 << 23)) >> 24
-        d = max(0, sat24(v19[i] + q19) - w19[i + 1])
+        d = max(0, v19[i] + q19 - w19[i + 1])
         w19[i] = max(0, v19[i] - ((c * d + (1 << 23)) >> 24))
 
     v0 = v19[k]
