@@ -38,8 +38,17 @@ test: test-model test-benches
 test-model:
 	$(PYTHON) -m pytest -q dv/model/tests
 
+# Every bench is built with coverage counters, so that make coverage reports
+# on the same runs.
 test-benches:
-	cd dv && $(PYTHON) run_tests.py --jobs $(JOBS)
+	cd dv && $(PYTHON) run_tests.py --jobs $(JOBS) --coverage
+
+# =============================================================================
+# Coverage
+# =============================================================================
+coverage:
+	@ls $(BUILD)/test/*/coverage.dat >/dev/null 2>&1 || $(MAKE) test-benches
+	$(PYTHON) dv/coverage_report.py --files
 
 # =============================================================================
 # Release steps

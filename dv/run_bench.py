@@ -11,7 +11,9 @@ from pathlib import Path
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
+TESTS_FAILED = 1
 BUILD_FAILED = 3
+NO_TEST_RAN = 4
 
 
 def read_filelist(path):
@@ -133,8 +135,8 @@ def main():
     print(f"{args.module}: {tests - failures} passed, {failures} failed")
     if tests == 0:
         print("no test ran", file=sys.stderr)
-        return 1
-    return 1 if failures else 0
+        return NO_TEST_RAN
+    return TESTS_FAILED if failures else 0
 
 
 if __name__ == "__main__":

@@ -41,7 +41,7 @@ def run_bench(bench, coverage, log_dir):
     for case in bench.get("testcases", []):
         command += ["--testcase", case]
     if bench.get("opt"):
-        command += ["--opt", bench["opt"]]
+        command.append(f"--opt={bench['opt']}")
     if coverage:
         command.append("--coverage")
     log = log_dir / f"{bench['name']}.log"

@@ -50,18 +50,49 @@ module pkd_em_chk #(
   // ==========================================================================
   // Row under test
   // ==========================================================================
+  // The block of lane 0 follows the settings of lane 0's epoch, which at a
+  // superframe start is that of the previous row.
+  logic seen_row;
+  logic [`PKD_GEN_W-1:0] last_gen;
+  logic last_epoch;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      seen_row   <= 1'b0;
+      last_gen   <= '0;
+      last_epoch <= 1'b0;
+    end else if (s_valid) begin
+      seen_row   <= 1'b1;
+      last_gen   <= s_tag[`PKD_TAG_GEN];
+      last_epoch <= s_tag[`PKD_TAG_EPOCH];
+    end
+  end
+
+  logic has_previous;
+  logic sf_inside;
+  logic head_known;
+  logic head_epoch;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [`PKD_CFG_W-1:0] cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [8:0] pilot_spacing;
   logic [15:0] train_mask;
+  logic split;
   logic [8:0] last_position;
+  logic [8:0] split_position;
   logic [`PKD_BSEQ_W-1:0] next_seq;
 
-  assign cfg = s_tag[`PKD_TAG_EPOCH] ? cfg_bank1 : cfg_bank0;
+  assign has_previous = seen_row && (s_tag[`PKD_TAG_GEN] == last_gen);
+  assign sf_inside = s_tag[`PKD_TAG_SF_START] && (s_tag[`PKD_TAG_SF_LANE] != 4'd0);
+  // Without a previous row the epoch of lane 0 is not known at a flip.
+  assign head_known = !sf_inside || has_previous;
+  assign head_epoch = sf_inside && has_previous ? last_epoch : s_tag[`PKD_TAG_EPOCH];
+  assign cfg = head_epoch ? cfg_bank1 : cfg_bank0;
   assign pilot_spacing = cfg[`PKD_CFG_P];
   assign train_mask = s_tag[`PKD_TAG_TRAIN_MASK];
+  assign split = s_tag[`PKD_TAG_GRID] && (s_tag[`PKD_TAG_GRID_LANE] != 4'd0);
   assign last_position = {1'b0, s_tag[`PKD_TAG_BLOCK_OFS]} + 9'(LANES - 1);
+  assign split_position = {1'b0, s_tag[`PKD_TAG_BLOCK_OFS]} + {5'd0, s_tag[`PKD_TAG_GRID_LANE]};
   assign next_seq = s_tag[`PKD_TAG_BLOCK_SEQ] + 1'b1;
 
   // ==========================================================================
@@ -74,11 +105,25 @@ module pkd_em_chk #(
 
   offset_inside_block :
   assert property (disable iff (!aresetn || !reset_seen)
-    s_valid |-> ({1'b0, s_tag[`PKD_TAG_BLOCK_OFS]} < pilot_spacing));
+    s_valid && head_known |-> ({1'b0, s_tag[`PKD_TAG_BLOCK_OFS]} < pilot_spacing));
 
   grid_lane_in_row :
   assert property (disable iff (!aresetn || !reset_seen)
     s_valid && s_tag[`PKD_TAG_GRID] |-> (32'(s_tag[`PKD_TAG_GRID_LANE]) < LANES));
+
+  // The record constants assume that the epoch boundary is the block boundary.
+  superframe_start_on_grid :
+  assert property (disable iff (!aresetn || !reset_seen)
+    s_valid && s_tag[`PKD_TAG_SF_START]
+    |-> s_tag[`PKD_TAG_GRID] && (s_tag[`PKD_TAG_GRID_LANE] == s_tag[`PKD_TAG_SF_LANE]));
+
+  head_block_holds_row :
+  assert property (disable iff (!aresetn || !reset_seen)
+    s_valid && head_known && !split |-> (last_position < pilot_spacing));
+
+  split_ends_head_block :
+  assert property (disable iff (!aresetn || !reset_seen)
+    s_valid && head_known && split |-> (split_position == pilot_spacing));
 
   training_lanes_contiguous :
   assert property (disable iff (!aresetn || !reset_seen)
@@ -94,7 +139,7 @@ module pkd_em_chk #(
 
   next_record_matches :
   assert property (disable iff (!aresetn || !reset_seen)
-    s_valid && (last_position >= pilot_spacing)
+    s_valid && split
     |-> (s_rec_next[`PKD_REC_BLOCK_SEQ] == next_seq)
      && (s_rec_next[`PKD_REC_GEN] == s_tag[`PKD_TAG_GEN]));
 

@@ -11,8 +11,11 @@ module pkd_phase_out_chk #(
     input logic                  s_valid,
     input logic [`PKD_TAG_W-1:0] s_tag,
     input logic [          23:0] s_llr_scale,
+    // Only the format is checked.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [`PKD_CFG_W-1:0] cfg_bank0,
     input logic [`PKD_CFG_W-1:0] cfg_bank1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                  m_valid,
     input logic [`PKD_TAG_W-1:0] m_tag,
     input logic [          23:0] m_llr_scale,
@@ -80,19 +83,45 @@ module pkd_phase_out_chk #(
   assert property (disable iff (!aresetn || !reset_seen) m_valid |-> (held != 8'd0));
 
   rows_held_bounded :
-  assert property (disable iff (!aresetn || !reset_seen) held <= IN_FLIGHT);
+  assert property (disable iff (!aresetn || !reset_seen) 32'(held) <= IN_FLIGHT);
 
   // ==========================================================================
-  // Decisions are points of the row's format
+  // Decisions are points of each lane's format
   // ==========================================================================
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [`PKD_CFG_W-1:0] out_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0] out_format;
+  // Rows leave in arrival order, so the previous row at m_valid is the one
+  // whose epoch the lanes before a superframe start keep.
+  logic out_seen;
+  logic [`PKD_GEN_W-1:0] out_last_gen;
+  logic out_last_epoch;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      out_seen       <= 1'b0;
+      out_last_gen   <= '0;
+      out_last_epoch <= 1'b0;
+    end else if (m_valid) begin
+      out_seen       <= 1'b1;
+      out_last_gen   <= m_tag[`PKD_TAG_GEN];
+      out_last_epoch <= m_tag[`PKD_TAG_EPOCH];
+    end
+  end
+
+  logic out_previous_epoch;
+  logic [LANES-1:0] out_lane_epoch;
+  logic [2*LANES-1:0] out_format;
   logic decisions_on_grid;
 
-  assign out_cfg = m_tag[`PKD_TAG_EPOCH] ? cfg_bank1 : cfg_bank0;
-  assign out_format = out_cfg[`PKD_CFG_FORMAT];
+  assign out_previous_epoch = (out_seen && (m_tag[`PKD_TAG_GEN] == out_last_gen))
+      ? out_last_epoch : m_tag[`PKD_TAG_EPOCH];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      out_lane_epoch[lane] = (m_tag[`PKD_TAG_SF_START] && (lane < 32'(m_tag[`PKD_TAG_SF_LANE])))
+          ? out_previous_epoch : m_tag[`PKD_TAG_EPOCH];
+      out_format[2*lane+:2] = out_lane_epoch[lane] ? cfg_bank1[`PKD_CFG_FORMAT]
+                                                   : cfg_bank0[`PKD_CFG_FORMAT];
+    end
+  end
 
   function automatic logic is_level(input logic [1:0] fmt, input logic [11:0] value);
     logic found;
@@ -109,9 +138,9 @@ module pkd_phase_out_chk #(
     decisions_on_grid = 1'b1;
     for (int element = 0; element < 2 * LANES; element++) begin
       if (!is_level(
-              out_format, m_decision[element*24+:12]
+              out_format[2*(element%LANES)+:2], m_decision[element*24+:12]
           ) || !is_level(
-              out_format, m_decision[element*24+12+:12]
+              out_format[2*(element%LANES)+:2], m_decision[element*24+12+:12]
           )) begin
         decisions_on_grid = 1'b0;
       end

@@ -16,6 +16,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 from test_list import BENCHES, MUTANT_BENCHES  # noqa: E402
 
 BUILD_FAILED = 3
+TESTS_FAILED = 1
 WALL_LIMIT_SECONDS = 1800
 
 
@@ -60,7 +61,7 @@ def run_row(row):
     for case in bench.get("testcases", []):
         command += ["--testcase", case]
     if bench.get("opt"):
-        command += ["--opt", bench["opt"]]
+        command.append(f"--opt={bench['opt']}")
     log = work / "run.log"
     try:
         with open(log, "w") as handle:
@@ -72,19 +73,25 @@ def run_row(row):
         return row, "survived"
     if result.returncode == BUILD_FAILED:
         return row, "does not build"
-    return row, "killed"
+    summary = [line for line in log.read_text().splitlines() if " passed, " in line]
+    if result.returncode == TESTS_FAILED and summary and not summary[-1].endswith(" 0 failed"):
+        return row, "killed"
+    return row, f"no verdict, exit {result.returncode}"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--all", action="store_true", help="every row, not only enabled units")
+    parser.add_argument("--id", type=int, action="append", help="only these rows")
     args = parser.parse_args()
 
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle))
     units = enabled_units()
     selected = [row for row in rows if args.all or unit_of(row) in units]
+    if args.id:
+        selected = [row for row in selected if int(row["id"]) in args.id]
     if not selected:
         print("no mutant rows selected", file=sys.stderr)
         return 1
