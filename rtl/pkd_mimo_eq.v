@@ -196,7 +196,7 @@ module pkd_mimo_eq #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_window_lane
       wire [SYMBOL_W-1:0] window[0:SPAN-1];
       for (back = 0; back < SPAN; back = back + 1) begin : g_window_back
-        localparam SOURCE_LANE = (lane - back + LANES) % LANES;
+        localparam SOURCE_LANE = (lane - back + LANES * SPAN) % LANES;
         localparam SELECT = lane * SPAN + back;
         wire [HIST_INDEX_W-1:0] hist_index = hist_index_reg[SELECT*HIST_INDEX_W+:HIST_INDEX_W];
 
