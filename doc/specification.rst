@@ -216,8 +216,10 @@ are defined.
 
 An epoch flips only at a superframe start. In a beat or row with TAG_SF_START
 set, TAG_EPOCH is the epoch of the symbols from TAG_SF_LANE on, and the symbols
-before TAG_SF_LANE take the epoch of the previous beat or row. Every unit that
-reads a bank per beat applies this rule lane by lane.
+before TAG_SF_LANE take the epoch of the previous beat or row. The first beat
+or row after aresetn, and the first of a new lock generation, has no previous
+one, and all its lanes take TAG_EPOCH. Every unit that reads a bank per beat
+applies this rule lane by lane.
 
 Settings
 ========

@@ -78,22 +78,32 @@ module pkd_demap #(
   // Epoch of each lane
   // --------------------------------------------------------------------------
   // Lanes before the superframe start in the start row belong to the
-  // superframe before, so they keep the epoch of the row before.
-  reg out_epoch_reg;
+  // superframe before, so they keep the epoch of the row before. The first row
+  // after reset or of a new lock generation has no row before.
+  reg                  out_epoch_reg;
+  reg                  previous_valid_reg;
+  reg [`PKD_GEN_W-1:0] previous_gen_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      out_epoch_reg <= 1'b0;
+      out_epoch_reg      <= 1'b0;
+      previous_valid_reg <= 1'b0;
+      previous_gen_reg   <= {`PKD_GEN_W{1'b0}};
     end else if (s_valid) begin
-      out_epoch_reg <= s_tag[`PKD_TAG_EPOCH];
+      out_epoch_reg      <= s_tag[`PKD_TAG_EPOCH];
+      previous_valid_reg <= 1'b1;
+      previous_gen_reg   <= s_tag[`PKD_TAG_GEN];
     end
   end
+
+  wire previous_known = previous_valid_reg && (previous_gen_reg == s_tag[`PKD_TAG_GEN]);
 
   wire row_epoch = s_tag[`PKD_TAG_EPOCH];
   wire [1:0] format_bank0 = cfg_bank0[`PKD_CFG_FORMAT];
   wire [1:0] format_bank1 = cfg_bank1[`PKD_CFG_FORMAT];
   wire [1:0] row_format = row_epoch ? format_bank1 : format_bank0;
-  wire [1:0] previous_format = out_epoch_reg ? format_bank1 : format_bank0;
+  wire previous_epoch = previous_known ? out_epoch_reg : s_tag[`PKD_TAG_EPOCH];
+  wire [1:0] previous_format = previous_epoch ? format_bank1 : format_bank0;
   wire [LENGTH_W-1:0] row_length = row_epoch ? length_bank1_reg : length_bank0_reg;
 
   // --------------------------------------------------------------------------

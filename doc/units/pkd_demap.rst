@@ -14,7 +14,8 @@ A row takes its settings from the bank of its TAG_EPOCH, read when the row
 arrives at s_valid. The one exception is a row with TAG_SF_START set. Its lanes
 below TAG_SF_LANE belong to the previous superframe and take the epoch of the
 row before, so a format change at an epoch flip applies from the first symbol
-of the new superframe.
+of the new superframe. The first row after aresetn, and a row whose TAG_GEN
+differs from that of the row before, takes TAG_EPOCH in every lane.
 
 Max-log LLR
 ~~~~~~~~~~~
