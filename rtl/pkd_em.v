@@ -13,8 +13,11 @@ module pkd_em #(
     input  wire [`PKD_TAG_W-1:0] s_tag,
     input  wire [`PKD_REC_W-1:0] s_rec_head,
     input  wire [`PKD_REC_W-1:0] s_rec_next,
+    // Only the format and the EM fields are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`PKD_CFG_W-1:0] cfg_bank0,
     input  wire [`PKD_CFG_W-1:0] cfg_bank1,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                  m_valid,
     output wire [  48*LANES-1:0] m_data,
     output wire [`PKD_TAG_W-1:0] m_tag,
@@ -66,13 +69,55 @@ module pkd_em #(
   localparam [TRAIN_BITS-1:0] TRAIN_Y = training_bits(`PKD_TRAIN_SEED_Y);
 
   // ==========================================================================
-  // Settings of the row's epoch
+  // Epoch of each lane
   // ==========================================================================
-  // Only format, P and the EM fields are used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`PKD_CFG_W-1:0] cfg = s_tag[`PKD_TAG_EPOCH] ? cfg_bank1 : cfg_bank0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [8:0] pilot_spacing = cfg[`PKD_CFG_P];
+  // Lanes before the superframe start of a row keep the epoch of the row
+  // before. The first row after reset or of a new generation has no row
+  // before, so all its lanes take TAG_EPOCH.
+  reg seen_reg;
+  reg [`PKD_GEN_W-1:0] last_gen_reg;
+  reg last_epoch_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      seen_reg       <= 1'b0;
+      last_gen_reg   <= {`PKD_GEN_W{1'b0}};
+      last_epoch_reg <= 1'b0;
+    end else if (s_valid) begin
+      seen_reg       <= 1'b1;
+      last_gen_reg   <= s_tag[`PKD_TAG_GEN];
+      last_epoch_reg <= s_tag[`PKD_TAG_EPOCH];
+    end
+  end
+
+  wire row_epoch = s_tag[`PKD_TAG_EPOCH];
+  wire has_previous = seen_reg && (s_tag[`PKD_TAG_GEN] == last_gen_reg);
+  wire previous_epoch = has_previous ? last_epoch_reg : row_epoch;
+  wire [3:0] sf_lane = s_tag[`PKD_TAG_SF_LANE];
+
+  reg [LANES-1:0] lane_epoch;
+  integer lane_index;
+
+  always @* begin
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      if (s_tag[`PKD_TAG_SF_START] && (lane_index[3:0] < sf_lane)) begin
+        lane_epoch[lane_index] = previous_epoch;
+      end else begin
+        lane_epoch[lane_index] = row_epoch;
+      end
+    end
+  end
+
+  // Lanes of the head record share the epoch of lane 0 and lanes of the next
+  // record the row's, because a superframe start is always the grid lane.
+  wire [1:0] format_bank0 = cfg_bank0[`PKD_CFG_FORMAT];
+  wire [1:0] format_bank1 = cfg_bank1[`PKD_CFG_FORMAT];
+  wire [1:0] format_head = lane_epoch[0] ? format_bank1 : format_bank0;
+  wire [1:0] format_next = row_epoch ? format_bank1 : format_bank0;
+
+  // Block split at the grid lane
+  wire split = s_tag[`PKD_TAG_GRID] && (s_tag[`PKD_TAG_GRID_LANE] != 4'd0);
+  wire [3:0] split_lane = s_tag[`PKD_TAG_GRID_LANE];
 
   // ==========================================================================
   // Stage 1: LLR scales, known lanes and training indices
@@ -97,9 +142,11 @@ module pkd_em #(
     end
   end
 
-  reg [1:0] format_1_reg;
-  reg [1:0] cand_1_reg;
-  reg [1:0] iter_1_reg;
+  reg [1:0] format_head_1_reg;
+  reg [1:0] format_next_1_reg;
+  reg [2*LANES-1:0] format_1_reg;
+  reg [2*LANES-1:0] cand_1_reg;
+  reg [2*LANES-1:0] iter_1_reg;
   reg [15:0] ls_head_1_reg;
   reg [15:0] ls_next_1_reg;
   reg [LANES-1:0] train_1_reg;
@@ -107,17 +154,24 @@ module pkd_em #(
   reg [6*LANES-1:0] train_index_1_reg;
   reg [1:0] grid_code_x_1_reg;
   reg [1:0] grid_code_y_1_reg;
-  integer lane_index;
 
   always @(posedge clk) begin
-    format_1_reg      <= cfg[`PKD_CFG_FORMAT];
-    cand_1_reg        <= cfg[`PKD_CFG_EM_CAND];
-    iter_1_reg        <= cfg[`PKD_CFG_EM_ITER];
+    format_head_1_reg <= format_head;
+    format_next_1_reg <= format_next;
     ls_head_1_reg     <= llr_head_rounded[24] ? 16'hffff : llr_head_rounded[23:8];
     ls_next_1_reg     <= llr_next_rounded[24] ? 16'hffff : llr_next_rounded[23:8];
     grid_code_x_1_reg <= s_tag[`PKD_TAG_GRID_SYM_X];
     grid_code_y_1_reg <= s_tag[`PKD_TAG_GRID_SYM_Y];
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      if (lane_epoch[lane_index]) begin
+        format_1_reg[2*lane_index+:2] <= format_bank1;
+        cand_1_reg[2*lane_index+:2]   <= cfg_bank1[`PKD_CFG_EM_CAND];
+        iter_1_reg[2*lane_index+:2]   <= cfg_bank1[`PKD_CFG_EM_ITER];
+      end else begin
+        format_1_reg[2*lane_index+:2] <= format_bank0;
+        cand_1_reg[2*lane_index+:2]   <= cfg_bank0[`PKD_CFG_EM_CAND];
+        iter_1_reg[2*lane_index+:2]   <= cfg_bank0[`PKD_CFG_EM_ITER];
+      end
       train_1_reg[lane_index] <= train_mask[lane_index];
       grid_1_reg[lane_index] <= s_tag[`PKD_TAG_GRID]
                                 && (s_tag[`PKD_TAG_GRID_LANE] == lane_index[3:0]);
@@ -129,27 +183,32 @@ module pkd_em #(
   // ==========================================================================
   // Stage 2: pair scales and known symbol codes
   // ==========================================================================
-  wire [LEVEL_W-1:0] spacing_1 = level_spacing(format_1_reg);
+  wire [LEVEL_W-1:0] spacing_head = level_spacing(format_head_1_reg);
+  wire [LEVEL_W-1:0] spacing_next = level_spacing(format_next_1_reg);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [26:0] scale_head_full = ls_head_1_reg * spacing_1 + 27'd32;
-  wire [26:0] scale_next_full = ls_next_1_reg * spacing_1 + 27'd32;
+  wire [26:0] scale_head_full = ls_head_1_reg * spacing_head + 27'd32;
+  wire [26:0] scale_next_full = ls_next_1_reg * spacing_next + 27'd32;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [15:0] scale_head_2_reg;
   reg [15:0] scale_next_2_reg;
-  reg [1:0] format_2_reg;
-  reg [1:0] cand_2_reg;
-  reg [1:0] iter_2_reg;
+  reg [1:0] format_head_2_reg;
+  reg [1:0] format_next_2_reg;
+  reg [2*LANES-1:0] format_2_reg;
+  reg [2*LANES-1:0] cand_2_reg;
+  reg [2*LANES-1:0] iter_2_reg;
   reg [LANES-1:0] known_2_reg;
   reg [2*LANES-1:0] code_x_2_reg;
   reg [2*LANES-1:0] code_y_2_reg;
 
   always @(posedge clk) begin
-    scale_head_2_reg <= (|scale_head_full[26:22]) ? 16'hffff : scale_head_full[21:6];
-    scale_next_2_reg <= (|scale_next_full[26:22]) ? 16'hffff : scale_next_full[21:6];
-    format_2_reg     <= format_1_reg;
-    cand_2_reg       <= cand_1_reg;
-    iter_2_reg       <= iter_1_reg;
+    scale_head_2_reg  <= (|scale_head_full[26:22]) ? 16'hffff : scale_head_full[21:6];
+    scale_next_2_reg  <= (|scale_next_full[26:22]) ? 16'hffff : scale_next_full[21:6];
+    format_head_2_reg <= format_head_1_reg;
+    format_next_2_reg <= format_next_1_reg;
+    format_2_reg      <= format_1_reg;
+    cand_2_reg        <= cand_1_reg;
+    iter_2_reg        <= iter_1_reg;
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
       known_2_reg[lane_index] <= train_1_reg[lane_index] | grid_1_reg[lane_index];
       if (train_1_reg[lane_index]) begin
@@ -165,33 +224,32 @@ module pkd_em #(
   // ==========================================================================
   // Row context to the iterations
   // ==========================================================================
-  // Pair scales and format, kept per row until each iteration needs its
-  // midpoint products. Entry k holds the row k cycles after s_valid.
-  localparam CTX_W = 16 + 16 + 2;
+  // Pair scales and their formats, kept per row until each iteration needs
+  // its midpoint products. Entry k holds the row k cycles after s_valid.
+  localparam CTX_W = 16 + 16 + 2 + 2;
   localparam CTX_DEPTH = FIRST_ITER + 2 * ITER_STAGES + MK_LEAD - 1;
 
   reg [CTX_W-1:0] ctx_reg[FIRST_ITER:CTX_DEPTH];
   integer stage;
 
   always @(posedge clk) begin
-    ctx_reg[FIRST_ITER] <= {scale_head_2_reg, scale_next_2_reg, format_2_reg};
+    ctx_reg[FIRST_ITER] <= {
+      scale_head_2_reg, scale_next_2_reg, format_head_2_reg, format_next_2_reg
+    };
     for (stage = FIRST_ITER + 1; stage <= CTX_DEPTH; stage = stage + 1) begin
       ctx_reg[stage] <= ctx_reg[stage-1];
     end
   end
 
-  reg [1:0] cand_3_reg;
-  reg [1:0] iter_3_reg;
+  reg [2*LANES-1:0] format_3_reg;
+  reg [2*LANES-1:0] cand_3_reg;
+  reg [2*LANES-1:0] iter_3_reg;
 
   always @(posedge clk) begin
-    cand_3_reg <= cand_2_reg;
-    iter_3_reg <= iter_2_reg;
+    format_3_reg <= format_2_reg;
+    cand_3_reg   <= cand_2_reg;
+    iter_3_reg   <= iter_2_reg;
   end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CTX_W-1:0] ctx_first = ctx_reg[FIRST_ITER];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] format_3 = ctx_first[1:0];
 
   // ==========================================================================
   // Midpoint products, one set per iteration
@@ -205,20 +263,26 @@ module pkd_em #(
     for (pass = 0; pass < 3; pass = pass + 1) begin : g_mk
       localparam TAP = FIRST_ITER + pass * ITER_STAGES + MK_LEAD - 1;
       wire [CTX_W-1:0] ctx_tap = ctx_reg[TAP];
-      wire [1:0] tap_format = ctx_tap[1:0];
+      wire [1:0] tap_format_head = ctx_tap[3:2];
+      wire [1:0] tap_format_next = ctx_tap[1:0];
       wire signed [16:0] tap_head = {1'b0, ctx_tap[CTX_W-1-:16]};
-      wire signed [16:0] tap_next = {1'b0, ctx_tap[17:2]};
+      wire signed [16:0] tap_next = {1'b0, ctx_tap[19:4]};
 
       reg [PAIRS*MK_W-1:0] head_reg;
       reg [PAIRS*MK_W-1:0] next_reg;
 
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
-        wire signed [LEVEL_W+2:0] midpoint = midpoint_eighths(tap_format, pair[INDEX_W-1:0]);
+        wire signed [LEVEL_W+2:0] midpoint_head = midpoint_eighths(
+            tap_format_head, pair[INDEX_W-1:0]
+        );
+        wire signed [LEVEL_W+2:0] midpoint_next = midpoint_eighths(
+            tap_format_next, pair[INDEX_W-1:0]
+        );
 
         // Both products fit in MK_W bits, so the top bit is a copy of the sign.
         /* verilator lint_off UNUSEDSIGNAL */
-        wire signed [MK_W:0] product_head = midpoint * tap_head;
-        wire signed [MK_W:0] product_next = midpoint * tap_next;
+        wire signed [MK_W:0] product_head = midpoint_head * tap_head;
+        wire signed [MK_W:0] product_next = midpoint_next * tap_next;
         /* verilator lint_on UNUSEDSIGNAL */
 
         always @(posedge clk) begin
@@ -247,31 +311,32 @@ module pkd_em #(
           .LANE(lane),
           .MK_W(MK_W)
       ) u_lane (
-          .clk          (clk),
-          .block_ofs    (s_tag[`PKD_TAG_BLOCK_OFS]),
-          .pilot_spacing(pilot_spacing),
-          .rec_head     (s_rec_head),
-          .rec_next     (s_rec_next),
-          .symbol_x     (s_data[lane*CPX_W+:CPX_W]),
-          .symbol_y     (s_data[(LANES+lane)*CPX_W+:CPX_W]),
-          .known        (known_2_reg[lane]),
-          .known_code_x (code_x_2_reg[2*lane+:2]),
-          .known_code_y (code_y_2_reg[2*lane+:2]),
-          .scale_head   (scale_head_2_reg),
-          .scale_next   (scale_next_2_reg),
-          .format       (format_3),
-          .cand         (cand_3_reg),
-          .iter         (iter_3_reg),
-          .mk_head_1    (mk_head[0]),
-          .mk_next_1    (mk_next[0]),
-          .mk_head_2    (mk_head[1]),
-          .mk_next_2    (mk_next[1]),
-          .mk_head_3    (mk_head[2]),
-          .mk_next_3    (mk_next[2]),
-          .phase_x      (lane_phase_x[lane]),
-          .phase_y      (lane_phase_y[lane]),
-          .symbol_out_x (lane_symbol_x[lane]),
-          .symbol_out_y (lane_symbol_y[lane])
+          .clk         (clk),
+          .block_ofs   (s_tag[`PKD_TAG_BLOCK_OFS]),
+          .split       (split),
+          .split_lane  (split_lane),
+          .rec_head    (s_rec_head),
+          .rec_next    (s_rec_next),
+          .symbol_x    (s_data[lane*CPX_W+:CPX_W]),
+          .symbol_y    (s_data[(LANES+lane)*CPX_W+:CPX_W]),
+          .known       (known_2_reg[lane]),
+          .known_code_x(code_x_2_reg[2*lane+:2]),
+          .known_code_y(code_y_2_reg[2*lane+:2]),
+          .scale_head  (scale_head_2_reg),
+          .scale_next  (scale_next_2_reg),
+          .format      (format_3_reg[2*lane+:2]),
+          .cand        (cand_3_reg[2*lane+:2]),
+          .iter        (iter_3_reg[2*lane+:2]),
+          .mk_head_1   (mk_head[0]),
+          .mk_next_1   (mk_next[0]),
+          .mk_head_2   (mk_head[1]),
+          .mk_next_2   (mk_next[1]),
+          .mk_head_3   (mk_head[2]),
+          .mk_next_3   (mk_next[2]),
+          .phase_x     (lane_phase_x[lane]),
+          .phase_y     (lane_phase_y[lane]),
+          .symbol_out_x(lane_symbol_x[lane]),
+          .symbol_out_y(lane_symbol_y[lane])
       );
 
       assign m_phase[lane*PHASE_W+:PHASE_W] = lane_phase_x[lane];

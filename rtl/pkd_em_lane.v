@@ -9,7 +9,8 @@ module pkd_em_lane #(
 ) (
     input  wire                      clk,
     input  wire [               7:0] block_ofs,
-    input  wire [               8:0] pilot_spacing,
+    input  wire                      split,
+    input  wire [               3:0] split_lane,
     input  wire [    `PKD_REC_W-1:0] rec_head,
     input  wire [    `PKD_REC_W-1:0] rec_next,
     input  wire [`PKD_SYM_CPX_W-1:0] symbol_x,
@@ -60,16 +61,17 @@ module pkd_em_lane #(
   pkd_em_prior #(
       .LANE(LANE)
   ) u_prior (
-      .clk          (clk),
-      .block_ofs    (block_ofs),
-      .pilot_spacing(pilot_spacing),
-      .rec_head     (rec_head),
-      .rec_next     (rec_next),
-      .use_next     (use_next),
-      .mean_x       (mean_x),
-      .mean_y       (mean_y),
-      .var_norm     (var_norm),
-      .var_turn     (var_turn)
+      .clk       (clk),
+      .block_ofs (block_ofs),
+      .split     (split),
+      .split_lane(split_lane),
+      .rec_head  (rec_head),
+      .rec_next  (rec_next),
+      .use_next  (use_next),
+      .mean_x    (mean_x),
+      .mean_y    (mean_y),
+      .var_norm  (var_norm),
+      .var_turn  (var_turn)
   );
 
   // ==========================================================================

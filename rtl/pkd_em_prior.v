@@ -8,7 +8,8 @@ module pkd_em_prior #(
 ) (
     input  wire                    clk,
     input  wire [             7:0] block_ofs,
-    input  wire [             8:0] pilot_spacing,
+    input  wire                    split,
+    input  wire [             3:0] split_lane,
     input  wire [  `PKD_REC_W-1:0] rec_head,
     input  wire [  `PKD_REC_W-1:0] rec_next,
     output wire                    use_next,
@@ -30,6 +31,7 @@ module pkd_em_prior #(
   localparam VAR_W = 15;
 
   localparam [POS_W-1:0] LANE_POS = LANE;
+  localparam [3:0] LANE_INDEX = LANE;
 
   // 2/π in U0.16, because one radian is 2/π quarter turns of 2^14 steps
   localparam [15:0] TWO_OVER_PI = 16'd41722;
@@ -37,12 +39,15 @@ module pkd_em_prior #(
   // ==========================================================================
   // Stage 1: position and record
   // ==========================================================================
-  wire [POS_W-1:0] position = {1'b0, block_ofs} + LANE_POS;
-  wire [POS_W:0] past_pilot = {1'b0, position} - {1'b0, pilot_spacing};
-  wire in_next = ~past_pilot[POS_W];
+  // The row's second block starts at its grid lane, which does not depend on
+  // P, so both sides of an epoch flip split the same way.
+  wire [4:0] past_pilot = {1'b0, LANE_INDEX} - {1'b0, split_lane};
+  wire in_next = split && !past_pilot[4];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [POS_W-1:0] symbol_pos = in_next ? past_pilot[POS_W-1:0] : position;
+  wire [POS_W-1:0] position = {1'b0, block_ofs} + LANE_POS;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [7:0] symbol_pos = in_next ? {4'd0, past_pilot[3:0]} : position[7:0];
+
   // Sequence, generation, epoch and LLR scale are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`PKD_REC_W-1:0] record = in_next ? rec_next : rec_head;
@@ -60,10 +65,10 @@ module pkd_em_prior #(
   reg [COEF_W-1:0] p1_v1_reg;
   reg [COEF_W-1:0] p1_v2_reg;
 
-  // The position is below P, which is at most 256, so it fits in 8 bits.
+  // A lane of the head block lies below P, so 8 bits hold its position.
   always @(posedge clk) begin
     p1_next_reg    <= in_next;
-    p1_pos_reg     <= symbol_pos[7:0];
+    p1_pos_reg     <= symbol_pos;
     p1_mean_x_reg  <= record[`PKD_REC_MEAN_X];
     p1_delta_x_reg <= record[`PKD_REC_DELTA_X];
     p1_mean_y_reg  <= record[`PKD_REC_MEAN_Y];

@@ -13,8 +13,11 @@ module pkd_phase_out #(
     input  wire [`PKD_TAG_W-1:0] s_tag,
     input  wire [  32*LANES-1:0] s_phase,
     input  wire [          23:0] s_llr_scale,
+    // Only the format and the moving-average length are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`PKD_CFG_W-1:0] cfg_bank0,
     input  wire [`PKD_CFG_W-1:0] cfg_bank1,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                  m_valid,
     output wire [  48*LANES-1:0] m_data,
     output wire [`PKD_TAG_W-1:0] m_tag,
@@ -44,7 +47,7 @@ module pkd_phase_out #(
   localparam PREFIX_STAGES = 7;
   localparam SLICE_STAGES = 6;
   localparam TAIL_STAGES = 4 + SLICE_STAGES;
-  localparam PAYLOAD_W = 48 * LANES + 32 * LANES + `PKD_TAG_W + 24;
+  localparam PAYLOAD_W = LANES + 48 * LANES + 32 * LANES + `PKD_TAG_W + 24;
   localparam ROW_W = `PKD_TAG_W + 24;
 
   // ==========================================================================
@@ -71,22 +74,44 @@ module pkd_phase_out #(
   endfunction
 
   // ==========================================================================
-  // Lock generation starts
+  // Lock generation starts and lane epochs
   // ==========================================================================
   reg seen_reg;
   reg [`PKD_GEN_W-1:0] last_gen_reg;
+  reg last_epoch_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      seen_reg     <= 1'b0;
-      last_gen_reg <= {`PKD_GEN_W{1'b0}};
+      seen_reg       <= 1'b0;
+      last_gen_reg   <= {`PKD_GEN_W{1'b0}};
+      last_epoch_reg <= 1'b0;
     end else if (s_valid) begin
-      seen_reg     <= 1'b1;
-      last_gen_reg <= s_tag[`PKD_TAG_GEN];
+      seen_reg       <= 1'b1;
+      last_gen_reg   <= s_tag[`PKD_TAG_GEN];
+      last_epoch_reg <= s_tag[`PKD_TAG_EPOCH];
     end
   end
 
   wire gen_start = !seen_reg || (s_tag[`PKD_TAG_GEN] != last_gen_reg);
+
+  // Lanes before a superframe start keep the epoch of the row before. The
+  // first row of a generation has none, so all its lanes take TAG_EPOCH.
+  wire row_epoch = s_tag[`PKD_TAG_EPOCH];
+  wire previous_epoch = gen_start ? row_epoch : last_epoch_reg;
+  wire [3:0] sf_lane = s_tag[`PKD_TAG_SF_LANE];
+
+  reg [LANES-1:0] lane_epoch;
+  integer lane_index;
+
+  always @* begin
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      if (s_tag[`PKD_TAG_SF_START] && (lane_index[3:0] < sf_lane)) begin
+        lane_epoch[lane_index] = previous_epoch;
+      end else begin
+        lane_epoch[lane_index] = row_epoch;
+      end
+    end
+  end
 
   // ==========================================================================
   // Prefix sums, stages 1 to 7
@@ -126,7 +151,7 @@ module pkd_phase_out #(
   end
 
   always @(posedge clk) begin
-    prefix_payload_reg[0] <= {s_data, s_phase, s_tag, s_llr_scale};
+    prefix_payload_reg[0] <= {lane_epoch, s_data, s_phase, s_tag, s_llr_scale};
     for (stage = 1; stage < PREFIX_STAGES; stage = stage + 1) begin
       prefix_payload_reg[stage] <= prefix_payload_reg[stage-1];
     end
@@ -183,16 +208,40 @@ module pkd_phase_out #(
   // ==========================================================================
   // Stage 8: window selection
   // ==========================================================================
+  localparam PAYLOAD_EPOCH_LSB = PAYLOAD_W - LANES;
+
   wire [PAYLOAD_W-1:0] out_payload = payload_buf[AHEAD];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`PKD_TAG_W-1:0] out_tag = out_payload[24+:`PKD_TAG_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`PKD_CFG_W-1:0] out_cfg = out_tag[`PKD_TAG_EPOCH] ? cfg_bank1 : cfg_bank0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [4:0] ma_len = (out_cfg[`PKD_CFG_MA_LEN] == 5'd0) ? 5'd1 : out_cfg[`PKD_CFG_MA_LEN];
-  wire [4:0] lead = (ma_len - 5'd1) >> 1;
-  wire [4:0] lag = ma_len >> 1;
+  wire [LANES-1:0] out_lane_epoch = out_payload[PAYLOAD_EPOCH_LSB+:LANES];
+
+  // Window of each bank
+  wire [4:0] length_bank0 = (cfg_bank0[`PKD_CFG_MA_LEN] == 5'd0) ? 5'd1 : cfg_bank0[`PKD_CFG_MA_LEN];
+  wire [4:0] length_bank1 = (cfg_bank1[`PKD_CFG_MA_LEN] == 5'd0) ? 5'd1 : cfg_bank1[`PKD_CFG_MA_LEN];
+  wire [15:0] recip_bank0 = window_recip(length_bank0);
+  wire [15:0] recip_bank1 = window_recip(length_bank1);
+
+  // A window takes the length of its centre symbol, also where it spans an
+  // epoch flip.
+  reg [5*LANES-1:0] lane_length;
+  reg [5*LANES-1:0] lane_lead;
+  reg [5*LANES-1:0] lane_lag;
+  reg [16*LANES-1:0] lane_recip;
+  reg [2*LANES-1:0] lane_format;
+
+  always @* begin
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      if (out_lane_epoch[lane_index]) begin
+        lane_length[5*lane_index+:5]  = length_bank1;
+        lane_recip[16*lane_index+:16] = recip_bank1;
+        lane_format[2*lane_index+:2]  = cfg_bank1[`PKD_CFG_FORMAT];
+      end else begin
+        lane_length[5*lane_index+:5]  = length_bank0;
+        lane_recip[16*lane_index+:16] = recip_bank0;
+        lane_format[2*lane_index+:2]  = cfg_bank0[`PKD_CFG_FORMAT];
+      end
+      lane_lead[5*lane_index+:5] = (lane_length[5*lane_index+:5] - 5'd1) >> 1;
+      lane_lag[5*lane_index+:5]  = lane_length[5*lane_index+:5] >> 1;
+    end
+  end
 
   // Slot s counts rows from the oldest, so the flat index of a symbol is
   // s·LANES + lane and the output row starts at HISTORY·LANES.
@@ -270,15 +319,18 @@ module pkd_phase_out #(
     end
   end
 
-  reg [4:0] s8_length_reg;
-  reg [15:0] s8_recip_reg;
-  reg [1:0] s8_format_reg;
+  reg [  5*LANES-1:0] s8_length_reg;
+  reg [ 16*LANES-1:0] s8_recip_reg;
+  reg [  2*LANES-1:0] s8_format_reg;
+  // The lane epochs are used up in stage 8.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [PAYLOAD_W-1:0] s8_payload_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    s8_length_reg  <= ma_len;
-    s8_recip_reg   <= window_recip(ma_len);
-    s8_format_reg  <= out_cfg[`PKD_CFG_FORMAT];
+    s8_length_reg  <= lane_length;
+    s8_recip_reg   <= lane_recip;
+    s8_format_reg  <= lane_format;
     s8_payload_reg <= out_payload;
   end
 
@@ -288,8 +340,8 @@ module pkd_phase_out #(
   localparam PAYLOAD_PHASE_LSB = 24 + `PKD_TAG_W;
   localparam PAYLOAD_DATA_LSB = PAYLOAD_PHASE_LSB + 32 * LANES;
 
-  reg [15:0] s9_recip_reg;
-  reg [15:0] s10_recip_reg;
+  reg [16*LANES-1:0] s9_recip_reg;
+  reg [16*LANES-1:0] s10_recip_reg;
   reg [32*LANES-1:0] s9_phase_reg;
   reg [32*LANES-1:0] s10_phase_reg;
   reg [32*LANES-1:0] s11_phase_reg;
@@ -297,10 +349,10 @@ module pkd_phase_out #(
   reg [48*LANES-1:0] s10_data_reg;
   reg [48*LANES-1:0] s11_data_reg;
   reg [48*LANES-1:0] s12_data_reg;
-  reg [1:0] s9_format_reg;
-  reg [1:0] s10_format_reg;
-  reg [1:0] s11_format_reg;
-  reg [1:0] s12_format_reg;
+  reg [ 2*LANES-1:0] s9_format_reg;
+  reg [ 2*LANES-1:0] s10_format_reg;
+  reg [ 2*LANES-1:0] s11_format_reg;
+  reg [ 2*LANES-1:0] s12_format_reg;
 
   always @(posedge clk) begin
     s9_recip_reg   <= s8_recip_reg;
@@ -363,8 +415,8 @@ module pkd_phase_out #(
         localparam integer SELF_INT = HISTORY * LANES + lane;
         localparam [FLAT_W-1:0] SELF = SELF_INT[FLAT_W-1:0];
 
-        wire [FLAT_W-1:0] high_index = SELF + lead;
-        wire [FLAT_W-1:0] low_index = SELF - lag - 1'b1;
+        wire [FLAT_W-1:0] high_index = SELF + lane_lead[5*lane+:5];
+        wire [FLAT_W-1:0] low_index = SELF - lane_lag[5*lane+:5] - 1'b1;
         wire use_back = found_back && (high_index > back_index);
         wire use_front = found_front && (low_index < front_index);
         // Both distances are at most 16 when they are used.
@@ -403,7 +455,7 @@ module pkd_phase_out #(
         always @(posedge clk) begin
           s9_back_reg        <= edge_back_sum_reg + s8_back_distance_reg * edge_back_unwrap_reg;
           s9_front_reg       <= edge_front_sum_reg - s8_front_distance_reg * edge_front_unwrap_reg;
-          s9_scaled_self_reg <= s8_length_reg * s8_self_reg;
+          s9_scaled_self_reg <= s8_length_reg[5*lane+:5] * s8_self_reg;
           s9_high_reg        <= s8_high_reg;
           s9_low_reg         <= s8_low_reg;
           s9_use_back_reg    <= s8_use_back_reg;
@@ -423,14 +475,15 @@ module pkd_phase_out #(
         // Stage 11: partial products of R/Lm
         wire signed [11:0] spread_high = s10_spread_reg[ACC_W-1:12];
         wire [11:0] spread_low = s10_spread_reg[11:0];
-        wire signed [16:0] recip_signed = {1'b0, s10_recip_reg};
+        wire [15:0] recip = s10_recip_reg[16*lane+:16];
+        wire signed [16:0] recip_signed = {1'b0, recip};
 
         reg signed [28:0] s11_high_reg;
         reg [27:0] s11_low_reg;
 
         always @(posedge clk) begin
           s11_high_reg <= spread_high * recip_signed;
-          s11_low_reg  <= spread_low * s10_recip_reg;
+          s11_low_reg  <= spread_low * recip;
         end
 
         // Stage 12: final phase and its negation
@@ -458,7 +511,6 @@ module pkd_phase_out #(
   // Stages 13 to 18: derotation and decisions
   // ==========================================================================
   reg [PHASE_W-1:0] phase_delay_reg[0:SLICE_STAGES-1][0:POLS-1][0:LANES-1];
-  integer lane_index;
 
   always @(posedge clk) begin
     for (pol_index = 0; pol_index < POLS; pol_index = pol_index + 1) begin
@@ -481,7 +533,7 @@ module pkd_phase_out #(
             .clk      (clk),
             .neg_phase(final_neg_phase[pol][lane]),
             .symbol   (s12_data_reg[ELEMENT*CPX_W+:CPX_W]),
-            .format   (s12_format_reg),
+            .format   (s12_format_reg[2*lane+:2]),
             .derotated(m_data[ELEMENT*CPX_W+:CPX_W]),
             .decision (m_decision[ELEMENT*CPX_W+:CPX_W])
         );

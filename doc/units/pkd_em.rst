@@ -58,15 +58,40 @@ taken as zero, so the denominator is never below 1 and the step never leaves
 the direction of the gradient. Pilot and training symbols skip the E-step and
 use their known value as x̄.
 
+Epoch of a lane
+~~~~~~~~~~~~~~~
+
+Each lane l takes CFG_FORMAT, CFG_EM_ITER and CFG_EM_CAND from the bank of its
+own epoch e(l), cfg_bank1 when e(l) is 1 and cfg_bank0 otherwise. The epoch
+follows the rule of the specification's Frame tag section.
+
+* In a row with TAG_SF_START set, the lanes l < TAG_SF_LANE belong to the
+  previous superframe and e(l) is the TAG_EPOCH of the previous row at
+  s_valid.
+* Every other lane has e(l) = TAG_EPOCH.
+
+The first row after aresetn and a row whose TAG_GEN differs from that of the
+previous row have no previous row, and all their lanes take TAG_EPOCH. The
+store flushes only at a change of lock_gen, so the first row after a flush is
+such a row. The unit keeps the TAG_EPOCH and TAG_GEN of the last row at s_valid for this, and
+this pair is its only state between rows.
+
 Position and record
 ~~~~~~~~~~~~~~~~~~~
 
-The settings come from cfg_bank1 when TAG_EPOCH is 1 and from cfg_bank0
-otherwise. Lane l of a row holds the symbol at position n′ = TAG_BLOCK_OFS + l
-of block TAG_BLOCK_SEQ. When n′ ≥ CFG_P the symbol belongs to the next block,
-its position is n = n′ − CFG_P and it uses s_rec_next. Otherwise n = n′ and it
-uses s_rec_head. Lane 0 always uses s_rec_head, whose REC_LLR_SCALE leaves as
-m_llr_scale.
+A row holds two blocks when TAG_GRID is set and TAG_GRID_LANE is not 0. Lane
+l then belongs to the next block when l ≥ TAG_GRID_LANE, and it uses
+s_rec_next with position n = l − TAG_GRID_LANE. Every other lane uses
+s_rec_head with position n = (TAG_BLOCK_OFS + l) mod 256, which is below CFG_P
+in a row built by the store. The split does not depend on CFG_P, so the lanes
+on both sides of an epoch flip are placed correctly when P changes. Lane 0
+always uses s_rec_head, whose REC_LLR_SCALE leaves as m_llr_scale.
+
+A superframe start is a grid point, so a row with TAG_SF_START set must also
+have TAG_GRID set and TAG_GRID_LANE equal to TAG_SF_LANE. The store builds
+rows this way, and the checker asserts it. Every lane of s_rec_head then has
+the epoch e(0) and every lane of s_rec_next the epoch TAG_EPOCH, which the
+record constants below rely on.
 
 A lane holds a known symbol in two cases. When TAG_TRAIN_MASK[l] is set, the
 lane holds training symbol t = (TAG_TRAIN_INDEX + l − f) mod 64, where f is the
@@ -87,7 +112,8 @@ value modulo 2^16.
 Row constants
 ~~~~~~~~~~~~~
 
-The format gives m = CFG_FORMAT + 1 bits per axis and L = 2^m levels per axis.
+The format of a lane's bank gives m = CFG_FORMAT + 1 bits per axis and
+L = 2^m levels per axis.
 The levels x0 < x1 < … < xL−1 are the specification's rounded levels with both
 signs, and the nominal spacing D used in the ratios is given below.
 
@@ -102,7 +128,9 @@ QPSK        724     ±362
 
 Sample values below carry 3 fractional bits. The midpoints in that scale are
 Mj = 4·(xj + xj+1) for j = 0 to L − 2. For each of the two records of a row
-the unit forms
+the unit forms the values below, with D and Mj of the format of the record's
+lanes, which is that of e(0) for s_rec_head and that of TAG_EPOCH for
+s_rec_next. A lane uses the values of its own record.
 
 #. LS = min((REC_LLR_SCALE + 2^7) >> 8, 65535),
 #. K = min((LS·D + 2^5) >> 6, 65535), which is close to 2^20·D/N0,
@@ -136,8 +164,9 @@ Iterations
 
 Three iteration stages are chained on each polarization. Stage k takes θk and
 gives θk+1, with θ1 = μp. Stage k updates θ only when k ≤ CFG_EM_ITER and
-otherwise passes θk through, so CFG_EM_ITER = 0 returns the prior mean. Every
-stage does the steps below with the lane's own a, b, K, Kj, μp and y.
+otherwise passes θk through, so CFG_EM_ITER = 0 returns the prior mean.
+CFG_EM_ITER, like CFG_EM_CAND below, is that of the lane's bank. Every stage
+does the steps below with the lane's own a, b, K, Kj, μp and y.
 
 Derotation
 ''''''''''
@@ -252,10 +281,11 @@ Cycle  Work within an iteration stage
 =====  ===================================================================
 
 A row at s_valid in cycle t leaves at m_valid in cycle t + 48, with its phases.
-The unit has no backpressure and no state between rows.
+The unit has no backpressure.
 
 Reset
 ~~~~~
 
 aresetn clears the valid pipeline, so no row leaves for 48 cycles after its
-release. The data pipeline is not reset.
+release, and it clears the epoch and generation of the previous row, so the
+first row after it has no previous row. The data pipeline is not reset.

@@ -25,11 +25,23 @@ m_decision      out  48·LANES    decided point per lane and polarization, in
 Window
 ~~~~~~
 
-CFG_MA_LEN of the bank that a row's TAG_EPOCH selects gives the length Lm of
-the window for that row's symbols. A value of 0 acts as 1. Symbol s is averaged
-over the symbols s − lag to s + lead, with lag = floor(Lm/2) and
-lead = floor((Lm − 1)/2). An odd length is therefore centred, and an even one
-has one symbol more before s than after it.
+Each symbol takes CFG_MA_LEN and CFG_FORMAT from the bank of its own epoch,
+by the rule of the specification's Frame tag section applied lane by lane. In
+a row with TAG_SF_START set, the lanes before TAG_SF_LANE take the TAG_EPOCH
+of the previous row at s_valid, and every other lane takes its row's
+TAG_EPOCH. The first row after aresetn and the first row of a lock generation,
+which includes the first row after a flush of the store, have no previous row,
+so all their lanes take TAG_EPOCH.
+
+CFG_MA_LEN of the bank of symbol s gives the length Lm of the window of s. A
+value of 0 acts as 1. Symbol s is averaged over the symbols s − lag to
+s + lead, with lag = floor(Lm/2) and lead = floor((Lm − 1)/2). An odd length is
+therefore centred, and an even one has one symbol more before s than after it.
+
+A window that spans an epoch flip is not cut. It keeps the length Lm of its
+centre symbol s and averages the symbols of both epochs. The last symbols
+before the superframe start therefore use the old length and the symbols from
+it on the new one, each with its own lag, lead and W[Lm].
 
 The average is formed from prefix sums. In the stream of one polarization, let
 θs be the EM phase of symbol s, with s counted in rows of LANES symbols. Then
@@ -75,8 +87,8 @@ cos φs and −sin φs. pkd_cmul with A_W = 12, B_W = 16, P_W = 12 and SHIFT = 1
 then forms z = y·(c + j·s), which is rounded half up and saturated to 12 bits.
 z leaves on m_data and φs on m_phase.
 
-Each axis of z is sliced to the nearest level of the format that the row's
-bank gives, with the levels of the specification's Levels section. A value
+Each axis of z is sliced to the nearest level of the format of the symbol's
+bank, with the levels of the specification's Levels section. A value
 exactly between two levels goes to the upper one. The decided levels leave on
 m_decision, packed as {Q, I}.
 
@@ -110,6 +122,6 @@ Cycle      Work
 =========  ====================================================================
 
 The row, its tag, its EM phases and m_llr_scale move with it. A row that has
-not yet seen its look-ahead rows is kept. After aresetn the held rows and the
-running sums are cleared. A row of an earlier generation that waits when a new
+not yet seen its look-ahead rows is kept. After aresetn the held rows, the
+running sums and the epoch of the previous row are cleared. A row of an earlier generation that waits when a new
 generation starts leaves with the extension above once the new rows arrive.
