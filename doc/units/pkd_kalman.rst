@@ -250,7 +250,8 @@ window in the pipeline uses it.
 * An N0 job starts at a taken pilot that finds the engine idle, no commit
   waiting or arriving, no N0 change pending and a free slot, when n0_default
   differs from the N0 of the set bound to the pilot's epoch. It computes that
-  bank with the n0_default of that cycle.
+  bank with the n0_default of that cycle. The pilot at which a pending change
+  takes effect finds that change still pending, so it starts no job.
 
 The new set of an N0 job takes effect at the first taken pilot with pilot_sf
 high that lies at least 12,288 symbols after the pilot that started the job.

@@ -20,6 +20,12 @@ BER_MARGIN = 1.10
 GMI_MARGIN = 0.05
 LATENCY_SLACK = 200
 
+# Frame sync counts a commit from the beats at its input 3 cycles before
+# commit_pending rises, which is 29 cycles after the COMMIT access. Those beats
+# entered 20 cycles earlier, through conditioning, timing and the equalizer.
+COMMIT_COUNT_DELAY = 29 - 3
+FRONT_LATENCY = 4 + 10 + 6
+
 # Fixed polarization rotation, undone by the taps loaded at the centre tap
 ANGLE = 0.5
 RETARDANCE = 0.3
@@ -216,11 +222,7 @@ class CarrierTest(TrafficTest):
         return sum(1 for accepted_cycle, _ in self.env.input.accepted if accepted_cycle < cycle)
 
     async def live_commit(self, settings, at_beat=None):
-        """Commit during traffic; the model takes it where frame sync starts counting.
-
-        Frame sync counts symbols from the beat that enters the block in the
-        first access cycle of the COMMIT write, so that cycle sets the marker.
-        """
+        """Commit during traffic; the model takes it where frame sync starts counting."""
         await self.write("CFG_FRAME", regs.frame_word(settings))
         await self.write("CFG_MODE", regs.mode_word(settings))
         await self.write("CFG_PN_VAR", settings.pn_var)
@@ -231,7 +233,10 @@ class CarrierTest(TrafficTest):
         await self.write("COMMIT", 1)
         await watcher
         record = {"settings": settings}
-        self.env.scoreboard.markers.append(Marker("commit", self.beats_before(box[0]), record))
+        first_counted = box[0] + COMMIT_COUNT_DELAY - FRONT_LATENCY
+        while self.env.counter.count <= first_counted:
+            await RisingEdge(self.dut.clk)
+        self.env.scoreboard.markers.append(Marker("commit", self.beats_before(first_counted), record))
         return box[0], record
 
     async def live_n0(self, value, pilot_delay=45):

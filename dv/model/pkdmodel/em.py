@@ -239,13 +239,21 @@ class EmRow:
         return self.beat.tag
 
 
-def lane_records(tag, p, lanes):
+def lane_records(tag, lanes):
     """Record index (0 head, 1 next) and position n of every lane."""
     lane = np.arange(lanes)
-    position = tag.block_ofs + lane
-    use_next = position >= p
-    use_next[0] = False
-    return use_next, np.where(use_next, position - p, position)
+    use_next = np.zeros(lanes, dtype=bool)
+    if tag.grid and tag.grid_lane != 0:
+        use_next = lane >= tag.grid_lane
+    return use_next, np.where(use_next, lane - tag.grid_lane, (tag.block_ofs + lane) % 256)
+
+
+def lane_epochs(tag, previous, lanes):
+    """Epoch of every lane; lanes before a superframe start keep the previous row's."""
+    epochs = np.full(lanes, tag.epoch, dtype=np.int64)
+    if tag.sf_start and previous is not None and previous[1] == tag.gen:
+        epochs[: tag.sf_lane] = previous[0]
+    return epochs
 
 
 def row_known(tag, lanes):
@@ -272,18 +280,24 @@ class EmModel:
 
     def __init__(self, lanes=MAX_LANES):
         self.lanes = lanes
+        self.previous = None
 
     def row(self, sym_beat, rec_head, rec_next, banks):
         tag = sym_beat.tag
-        settings = banks[tag.epoch]
         lanes = self.lanes
-        use_next, n = lane_records(tag, settings.p, lanes)
+        epochs = lane_epochs(tag, self.previous, lanes)
+        self.previous = (tag.epoch, tag.gen)
+        use_next, n = lane_records(tag, lanes)
         known, codes = row_known(tag, lanes)
 
         def field(name):
             return np.where(use_next, getattr(rec_next, name), getattr(rec_head, name)).astype(np.int64)
 
-        k_scale = ratio_scale(field("llr_scale"), settings.format)
+        # D and the midpoints follow the format of each record's lanes
+        head_format = banks[int(epochs[0])].format
+        next_format = banks[tag.epoch].format
+        k_scale = np.where(use_next, ratio_scale(rec_next.llr_scale, next_format),
+                           ratio_scale(rec_head.llr_scale, head_format))
         phase = np.zeros((POLS, lanes), dtype=np.int64)
         for pol, suffix in enumerate(("x", "y")):
             mu, a, b = prior(
@@ -291,8 +305,14 @@ class EmModel:
                 field("v0"), field("v1"), field("v2"),
             )
             known_i, known_q = known_levels(codes[pol])
-            phase[pol] = em_iterations(
-                sym_beat.i[pol], sym_beat.q[pol], known, known_i, known_q, mu, a, b, k_scale,
-                settings.format, settings.em_cand, settings.em_iter,
-            )
+            for epoch in (0, 1):
+                chosen = epochs == epoch
+                if not chosen.any():
+                    continue
+                settings = banks[epoch]
+                phase[pol, chosen] = em_iterations(
+                    sym_beat.i[pol][chosen], sym_beat.q[pol][chosen], known[chosen], known_i[chosen],
+                    known_q[chosen], mu[chosen], a[chosen], b[chosen], k_scale[chosen],
+                    settings.format, settings.em_cand, settings.em_iter,
+                )
         return EmRow(sym_beat, phase, int(rec_head.llr_scale))

@@ -212,7 +212,8 @@ class KalmanModel:
             return []
         pilot = Pilot(wrap_phase(phase_x), wrap_phase(phase_y), block_seq, sf, epoch, gen)
 
-        # N0 change taking effect
+        # N0 change taking effect; the pilot that ends a pending change found it pending
+        found_pending = self.pending is not None
         if self.pending is not None and self.last_taken is not None:
             self.pending.distance += self.banks[self.last_taken.epoch].p
             if sf and self.pending.distance >= N0_EFFECT_SYMBOLS:
@@ -225,7 +226,7 @@ class KalmanModel:
         # N0 job start
         if (
             n0_default is not None
-            and self.pending is None
+            and not found_pending
             and self._engine_idle(cycle)
             and n0_default != pilot.gains.n0
         ):

@@ -82,13 +82,15 @@ class PhaseOutModel:
         self.rows = []
         self.generation = 0
         self.last_gen = None
+        self.last_epoch = None
         self.last_theta = np.zeros(POLS, dtype=np.int64)
         self.psi = np.zeros(POLS, dtype=np.int64)
 
     def row(self, em_row, banks):
         """Take one EM row and return the rows whose look-ahead is complete."""
         tag = em_row.tag
-        if self.last_gen is None or tag.gen != self.last_gen:
+        new_generation = self.last_gen is None or tag.gen != self.last_gen
+        if new_generation:
             self.generation += 1
         self.last_gen = tag.gen
 
@@ -104,9 +106,15 @@ class PhaseOutModel:
                 previous = theta[pol, lane]
             self.last_theta[pol] = previous
             self.psi[pol] = running
+        # each lane takes the bank of its own epoch
+        epochs = np.full(self.lanes, tag.epoch, dtype=np.int64)
+        if tag.sf_start and self.last_epoch is not None and not new_generation:
+            epochs[: tag.sf_lane] = self.last_epoch
+        self.last_epoch = tag.epoch
         self.rows.append(
             {"em": em_row, "theta": theta, "psi": psi, "gen": self.generation,
-             "length": banks[tag.epoch].ma_len, "format": banks[tag.epoch].format, "done": False}
+             "length": [banks[int(epoch)].ma_len for epoch in epochs],
+             "format": [banks[int(epoch)].format for epoch in epochs], "done": False}
         )
 
         out = []
@@ -129,12 +137,12 @@ class PhaseOutModel:
         em_row = item["em"]
         members, psi = self._symbols(item["gen"])
         base = members.index(index) * self.lanes
-        length, lag, lead = window_sides(item["length"])
-        weight = reciprocal_weight(length)
         phase = np.zeros((POLS, self.lanes), dtype=np.int64)
         for pol in range(POLS):
             track = psi[pol]
             for lane in range(self.lanes):
+                length, lag, lead = window_sides(item["length"][lane])
+                weight = reciprocal_weight(length)
                 position = base + lane
                 window = np.clip(np.arange(position - lag, position + lead + 1), 0, len(track) - 1)
                 residual = int(track[window].sum()) - length * int(track[position])
@@ -143,10 +151,12 @@ class PhaseOutModel:
         real, imag = derotate(em_row.beat.i, em_row.beat.q, phase)
         item["done"] = True
         derotated = SymBeat(real, imag, em_row.beat.lane_valid, em_row.beat.head_lane, em_row.tag)
-        return PhaseRow(
-            derotated, phase, decide(real, item["format"]), decide(imag, item["format"]),
-            em_row.llr_scale,
-        )
+        decision_i = np.zeros_like(real)
+        decision_q = np.zeros_like(imag)
+        for lane in range(self.lanes):
+            decision_i[:, lane] = decide(real[:, lane], item["format"][lane])
+            decision_q[:, lane] = decide(imag[:, lane], item["format"][lane])
+        return PhaseRow(derotated, phase, decision_i, decision_q, em_row.llr_scale)
 
     def _trim(self):
         # keep enough finished rows behind the oldest pending one for the lag
