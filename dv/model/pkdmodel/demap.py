@@ -88,6 +88,7 @@ class DemapModel:
         self.position = 0
         self.length = 0
         self.previous_epoch = 0
+        self.previous_gen = None
         self.written = []
         self.superframes = []
         self.out_epoch = 0
@@ -100,7 +101,8 @@ class DemapModel:
         lanes = self.lanes
         llr = np.zeros((POLS, lanes, LLR_SLOTS), dtype=np.int64)
         epochs = np.full(lanes, tag.epoch)
-        if tag.sf_start:
+        # The first row after reset or of a new generation has no row before.
+        if tag.sf_start and self.previous_gen == tag.gen:
             epochs[: tag.sf_lane] = self.previous_epoch
         for epoch in (0, 1):
             chosen = epochs == epoch
@@ -114,6 +116,7 @@ class DemapModel:
                 )
                 llr[pol, chosen, :width] = values
         self.previous_epoch = tag.epoch
+        self.previous_gen = tag.gen
         self.out_epoch = tag.epoch
         return llr
 
