@@ -8,7 +8,7 @@ BUILDS   := 16 4
 RTL_LIST := rtl/pkd_rx.f
 
 .PHONY: all lint lint-verilator lint-slang test test-model test-benches \
-        elab coverage formal mutants synth pnr clean
+        elab coverage formal mutants formal-open synth pnr clean
 
 all: lint test elab
 
@@ -66,4 +66,5 @@ mutants:
 mutants-all:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --all
 
+include dv/formal/formal.mk
 include tools/tools.mk

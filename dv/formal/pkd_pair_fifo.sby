@@ -3,6 +3,7 @@ prove
 
 [options]
 mode prove
+timeout 1200
 
 [engines]
 abc pdr

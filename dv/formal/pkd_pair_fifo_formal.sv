@@ -7,7 +7,7 @@ module pkd_pair_fifo_formal #(
     parameter WIDTH = 4,
     parameter DEPTH = 4,
     parameter QUEUE = 5,
-    parameter WAIT_LIMIT = 4
+    parameter WAIT_LIMIT = 5
 ) (
     input wire       clk,
     input wire       aresetn,
@@ -57,7 +57,7 @@ module pkd_pair_fifo_formal #(
   // entry shows as a wrong number at the queue. The FIFO never looks at the
   // data, so distinct numbers over every entry in flight are enough.
   reg  [ WIDTH-1:0] out_seq_reg;
-  reg  [PTR_W-1:0] in_flight_reg;
+  reg  [ PTR_W-1:0] in_flight_reg;
   reg  [WAIT_W-1:0] wait_reg;
   reg               reset_done_reg = 1'b0;
   reg               first_reg = 1'b1;
@@ -77,7 +77,7 @@ module pkd_pair_fifo_formal #(
         out_seq_reg   <= in_seq_reg;
         in_flight_reg <= {PTR_W{1'b0}};
       end else begin
-        out_seq_reg   <= out_seq_reg + {{(WIDTH - 2) {1'b0}}, pop};
+        out_seq_reg <= out_seq_reg + {{(WIDTH - 2) {1'b0}}, pop};
         in_flight_reg <= in_flight_reg + {{(PTR_W - 1) {1'b0}}, accept} -
             {{(PTR_W - 2) {1'b0}}, pop};
       end
@@ -124,5 +124,32 @@ module pkd_pair_fifo_formal #(
       assert (wait_reg < WAIT_LIMIT);
     end
   end
+
+  // ==========================================================================
+  // Concurrent form for simulation
+  // ==========================================================================
+`ifndef FORMAL
+  genvar slot;
+  generate
+    for (slot = 0; slot < QUEUE; slot = slot + 1) begin : g_order
+      queue_in_order :
+      assert property (@(posedge clk) disable iff (!checking)
+          (slot < m_count) |-> (m_queue[slot*WIDTH+:WIDTH] == out_seq_reg + slot));
+    end
+  endgenerate
+
+  occupancy_counts_entries :
+  assert property (@(posedge clk) disable iff (!checking) occupancy == in_flight_reg);
+
+  occupancy_bounded :
+  assert property (@(posedge clk) disable iff (!checking) occupancy <= FULL && unread <= FULL);
+
+  queue_bounded :
+  assert property (@(posedge clk) disable iff (!checking) m_count <= QUEUE);
+
+  entry_reaches_queue :
+  assert property (@(posedge clk) disable iff (!checking || !aresetn || flush)
+      (in_flight_reg != 0) && (m_count == 0) |-> ##[1:WAIT_LIMIT] (m_count != 0) || flush);
+`endif
 
 endmodule

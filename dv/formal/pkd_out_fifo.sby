@@ -1,0 +1,19 @@
+[tasks]
+prove
+
+[options]
+mode prove
+timeout 1200
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL --top pkd_out_fifo_formal pkd_defines.vh pkd_ram_sp.v pkd_out_fifo.v pkd_out_fifo_formal.sv
+prep -top pkd_out_fifo_formal
+
+[files]
+../../rtl/pkd_defines.vh
+../../rtl/pkd_ram_sp.v
+../../rtl/pkd_out_fifo.v
+pkd_out_fifo_formal.sv
