@@ -9,66 +9,107 @@ Findings
 
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a failing case and
-led to the fix given. A second set of cases, found by reading the plan, follows
-in section 2. The last column names the test or run that covers the finding and
-says whether it exists and passes in this release. Test names are the benches
-of make test.
+led to the fix given. The last column names the test or run that covers the
+finding and says whether it exists and passes in this release. Test names are
+those of make test.
 
-======  ===============================================  ========  ==================================================  =====================================
-No.     Failing case                                     Severity  Fix                                                 Covering test or run
-======  ===============================================  ========  ==================================================  =====================================
-R1      P = 256, 64-QAM at 10 dB, 1e-4. The lag-1        High      Training phase-slope refinement after the coarse    Not built. Acquisition at P = 256 and
-        training estimate has about 8.5 MHz rms error                step, and an alias check in FINE and LOCKED that    128 over ±500 MHz, and a forced alias
-        against a pilot loop range of ±9.8 MHz, so                   steps the NCO by ±1/(P·Ts).                         start, are in the test plan.
-        about a quarter of acquisitions lock to an
-        alias that pilots cannot see.
-R2      L = 65,536 was legal and its acquisition         High      L limited to 32,768, frame hunt from CMA on,        Commit check: L > 32,768 refused
-        schedule took 246,608 symbols.                               confirmation on pilots of the same superframe.      (STATUS_R2). Acquisition time test is
-                                                                                                                       in the test plan, not built.
-R3      Loss of frame at P = 16, K = 4 left windows and  High      Lock generation on every beat, pilot, window and    STATUS_R3
-        pilots of the old lock in flight, which paired               record; full flush between frame sync and output;
-        with new beats after relock.                                 pairing by block number and generation.
-R4      A commit of K flipped the epoch 68 cycles later, High      The epoch flips at the first superframe start       STATUS_R4
-        before the gain engine had finished.                         8,192 symbols or more after the commit.
-R5      Nine one-cycle drops of tready filled the output High      Rows of 16 symbols leave one idle cycle in 16, a    STATUS_R5
-        FIFO, and a cut superframe had no tlast or flag.             16-beat FIFO keeps one entry for the discard beat.
-R6      A singularity restart mirrored about the array   High      Restart mirrors about the first row's tap           STATUS_R6
-        centre put Y one symbol ahead of X.                          centroid. Frame sync reports the X to Y offset
-                                                                     and adaptation shifts the second row.
-R7      Spectral inversion with +300 MHz offset gave a   High      The coarse estimate is taken after the              Not built. Spectral inversion at
-        coarse estimate of the wrong sign.                           conjugation fix and negated for conjugated          ±500 MHz is in the test plan.
-                                                                     hypotheses.
-R8      Moving average of 31 after a 14-symbol beat      Medium    Rows of 16 symbols from the store give one full     STATUS_R8
-        lacked its 15th look-ahead symbol.                           row of look-ahead.
-R9      An N0 update paired waiting records with new     Medium    Records carry their own coefficients. A new N0      STATUS_R9
-        coefficients.                                                applies at a superframe start 8,192 symbols or
-                                                                     more after it is complete.
-R10     LANES = 4, K = 4, P = 62 to K = 1, P = 249       Medium    The commit check bounds the transition              STATUS_R10
-        overran the 128-beat store.                                  P_old + (K_old − 1)·P_new.
-======  ===============================================  ========  ==================================================  =====================================
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - P = 256, 64-QAM at 10 dB and 1e-4. The lag-1 training estimate has about 8.5 MHz rms error against a pilot loop range of ±9.8 MHz, so about a quarter of acquisitions lock to an alias that pilots cannot see.
+     - High
+     - A phase-slope refinement over the training after the coarse step, and an alias check in FINE and LOCKED that steps the NCO by ±1/(P·Ts).
+     - Not built. Acquisition at P = 256 and 128 over ±500 MHz, and a forced alias start, are in the test plan.
+   * - R2
+     - L = 65,536 was legal and its acquisition schedule took 246,608 symbols.
+     - High
+     - L is limited to 32,768, the frame hunt starts in CMA, and confirmation uses the pilots of the same superframe.
+     - test_regs CommitCheckRandom compares every commit error bit and passes. The acquisition time test needs the sequencer, which is not built.
+   * - R3
+     - Loss of frame at P = 16 and K = 4 left windows and pilots of the old lock in flight, which paired with new beats after relock.
+     - High
+     - A lock generation on every beat, pilot, window and record, a flush between frame sync and the output, and pairing by block number and generation.
+     - test_front and test_carrier LossOfFrameRelock pass with the store's pairing assertions bound.
+   * - R4
+     - A commit of K flipped the epoch 68 cycles later, before the gain engine had finished.
+     - High
+     - The epoch flips at the first superframe start at least 8,192 symbols after the commit.
+     - test_carrier KFallAndRiseNearSuperframe passes with LLRs equal to the model on both sides. Changes of P and format are not written yet.
+   * - R5
+     - Nine one-cycle drops of tready filled the output FIFO, and a cut superframe had no tlast or flag.
+     - High
+     - Rows of 16 symbols leave one idle cycle in 16, and a 16-beat FIFO keeps one entry for the discard beat.
+     - test_carrier ReadyOneCycle, ReadyFifteenCycles, ReadySeveralSuperframes and ReadyMidSuperframe pass, with the discard counter and interrupt checked.
+   * - R6
+     - A singularity restart mirrored about the array centre put Y one symbol ahead of X.
+     - High
+     - The restart mirrors about the first row's tap centroid. Frame sync reports the X to Y offset, and the second row can be shifted.
+     - test_eq SecondRowShift and SecondRowReload pass. The CMA cases need adaptation, which is not built.
+   * - R7
+     - Spectral inversion with +300 MHz offset gave a coarse estimate of the wrong sign.
+     - High
+     - The coarse estimate is taken after the conjugation fix and negated for conjugated hypotheses.
+     - Not built. Spectral inversion at ±500 MHz is in the test plan.
+   * - R8
+     - A moving average of 31 after a 14-symbol beat lacked its 15th look-ahead symbol.
+     - Medium
+     - Rows of 16 symbols from the store give a full row of look-ahead.
+     - test_carrier MovingAverage31 passes at LANES = 4.
+   * - R9
+     - An N0 update paired waiting records with new coefficients.
+     - Medium
+     - Records carry their own coefficients, and a new N0 applies at a superframe start a stated number of symbols after its job starts.
+     - test_carrier NoiseChanges and test_kalman NoiseChange pass.
+   * - R10
+     - LANES = 4, K = 4 and P = 62 to K = 1 and P = 249 overran the 128-beat store.
+     - Medium
+     - The commit check bounds the transition P_old + (K_old − 1)·P_new.
+     - test_carrier ReducedBuildTransitions passes.
 
 Second review cases
 ===================
 
-The cases below were found by reading the plan. The table gives the outcome for
-this design.
+A second set of cases was found by reading the plan. Each held for the plan,
+and the table below gives the outcome for this design.
 
-======  ===============================================  ========  ==================================================  =====================================
-No.     Failing case                                     Severity  Fix                                                 Covering test or run
-======  ===============================================  ========  ==================================================  =====================================
-S1      After K·P falls from 1,024 to 16 a backlog of    High      Beats are packed into full rows at the store        STATUS_S1
-        67 beats never drains, the record FIFO                       input, so rows leave faster than they arrive and
-        overflows and latency stays over target.                     the backlog drains. The record FIFO holds every
-                                                                     block the store can hold.
-S2      X and Y training peaks one symbol apart never    High      Peaks within ±3 symbols are reported as an X to Y   STATUS_S2
-        start confirmation, so the X/Y correction                    offset and hunting goes on, so the second row can
-        never runs.                                                  be shifted and the peaks then meet.
-S3      The EVM alias check cannot tell a false lock at  High      The alias check uses the mean fourth power of       Not built. The rule is in the
-        64-QAM and 10 dB.                                            data symbols derotated by the pilot phase, which    specification's frequency recovery
-                                                                     cancels at an alias.                                chapter and the case in the test plan.
-S4      aresetn loaded a refused or half-written set     High      The last accepted set is kept apart, reset only by  STATUS_S4
-        from the programmed registers.                               presetn, and loads the banks after aresetn.
-S5      Two outputs carrying one polarization at         Medium    The singularity detector also reloads the second    Not built. The rule is in the
-        different delays escape the zero-lag                         row when both outputs match the same training       specification's adaptation chapter and
-        correlation test.                                            sequence.                                           the case in the test plan.
-======  ===============================================  ========  ==================================================  =====================================
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - S1
+     - After K·P falls from 1,024 to 16, a backlog of 67 beats never drains, the record FIFO overflows and latency stays over its limit.
+     - High
+     - Beats are packed into full rows at the store input, so rows can leave faster than they arrive and the backlog drains. The record FIFO holds every block the store can hold.
+     - Not yet tested. A fall of K·P from 1,024 to 16 is in the test plan.
+   * - S2
+     - X and Y training peaks one symbol apart never start confirmation, so the X/Y correction never runs.
+     - High
+     - Peaks within ±3 symbols are reported as an X to Y offset while the hunt goes on, so the second row can be shifted and the peaks then meet.
+     - Not yet tested at the top level. The offset case is in the test plan.
+   * - S3
+     - The EVM alias check cannot tell a false lock at 64-QAM and 10 dB.
+     - High
+     - The alias check uses the mean fourth power of data symbols derotated by the pilot phase, which cancels at an alias.
+     - Not built. The rule is in the specification's acquisition section and the case in the test plan.
+   * - S4
+     - aresetn loaded a refused or half-written set from the programmed registers.
+     - High
+     - The last accepted set is kept apart, reset only by presetn, and loads the banks after aresetn.
+     - Not yet tested. A refused commit followed by aresetn is in the test plan.
+   * - S5
+     - Two outputs carrying one polarization at different delays escape the zero-lag correlation test.
+     - Medium
+     - The singularity detector also tests other lags and reloads the second row when both outputs match one training sequence.
+     - Not built. The rule is in the specification's acquisition section and the case in the test plan.

@@ -94,16 +94,16 @@ units have the layouts below, where p is the polarization (0 for X, 1 for Y), j
 a sample index, l a lane and h the half of a T/2 pair (0 for the earlier
 sample).
 
-=================  ================================  ===========================
-Bus                Element                           Bit offset
-=================  ================================  ===========================
-Input beat         sample j of pol p, 16 bits        (p·2·LANES + j)·16
-Conditioned beat   sample j of pol p, 20 bits        (p·2·LANES + j)·20
-T/2 beat           lane l, half h of pol p, 20 bits  ((p·LANES + l)·2 + h)·20
-Symbol beat        lane l of pol p, 24 bits          (p·LANES + l)·24
-Phase beat         lane l of pol p, 16 bits          (p·LANES + l)·16
-Output beat        LLR slot k, lane l, pol p, 5 bits ((p·LANES + l)·8 + k)·5
-=================  ================================  ===========================
+=================  ==================================  ===========================
+Bus                Element                             Bit offset
+=================  ==================================  ===========================
+Input beat         sample j of pol p, 16 bits          (p·2·LANES + j)·16
+Conditioned beat   sample j of pol p, 20 bits          (p·2·LANES + j)·20
+T/2 beat           lane l, half h of pol p, 20 bits    ((p·LANES + l)·2 + h)·20
+Symbol beat        lane l of pol p, 24 bits            (p·LANES + l)·24
+Phase beat         lane l of pol p, 16 bits            (p·LANES + l)·16
+Output beat        LLR slot k, lane l, pol p, 5 bits   ((p·LANES + l)·8 + k)·5
+=================  ==================================  ===========================
 
 Sample 0 of an input beat is the earliest.
 

@@ -44,8 +44,8 @@ Label bit k goes to LLR slot k of its lane and polarization, and slots from 2m
 to 7 are zero. Every slot of a lane that is not valid at the output is zero.
 
 The implementation finds the nearest level and the nearest level with bit j
-flipped from |y| and a small constant table, and forms D_j as
-(x_n − x_c)·(2|y| − x_n − x_c). It matches the definition above for every
+flipped from \|y\| and a small constant table, and forms D_j as
+(x_n − x_c)·(2\|y\| − x_n − x_c). It matches the definition above for every
 12-bit y and every format.
 
 Superframe tracking

@@ -86,7 +86,7 @@ conjugate sum peaks for an output that carries it conjugated.
 The peak test is the normalized correlation of the live control
 sync_threshold (thr). Every quantized product has energy 2 and every reference
 step energy 1, so E_rx·E_ref = 126·63 = 7938 and a sum S passes when
-|S|²·65536 ≥ thr·7938. The unit compares |S|² = S_re² + S_im² against
+\|S\|²·65536 ≥ thr·7938. The unit compares \|S\|² = S_re² + S_im² against
 T = (thr·7938 + 65535) >> 16, which is the same test. The default thr of
 16384 is a normalized correlation of 0.5 and gives T = 1985. A symbol below
 64 never passes, because its window reaches back before the first symbol.
@@ -144,7 +144,7 @@ x_p(j). For j = 1 to n_c − 1:
 * Q_p is the sum of w and E_p the sum of (z_re >> 4)² + (z_im >> 4)²
 
 Both components of z >> 4 lie from −512 to 512. With n = n_c − 1 terms,
-polarization p passes when 8·|Q_p|² ≥ thr·((E_p·n) >> 13). This is the
+polarization p passes when 8·\|Q_p\|² ≥ thr·((E_p·n) >> 13). This is the
 normalized test of sync_threshold with E_ref = n and a truncated E_rx·E_ref.
 When both polarizations pass, the unit goes to lock. Otherwise it goes back
 to hunt. Row events that fall during confirmation are ignored.

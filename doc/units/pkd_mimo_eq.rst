@@ -125,7 +125,7 @@ mirrored about the first row's tap centroid c:
 with zero where 2c − k lies outside 0 to 14. Negating −32768 gives 32767, both
 in the conjugate and in the sign change. The centroid is computed as follows.
 
-1. For each k, e[k] = floor((|hxx[k]|² + |hxy[k]|²) / 2^10), where each
+1. For each k, e[k] = floor((\|hxx[k]\|² + \|hxy[k]\|²) / 2^10), where each
    squared magnitude is the exact sum of the squared I and Q parts.
 2. E = Σ e[k] and W = Σ k·e[k], both exact.
 3. c is the number of values j from 0 to 13 for which 2W ≥ (2j + 1)·E, which
