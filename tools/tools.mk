@@ -191,7 +191,7 @@ CELL_MODELS  := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/a
 GLS_SOURCES   = $(abspath $(GLS_NETLIST)) $(CELL_MODELS) $(abspath dv/sim_models/fakeram7_64x256.v)
 GLS_PYTHON    = $(CURDIR)/dv:$(CURDIR)/dv/top:$(CURDIR)/dv/bench:$(CURDIR)/dv/model
 
-.PHONY: gls gls-reset gls-test
+.PHONY: gls gls-reset gls-test test-poppy
 
 gls: gls-reset gls-test
 
@@ -233,4 +233,26 @@ gls-test:
 tools-check:
 	@for tool in $(GATESYN); do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
+
+# =============================================================================
+# Benches on the four-state simulator
+# =============================================================================
+# A failed cocotb test still exits 0 here, so the verdict comes from the
+# results file.
+POPPY_BENCHES ?= kalman
+
+test-poppy:
+	@for bench in $(POPPY_BENCHES); do \
+	  rm -rf $(BUILD)/poppy/$$bench && mkdir -p $(BUILD)/poppy/$$bench; \
+	  ( cd $(BUILD)/poppy/$$bench && \
+	    COCOTB_TEST_MODULES=test_$$bench COCOTB_TOPLEVEL=pkd_$$bench \
+	    COCOTB_RESULTS_FILE=results.xml \
+	    PYGPI_PYTHON_BIN=$$($(PYTHON) -c 'import sys; print(sys.executable)') \
+	    GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+	    PYTHONPATH=$(CURDIR)/dv/bench/$$bench:$(CURDIR)/dv/model:$(CURDIR)/dv \
+	    $(POPPY) sim -F $(CURDIR)/dv/bench/$$bench/$$bench.f --top pkd_$$bench \
+	      --timescale 1ns/1ps --seed 1 -vpi $$(cocotb-config --lib-name-path vpi icarus) \
+	      > sim.log 2>&1 ); \
+	  $(PYTHON) dv/results_check.py $(BUILD)/poppy/$$bench/results.xml || exit 1; \
 	done
