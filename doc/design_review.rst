@@ -107,7 +107,7 @@ and the table below gives the outcome for this design.
      - aresetn loaded a refused or half-written set from the programmed registers.
      - High
      - The last accepted set is kept apart, reset only by presetn, and loads the banks after aresetn.
-     - Not yet tested. A refused commit followed by aresetn is in the test plan.
+     - test_regs AcceptedSetAfterDatapathReset passes: a refused set and an uncommitted one are both left out of the banks after aresetn.
    * - S5
      - Two outputs carrying one polarization at different delays escape the zero-lag correlation test.
      - Medium

@@ -456,3 +456,38 @@ class TapWindowAccess(RegisterTest):
             await self.write("TAP_INDEX", index)
             await self.expect("TAP_DATA", 16384 if index in centre else 0)
         self.drop_objection()
+
+
+@pyuvm.test()
+class AcceptedSetAfterDatapathReset(RegisterTest):
+    """After aresetn the banks hold the last accepted set, never a refused or uncommitted one."""
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+
+        # accepted set
+        accepted = beat.Settings(p=64, m=32, k=3, format=1).with_recip()
+        await self.program(accepted)
+        await self.write("COMMIT", 1)
+        await self.cycles(80)
+        for name, value in self.active_words(accepted).items():
+            await self.expect(name, value)
+
+        # refused set, then a set written but never committed
+        await self.cycles(ENGINE_CYCLES)
+        await self.program(accepted.replace(p=8))
+        await self.write("COMMIT", 1)
+        await self.cycles(80)
+        assert await self.read("COMMIT_ERROR") != 0, "P = 8 was not refused"
+        await self.program(beat.Settings(p=128, m=16, k=1, format=3))
+
+        # datapath reset alone
+        self.dut.aresetn.value = 0
+        await self.cycles(8)
+        self.dut.aresetn.value = 1
+        await self.cycles(ENGINE_CYCLES)
+        for name, value in self.active_words(accepted).items():
+            await self.expect(name, value)
+        self.drop_objection()
