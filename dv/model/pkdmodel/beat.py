@@ -2,6 +2,7 @@
 # beat.py : beats, tags, settings banks, records and bus packing
 # =============================================================================
 from dataclasses import dataclass, field, fields
+from typing import ClassVar
 
 import numpy as np
 
@@ -343,8 +344,10 @@ TUSER_W = Tuser.width()
 # Input and conditioned beats
 # =============================================================================
 @dataclass
-class InputBeat:
-    """2·LANES raw samples per polarization, index [pol, sample]."""
+class SampleBeat:
+    """2·LANES samples per polarization, index [pol, sample]."""
+
+    WIDTH: ClassVar[int] = IN_W
 
     i: np.ndarray
     q: np.ndarray
@@ -354,37 +357,30 @@ class InputBeat:
         return self.i.shape[1] // 2
 
     def pack(self):
-        return pack_complex(self.i, self.q, IN_W)
+        return pack_complex(self.i, self.q, self.WIDTH)
 
     @classmethod
     def unpack(cls, word, lanes=MAX_LANES):
         count = POLS * 2 * lanes
-        real, imag = unpack_complex(word, IN_W, count)
+        real, imag = unpack_complex(word, cls.WIDTH, count)
         return cls(real.reshape(POLS, 2 * lanes), imag.reshape(POLS, 2 * lanes))
+
+
+@dataclass
+class InputBeat(SampleBeat):
+    """Raw input samples."""
+
+    WIDTH: ClassVar[int] = IN_W
 
     def to_bytes(self):
         return self.pack().to_bytes(POLS * 2 * self.lanes * 2, "little")
 
 
 @dataclass
-class CondBeat:
-    """2·LANES conditioned samples per polarization, index [pol, sample]."""
+class CondBeat(SampleBeat):
+    """Conditioned samples."""
 
-    i: np.ndarray
-    q: np.ndarray
-
-    @property
-    def lanes(self):
-        return self.i.shape[1] // 2
-
-    def pack(self):
-        return pack_complex(self.i, self.q, SMP_W)
-
-    @classmethod
-    def unpack(cls, word, lanes=MAX_LANES):
-        count = POLS * 2 * lanes
-        real, imag = unpack_complex(word, SMP_W, count)
-        return cls(real.reshape(POLS, 2 * lanes), imag.reshape(POLS, 2 * lanes))
+    WIDTH: ClassVar[int] = SMP_W
 
 
 # =============================================================================
