@@ -42,7 +42,7 @@ def run_bench(bench, coverage, log_dir):
         command += ["--testcase", case]
     if bench.get("opt"):
         command.append(f"--opt={bench['opt']}")
-    if coverage:
+    if coverage and bench.get("coverage", True):
         command.append("--coverage")
     log = log_dir / f"{bench['name']}.log"
     start = time.time()

@@ -46,6 +46,9 @@ BENCHES = [
         "params": {"LANES": 16},
         "testcases": ["RegisterResetValues", "EndToEnd64Qam"],
         "opt": "-O1",
+        # The same RTL is measured at LANES = 4, and counters at 16 lanes
+        # double the build's memory.
+        "coverage": False,
     },
 ]
 
@@ -69,6 +72,6 @@ MUTANT_BENCHES = [
             "ReadyFifteenCycles",
             "LossOfFrameRelock",
         ],
-        "opt": "-O1",
+        "opt": "-O0",
     },
 ]
