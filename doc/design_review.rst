@@ -97,7 +97,7 @@ and the table below gives the outcome for this design.
      - X and Y training peaks one symbol apart never start confirmation, so the X/Y correction never runs.
      - High
      - Peaks within ±3 symbols are reported as an X to Y offset while the hunt goes on, so the second row can be shifted and the peaks then meet.
-     - Not yet tested at the top level. The offset case is in the test plan.
+     - test_front XyOffsetThenShift passes: with Y one symbol behind X the offset is reported without lock, and a second-row shift by it brings lock.
    * - S3
      - The EVM alias check cannot tell a false lock at 64-QAM and 10 dB.
      - High

@@ -8,7 +8,7 @@ import numpy as np
 import pyuvm
 
 from top.rx_env import TrafficTest, default_controls
-from pkdmodel import channel
+from pkdmodel import channel, regs
 from pkdmodel.cond import CondControls
 
 
@@ -295,4 +295,44 @@ class ConditioningLoopsOff(FrontTest):
             await self.apply_controls(changed)
             await self.stream([output.beats[index] for index in piece], drain=False)
         await self.cycles(self.drain_cycles)
+        self.drop_objection()
+
+
+# =============================================================================
+# X to Y offset
+# =============================================================================
+@pyuvm.test()
+class XyOffsetThenShift(FrontTest):
+    """Y one symbol behind X: the offset is reported without lock, and a row shift brings lock."""
+
+    seed = 131
+    compare_output = False
+
+    def channel_config(self):
+        config = super().channel_config()
+        config.xy_delay = 1
+        return config
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin(self.controls())
+        output = channel.generate(self.channel_config())
+        self.send(output.beats)
+
+        # the hunt reports the offset and stays out of lock
+        offset = 0
+        for _ in range(100):
+            await self.cycles(100)
+            word = await self.read("SYNC_STATUS")
+            assert sync_status(word)["state"] != 2, f"SYNC_STATUS {word:#x}: lock with Y one symbol behind"
+            offset = (word >> 8) & 0xF
+            if offset:
+                break
+        assert offset == 1, f"XY_OFFSET {offset}, expected 1"
+
+        # shifting the second row by the offset lets the peaks meet
+        await self.write("TAP_CTRL", regs.TAP_CTRL_ROW_SHIFT | (offset << 8))
+        await self.env.input.wait_sent()
+        await self.cycles(self.drain_cycles)
+        await self.expect_lock()
         self.drop_objection()
