@@ -72,6 +72,6 @@ MUTANT_BENCHES = [
             "ReadyFifteenCycles",
             "LossOfFrameRelock",
         ],
-        "opt": "-O0",
+        "opt": "-O1",
     },
 ]
