@@ -7,7 +7,7 @@ BUILD    := build
 BUILDS   := 16 4
 RTL_LIST := rtl/pkd_rx.f
 
-.PHONY: all lint lint-verilator lint-slang test test-model test-benches \
+.PHONY: all lint lint-verilator lint-slang test test-model test-benches test-full \
         elab coverage formal mutants formal-open synth pnr clean
 
 all: lint test elab
@@ -42,6 +42,10 @@ test-model:
 # on the same runs.
 test-benches:
 	cd dv && $(PYTHON) run_tests.py --jobs $(JOBS) --coverage
+
+# The whole instance at LANES = 16, outside CI because of its build time
+test-full:
+	cd dv && $(PYTHON) run_tests.py --jobs $(JOBS) --full
 
 # =============================================================================
 # Coverage

@@ -9,7 +9,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-from test_list import BENCHES
+from test_list import BENCHES, FULL_BENCHES
 
 ROOT = Path(__file__).resolve().parent.parent
 
@@ -56,11 +56,13 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--only", action="append", help="bench names to run")
+    parser.add_argument("--full", action="store_true", help="the LANES = 16 top level instead")
     args = parser.parse_args()
 
     log_dir = ROOT / "build" / "test" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
-    benches = [b for b in BENCHES if not args.only or b["name"] in args.only]
+    benches = [b for b in (FULL_BENCHES if args.full else BENCHES)
+               if not args.only or b["name"] in args.only]
     known = known_failures()
 
     passed = failed = known_failed = 0

@@ -38,6 +38,11 @@ BENCHES = [
         "module": TOP_MODULES,
         "params": {"LANES": 4},
     },
+]
+
+# The whole instance at LANES = 16, run by make test-full outside CI because
+# its model build alone takes about half an hour.
+FULL_BENCHES = [
     {
         "name": "top_lanes16",
         "top": "pkd_rx",
@@ -46,8 +51,6 @@ BENCHES = [
         "params": {"LANES": 16},
         "testcases": ["RegisterResetValues", "EndToEnd64Qam"],
         "opt": "-O1",
-        # The same RTL is measured at LANES = 4, and counters at 16 lanes
-        # double the build's memory.
         "coverage": False,
     },
 ]
