@@ -121,16 +121,24 @@ def main():
     python_path += [str(path) for path in (ROOT / "dv" / "bench").iterdir() if path.is_dir()]
     # The runner hands sys.path to the simulator's Python as its PYTHONPATH.
     sys.path[0:0] = python_path
-    results = runner.test(
-        test_module=args.module.split(","),
-        hdl_toplevel=args.top,
-        testcase=args.testcase,
-        seed=args.seed,
-        build_dir=build_dir,
-        test_dir=build_dir,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{int(args.seed) + 1}"],
-        waves=args.waves,
-    )
+    # A results file left by an earlier run must not count for this one.
+    (build_dir / "results.xml").unlink(missing_ok=True)
+    try:
+        results = runner.test(
+            test_module=args.module.split(","),
+            hdl_toplevel=args.top,
+            testcase=args.testcase,
+            seed=args.seed,
+            build_dir=build_dir,
+            test_dir=build_dir,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{int(args.seed) + 1}"],
+            waves=args.waves,
+        )
+    except RuntimeError as error:
+        # A failed assertion stops the simulator with an error code. The tests
+        # it cut short are in the results file as failures.
+        print(f"simulator stopped: {error}", file=sys.stderr)
+        results = build_dir / "results.xml"
     tests, failures = count_failures(results)
     print(f"{args.module}: {tests - failures} passed, {failures} failed")
     if tests == 0:
