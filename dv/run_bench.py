@@ -4,10 +4,12 @@
 # =============================================================================
 import argparse
 import os
+import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+import cocotb_tools.config
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -48,6 +50,42 @@ def count_failures(results_xml):
     return tests, failures
 
 
+def build_model(args, sources, includes, parameters, defines, build_dir):
+    """Convert the RTL and compile the model.
+
+    Only the top module's own signals are made visible to the testbench, which
+    halves the model against marking every signal of the design.
+    """
+    build_dir.mkdir(parents=True, exist_ok=True)
+    visible = build_dir / "visible.vlt"
+    visible.write_text('`verilator_config\npublic_flat_rw -module "%s" -var "*"\n' % args.top)
+    share = cocotb_tools.config.share_dir
+    libs = cocotb_tools.config.libs_dir
+    command = [
+        "verilator", "-cc", "--exe", "--vpi", "--prefix", "Vtop",
+        "-Mdir", str(build_dir), "--top-module", args.top, "-o", args.top,
+        "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+        "-Wno-fatal", "--assert", "--timing", "--timescale", "1ns/1ps",
+        "--x-assign", "unique", "--x-initial", "unique",
+        "-Wno-WIDTHEXPAND", "-Wno-WIDTHTRUNC", "-Wno-UNUSEDSIGNAL", "-Wno-UNUSEDPARAM",
+    ]
+    if args.coverage:
+        command += ["--coverage-line", "--coverage-user"]
+    if args.waves:
+        command.append("--trace")
+    command += [f"-D{name}={value}" for name, value in defines.items()]
+    command += [f"-I{path}" for path in includes]
+    command += [f"-G{name}={value}" for name, value in parameters.items()]
+    command += [str(visible), str(share / "lib" / "verilator" / "verilator.cpp")] + sources
+    subprocess.run(command, check=True)
+
+    # Code that runs once, at start-up, is compiled without optimization.
+    jobs = os.environ.get("PKD_BUILD_JOBS", str(os.cpu_count() or 2))
+    subprocess.run(["make", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk",
+                    f"VM_TRACE={int(args.waves)}", f"OPT_FAST={args.opt}",
+                    f"OPT_GLOBAL={args.opt}", "OPT_SLOW=-O0"], check=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
@@ -60,7 +98,8 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--waves", action="store_true")
-    parser.add_argument("--opt", help="C++ optimization level of the model build, such as -O1")
+    parser.add_argument("--opt", default="-O1", help="C++ optimization level of the model build")
+    parser.add_argument("--no-build", action="store_true", help="run the model already in --build")
     args = parser.parse_args()
 
     sources = []
@@ -76,47 +115,21 @@ def main():
         name, _, value = item.partition("=")
         defines[name] = value if value else 1
 
-    build_args = [
-        "-Wno-fatal",
-        "--assert",
-        "-O2",
-        "--x-assign", "unique",
-        "--x-initial", "unique",
-        "-Wno-WIDTHEXPAND",
-        "-Wno-WIDTHTRUNC",
-        "-Wno-UNUSEDSIGNAL",
-        "-Wno-UNUSEDPARAM",
-        "--timing",
-    ]
-    if args.coverage:
-        build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
-        build_args = [arg for arg in build_args if arg != "--coverage-toggle"]
-
     build_dir = Path(args.build).resolve()
-    # The C++ optimization level of the model build, set per bench because the
-    # largest benches spend far longer compiling than simulating.
-    if args.opt:
-        os.environ["MAKEFLAGS"] = f"OPT_FAST={args.opt} OPT_GLOBAL={args.opt} " + os.environ.get(
-            "MAKEFLAGS", "")
-    runner = get_runner("verilator")
-    try:
-        runner.build(
-            sources=sources,
-            includes=includes,
-            defines=defines,
-            parameters=parameters,
-            build_args=build_args,
-            hdl_toplevel=args.top,
-            build_dir=build_dir,
-            timescale=("1ns", "1ps"),
-            waves=args.waves,
-        )
-    except Exception as error:  # noqa: BLE001
-        # A build failure is reported apart from a test failure, because a
-        # mutant that does not build is no kill.
-        print(f"build failed: {error}", file=sys.stderr)
-        return BUILD_FAILED
+    if args.no_build:
+        if not (build_dir / args.top).exists():
+            print(f"no model in {build_dir}", file=sys.stderr)
+            return BUILD_FAILED
+    else:
+        try:
+            build_model(args, sources, includes, parameters, defines, build_dir)
+        except subprocess.CalledProcessError as error:
+            # A build failure is reported apart from a test failure, because a
+            # mutant that does not build is no kill.
+            print(f"build failed: {error}", file=sys.stderr)
+            return BUILD_FAILED
 
+    runner = get_runner("verilator")
     python_path = [str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "top")]
     python_path += [str(path) for path in (ROOT / "dv" / "bench").iterdir() if path.is_dir()]
     # The runner hands sys.path to the simulator's Python as its PYTHONPATH.
@@ -127,6 +140,7 @@ def main():
         results = runner.test(
             test_module=args.module.split(","),
             hdl_toplevel=args.top,
+            hdl_toplevel_lang="verilog",
             testcase=args.testcase,
             seed=args.seed,
             build_dir=build_dir,
