@@ -37,8 +37,8 @@ UNITS      := pkd_ctrl pkd_input_cond pkd_timing_rec pkd_eq_adapt pkd_mimo_eq \
               pkd_phase_out pkd_demap
 PNR_BLOCKS := $(addsuffix _16,$(UNITS)) pkd_rx_4
 
-.PHONY: tools-check elab synth synth-units pnr eqcheck $(addprefix synth-,$(UNITS)) \
-        $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix eqcheck-,$(PNR_BLOCKS))
+.PHONY: tools-check elab synth synth-units pnr equiv $(addprefix synth-,$(UNITS)) \
+        $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix equiv-,$(PNR_BLOCKS))
 
 # Block name to top, lanes ("-" where the top has no LANES) and reset ports
 block_top    = $(patsubst %_$(lastword $(subst _, ,$1)),%,$1)
@@ -138,7 +138,7 @@ pnr: $(addprefix pnr-,$(PNR_BLOCKS))
 EQ_LIB_LIST := $(subst $(space),$(comma)$(space),$(foreach lib,$(SYNTH_LIBS),'$(lib)'))
 
 define eqcheck_block
-eqcheck-$1:
+equiv-$1:
 	rm -rf $(PNR_DIR)/$1/eqcheck && mkdir -p $(PNR_DIR)/$1/eqcheck/in
 	cp $(PNR_DIR)/$1/flow/results/asap7/$1/base/6_final.v \
 	  $(PNR_DIR)/$1/eqcheck/in/net.v
@@ -173,7 +173,7 @@ eqcheck-$1:
 endef
 $(foreach block,$(PNR_BLOCKS),$(eval $(call eqcheck_block,$(block))))
 
-eqcheck: $(addprefix eqcheck-,$(PNR_BLOCKS))
+equiv: $(addprefix equiv-,$(PNR_BLOCKS))
 
 # =============================================================================
 # Netlist simulation
@@ -191,7 +191,7 @@ CELL_MODELS  := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/a
 GLS_SOURCES   = $(abspath $(GLS_NETLIST)) $(CELL_MODELS) $(abspath dv/sim_models/fakeram7_64x256.v)
 GLS_PYTHON    = $(CURDIR)/dv:$(CURDIR)/dv/top:$(CURDIR)/dv/bench:$(CURDIR)/dv/model
 
-.PHONY: gls gls-reset gls-test test-poppy
+.PHONY: gls gls-reset gls-test test-fourstate
 
 gls: gls-reset gls-test
 
@@ -242,7 +242,7 @@ tools-check:
 # results file.
 POPPY_BENCHES ?= kalman
 
-test-poppy:
+test-fourstate:
 	@for bench in $(POPPY_BENCHES); do \
 	  rm -rf $(BUILD)/poppy/$$bench && mkdir -p $(BUILD)/poppy/$$bench; \
 	  ( cd $(BUILD)/poppy/$$bench && \
