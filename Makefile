@@ -15,20 +15,19 @@ all: lint test elab
 # =============================================================================
 # Lint
 # =============================================================================
+# One target per build and tool, so that make -j runs them side by side
 lint: lint-verilator lint-slang
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
 
-lint-verilator:
-	@for lanes in $(BUILDS); do \
-	  echo "verilator lint, LANES=$$lanes"; \
-	  verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt \
-	    --top-module pkd_rx -GLANES=$$lanes -F $(RTL_LIST) || exit 1; \
-	done
+lint-verilator-%:
+	@echo "verilator lint, LANES=$*"
+	@verilator --lint-only -Wall -Irtl rtl/lint_waivers.vlt \
+	  --top-module pkd_rx -GLANES=$* -F $(RTL_LIST)
 
-lint-slang:
-	@for lanes in $(BUILDS); do \
-	  echo "slang, LANES=$$lanes"; \
-	  slang --quiet --top pkd_rx -Irtl -G LANES=$$lanes -F $(RTL_LIST) || exit 1; \
-	done
+lint-slang-%:
+	@echo "slang, LANES=$*"
+	@slang --quiet --top pkd_rx -Irtl -G LANES=$* -F $(RTL_LIST)
 
 # =============================================================================
 # Tests
