@@ -191,7 +191,7 @@ CELL_MODELS  := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/a
 GLS_SOURCES   = $(abspath $(GLS_NETLIST)) $(CELL_MODELS) $(abspath dv/sim_models/fakeram7_64x256.v)
 GLS_PYTHON    = $(CURDIR)/dv:$(CURDIR)/dv/top:$(CURDIR)/dv/bench:$(CURDIR)/dv/model
 
-.PHONY: gls gls-reset gls-test test-fourstate
+.PHONY: gls gls-reset gls-test test-fourstate formal-sim
 
 gls: gls-reset gls-test
 
@@ -256,3 +256,17 @@ test-fourstate:
 	      > sim.log 2>&1 ); \
 	  $(PYTHON) dv/results_check.py $(BUILD)/poppy/$$bench/results.xml || exit 1; \
 	done
+
+# =============================================================================
+# Proof harnesses on the four-state simulator
+# =============================================================================
+# A random run of both FIFO harnesses, which checks every proof property in
+# its concurrent form.
+formal-sim:
+	rm -rf $(BUILD)/formal-sim && mkdir -p $(BUILD)/formal-sim
+	cd $(BUILD)/formal-sim && $(POPPY) sim -F $(CURDIR)/dv/formal/pkd_fifo_formal_tb.f \
+	  --top pkd_fifo_formal_tb --seed 1 > sim.log 2>&1 \
+	  || { tail -n 20 sim.log; echo "FAIL: random run of the proof harnesses"; exit 1; }
+	@grep -q "random run of the FIFO harnesses done" $(BUILD)/formal-sim/sim.log \
+	  || { echo "FAIL: the random run of the proof harnesses did not finish"; exit 1; }
+	@echo "PASS: proof properties hold over the random run"
