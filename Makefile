@@ -8,7 +8,7 @@ BUILDS   := 16 4
 RTL_LIST := rtl/pkd_rx.f
 
 .PHONY: all lint lint-verilator lint-slang test test-model test-benches test-full \
-        elab coverage formal mutants formal-open synth pnr clean
+        elab coverage formal mutants synth pnr clean
 
 all: lint test elab
 

@@ -1,10 +1,11 @@
 // ============================================================================
-// pkd_out_fifo.v : 16-beat output FIFO on two one-port banks
+// pkd_out_fifo.v : output FIFO on two one-port banks
 // ============================================================================
 `include "pkd_defines.vh"
 
 module pkd_out_fifo #(
-    parameter WIDTH = 64
+    parameter WIDTH = 64,
+    parameter DEPTH = 16
 ) (
     input  wire             clk,
     input  wire             aresetn,
@@ -19,8 +20,8 @@ module pkd_out_fifo #(
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  localparam DEPTH = 16;
-  localparam PTR_W = 4;
+  // DEPTH is a power of two from 4 to 16, so count fits its five bits.
+  localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = 5;
   localparam BANK_DEPTH = DEPTH / 2;
   localparam BANK_ADDR_W = PTR_W - 1;

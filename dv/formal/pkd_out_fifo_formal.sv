@@ -4,7 +4,8 @@
 `include "pkd_defines.vh"
 
 module pkd_out_fifo_formal #(
-    parameter WIDTH = 5,
+    parameter WIDTH = 4,
+    parameter DEPTH = 8,
     parameter WAIT_LIMIT = 6
 ) (
     input wire clk,
@@ -18,7 +19,7 @@ module pkd_out_fifo_formal #(
   // ==========================================================================
   localparam COUNT_W = 5;
   localparam WAIT_W = 4;
-  localparam [COUNT_W-1:0] CAPACITY = 16;
+  localparam [COUNT_W-1:0] CAPACITY = DEPTH;
 
   // ==========================================================================
   // Design
@@ -29,7 +30,8 @@ module pkd_out_fifo_formal #(
   reg  [  WIDTH-1:0] in_seq_reg;
 
   pkd_out_fifo #(
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) dut (
       .clk    (clk),
       .aresetn(aresetn),
@@ -44,8 +46,8 @@ module pkd_out_fifo_formal #(
   // ==========================================================================
   // Sequence numbers
   // ==========================================================================
-  // Beats carry their own arrival number modulo 32, which is distinct over the
-  // 16 beats the FIFO can hold. The FIFO never looks at the data.
+  // Beats carry their own arrival number modulo 2^WIDTH, which is distinct
+  // over the DEPTH beats the FIFO can hold. The FIFO never looks at the data.
   reg  [  WIDTH-1:0] out_seq_reg;
   reg  [COUNT_W-1:0] in_flight_reg;
   reg  [ WAIT_W-1:0] wait_reg;
@@ -79,13 +81,24 @@ module pkd_out_fifo_formal #(
     end
   end
 
-  wire checking = reset_done_reg;
+  // Checks start one cycle after the first reset cycle, so that a concurrent
+  // check never samples the values from before reset.
+  reg checking_reg = 1'b0;
+
+  always @(posedge clk) begin
+    checking_reg <= reset_done_reg;
+  end
+
+  wire checking = checking_reg;
 
   // ==========================================================================
   // Writer rule of the output stage
   // ==========================================================================
-  // The output stage writes only below 16 beats, counting the one in the FIFO's
-  // kept entry.
+  // The output stage writes only below DEPTH beats, counting the one in the
+  // FIFO's kept entry. The proof takes immediate forms only, and simulation
+  // samples the concurrent forms below, for the reason given in the pair FIFO
+  // harness.
+`ifdef FORMAL
   always @* begin
     if (first_reg) begin
       assume (!aresetn);
@@ -113,10 +126,13 @@ module pkd_out_fifo_formal #(
     end
   end
 
+`else
   // ==========================================================================
   // Concurrent form for simulation
   // ==========================================================================
-`ifndef FORMAL
+  writer_below_capacity :
+  assume property (@(posedge clk) disable iff (!checking) s_valid |-> count < CAPACITY);
+
   beat_in_order :
   assert property (@(posedge clk) disable iff (!checking) m_valid |-> m_data == out_seq_reg);
 

@@ -89,11 +89,23 @@ module pkd_pair_fifo_formal #(
     end
   end
 
-  wire checking = reset_done_reg;
+  // Checks start one cycle after the first reset cycle, so that a concurrent
+  // check never samples the values from before reset.
+  reg checking_reg = 1'b0;
+
+  always @(posedge clk) begin
+    checking_reg <= reset_done_reg;
+  end
+
+  wire checking = checking_reg;
 
   // ==========================================================================
   // Writer and reader rules of the store
   // ==========================================================================
+  // The proof takes immediate forms only. Simulation samples the concurrent
+  // forms below instead, because an immediate check in a combinational block
+  // also sees the values between two register updates of one clock edge.
+`ifdef FORMAL
   always @* begin
     if (first_reg) begin
       assume (!aresetn);
@@ -125,16 +137,25 @@ module pkd_pair_fifo_formal #(
     end
   end
 
+`else
   // ==========================================================================
   // Concurrent form for simulation
   // ==========================================================================
-`ifndef FORMAL
+  reader_pops_queued :
+  assume property (@(posedge clk) disable iff (!checking) pop <= m_count);
+
+  writer_leaves_room :
+  assume property (@(posedge clk) disable iff (!checking) s_valid |->
+      (unread <= UNREAD_LIMIT) && ((occupancy < FULL) || (pop != 2'd0)));
+
   genvar slot;
   generate
     for (slot = 0; slot < QUEUE; slot = slot + 1) begin : g_order
+      wire [WIDTH-1:0] expected = out_seq_reg + slot;
+
       queue_in_order :
       assert property (@(posedge clk) disable iff (!checking)
-          (slot < m_count) |-> (m_queue[slot*WIDTH+:WIDTH] == out_seq_reg + slot));
+          (slot < m_count) |-> (m_queue[slot*WIDTH+:WIDTH] == expected));
     end
   endgenerate
 

@@ -1,0 +1,7 @@
++incdir+../../rtl
+../../rtl/pkd_ram_sp.v
+../../rtl/pkd_pair_fifo.v
+../../rtl/pkd_out_fifo.v
+pkd_pair_fifo_formal.sv
+pkd_out_fifo_formal.sv
+pkd_fifo_formal_tb.sv
