@@ -260,13 +260,13 @@ test-fourstate:
 # =============================================================================
 # Proof harnesses on the four-state simulator
 # =============================================================================
-# A random run of both FIFO harnesses, which checks every proof property in
+# A random run of every proof harness, which checks each proof property in
 # its concurrent form.
 formal-sim:
 	rm -rf $(BUILD)/formal-sim && mkdir -p $(BUILD)/formal-sim
-	cd $(BUILD)/formal-sim && $(POPPY) sim -F $(CURDIR)/dv/formal/pkd_fifo_formal_tb.f \
-	  --top pkd_fifo_formal_tb --seed 1 > sim.log 2>&1 \
+	cd $(BUILD)/formal-sim && $(POPPY) sim -F $(CURDIR)/dv/formal/pkd_formal_tb.f \
+	  --top pkd_formal_tb --seed 1 > sim.log 2>&1 \
 	  || { tail -n 20 sim.log; echo "FAIL: random run of the proof harnesses"; exit 1; }
-	@grep -q "random run of the FIFO harnesses done" $(BUILD)/formal-sim/sim.log \
+	@grep -q "random run of the proof harnesses done" $(BUILD)/formal-sim/sim.log \
 	  || { echo "FAIL: the random run of the proof harnesses did not finish"; exit 1; }
 	@echo "PASS: proof properties hold over the random run"
