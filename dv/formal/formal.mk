@@ -1,8 +1,8 @@
 # =============================================================================
-# formal.mk : formal proofs of the FIFOs
+# formal.mk : formal proofs of the FIFOs and the gearbox
 # =============================================================================
 FORMAL_DIR    := dv/formal
-FORMAL_PROOFS := pkd_pair_fifo pkd_out_fifo
+FORMAL_PROOFS := pkd_pair_fifo pkd_out_fifo pkd_gearbox
 SBY           ?= sby
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))

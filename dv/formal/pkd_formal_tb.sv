@@ -1,9 +1,10 @@
 // ============================================================================
-// pkd_fifo_formal_tb.sv : random run of both FIFO proof harnesses
+// pkd_formal_tb.sv : random run of the proof harnesses
 // ============================================================================
 `timescale 1ns / 1ps
+`include "pkd_defines.vh"
 
-module pkd_fifo_formal_tb;
+module pkd_formal_tb;
 
   // ==========================================================================
   // Run length
@@ -26,6 +27,9 @@ module pkd_fifo_formal_tb;
   reg [1:0] pair_pop = 2'd0;
   reg       out_valid = 1'b0;
   reg       out_ready = 1'b0;
+  reg       gear_valid = 1'b0;
+  reg [1:0] gear_drop = 2'd0;
+  reg [`PKD_SMP_CPX_W-1:0] gear_junk = {`PKD_SMP_CPX_W{1'b0}};
 
   pkd_pair_fifo_formal #(
       .DEPTH(PAIR_DEPTH)
@@ -44,6 +48,14 @@ module pkd_fifo_formal_tb;
       .aresetn(aresetn),
       .s_valid(out_valid),
       .m_ready(out_ready)
+  );
+
+  pkd_gearbox_formal u_gear (
+      .clk       (clk),
+      .aresetn   (aresetn),
+      .in_valid  (gear_valid),
+      .count_drop(gear_drop),
+      .junk      (gear_junk)
   );
 
   // ==========================================================================
@@ -76,8 +88,12 @@ module pkd_fifo_formal_tb;
 
       out_valid = ($urandom % 100 < load) && (u_out.count < OUT_DEPTH);
       out_ready = ($urandom % 100 >= load / 2);
+
+      gear_valid = ($urandom % 100 < 90);
+      gear_drop = $urandom % 3;
+      gear_junk = $urandom;
     end
-    $display("random run of the FIFO harnesses done after %0d cycles", CYCLES);
+    $display("random run of the proof harnesses done after %0d cycles", CYCLES);
     $finish;
   end
 
