@@ -3,6 +3,7 @@
 # run_tests.py : run the test list and total the results
 # =============================================================================
 import argparse
+import os
 import subprocess
 import sys
 import time
@@ -58,6 +59,9 @@ def main():
     parser.add_argument("--only", action="append", help="bench names to run")
     parser.add_argument("--full", action="store_true", help="the LANES = 16 top level instead")
     args = parser.parse_args()
+
+    # The benches build side by side, so they share the cores between them.
+    os.environ.setdefault("PKD_BUILD_JOBS", str(max(2, (os.cpu_count() or 2) // args.jobs)))
 
     log_dir = ROOT / "build" / "test" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
