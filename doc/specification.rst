@@ -144,11 +144,23 @@ Training and pilot symbols are QPSK. A known symbol is given by a 2-bit code
 {q, i}, and a bit of 0 maps to −362 and a bit of 1 to +362 on its axis, which is
 the QPSK point of section 4.4.
 
-The training of each polarization comes from a 7-bit Fibonacci LFSR with
-polynomial x^7 + x^6 + 1. At each step the new bit is b = s[6] ^ s[5] and the
-state becomes {s[5:0], b}. The LFSR starts from its seed at every superframe.
-Training symbol t (0 to 63) takes new bits 2t as i and 2t + 1 as q. The seeds
-are 0x35 for X and 0x4B for Y.
+The training of each polarization is a fixed 128-bit value, given below in
+hexadecimal. Training symbol t (0 to 63) takes bit 2t as i and bit 2t + 1 as q,
+counting from the least significant bit.
+
+============  ======================================
+Training      Bits 127 to 0
+============  ======================================
+X             0xFF45D75305EB902BEB33CB7763957D82
+Y             0x652B32FCB78D898683F800461DEC91A1
+============  ======================================
+
+The two sequences were chosen by a search so that frame sync tells them apart
+at any delay between its outputs. Every response of the training correlator
+(section Frame sync, Correlation and peak test) to the training alone stays at
+or below half of the peak in magnitude, except the peak itself. This holds for
+every lag of either sequence against itself and against the other, plain and
+conjugated, with only the products that both overlap counted.
 
 The pilots of each polarization come from a 9-bit Fibonacci LFSR with polynomial
 x^9 + x^5 + 1. At each step b = s[8] ^ s[4] and the state becomes {s[7:0], b}.

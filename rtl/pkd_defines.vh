@@ -48,9 +48,6 @@
 // Frame
 // ----------------------------------------------------------------------------
 `define PKD_TRAIN_LEN        64
-`define PKD_TRAIN_LFSR_W     7
-`define PKD_TRAIN_SEED_X     7'h35
-`define PKD_TRAIN_SEED_Y     7'h4B
 `define PKD_PILOT_LFSR_W     9
 `define PKD_PILOT_SEED_X     9'h1A5
 `define PKD_PILOT_SEED_Y     9'h0F3

@@ -2,6 +2,7 @@
 // pkd_em.v : prior interpolation and parallel EM
 // ============================================================================
 `include "pkd_defines.vh"
+`include "pkd_training.vh"
 
 module pkd_em #(
     parameter LANES = 16
@@ -47,26 +48,9 @@ module pkd_em #(
   // ==========================================================================
   `include "pkd_em_levels.vh"
 
-  // Training bits of one polarization: bit 2t is the I bit and bit 2t + 1
-  // the Q bit of training symbol t.
-  function [TRAIN_BITS-1:0] training_bits;
-    input [`PKD_TRAIN_LFSR_W-1:0] seed;
-    reg [`PKD_TRAIN_LFSR_W-1:0] state;
-    reg new_bit;
-    integer step;
-    begin
-      state = seed;
-      training_bits = {TRAIN_BITS{1'b0}};
-      for (step = 0; step < TRAIN_BITS; step = step + 1) begin
-        new_bit = state[6] ^ state[5];
-        state = {state[5:0], new_bit};
-        training_bits[step] = new_bit;
-      end
-    end
-  endfunction
-
-  localparam [TRAIN_BITS-1:0] TRAIN_X = training_bits(`PKD_TRAIN_SEED_X);
-  localparam [TRAIN_BITS-1:0] TRAIN_Y = training_bits(`PKD_TRAIN_SEED_Y);
+  // Training codes, bit 2t the I bit and bit 2t + 1 the Q bit of symbol t
+  localparam [TRAIN_BITS-1:0] TRAIN_X = `PKD_TRAIN_CODES_X;
+  localparam [TRAIN_BITS-1:0] TRAIN_Y = `PKD_TRAIN_CODES_Y;
 
   // ==========================================================================
   // Epoch of each lane

@@ -2,6 +2,7 @@
 // pkd_frame_sync.v : frame sync, swap and conjugation fix, frame tags
 // ============================================================================
 `include "pkd_defines.vh"
+`include "pkd_training.vh"
 
 module pkd_frame_sync #(
     parameter LANES = 16
@@ -48,23 +49,6 @@ module pkd_frame_sync #(
   localparam BEAT_W = `PKD_POLS * LANES * `PKD_SYM_CPX_W;
   localparam CODES_W = 2 * `PKD_TRAIN_LEN;
 
-  // Training codes {q, i} of symbols 0 to 63, from the 7-bit LFSR.
-  function [CODES_W-1:0] training_codes;
-    input [`PKD_TRAIN_LFSR_W-1:0] seed;
-    reg [`PKD_TRAIN_LFSR_W-1:0] state;
-    reg new_bit;
-    integer index;
-    begin
-      state = seed;
-      training_codes = {CODES_W{1'b0}};
-      for (index = 0; index < CODES_W; index = index + 1) begin
-        new_bit = state[6] ^ state[5];
-        state = {state[5:0], new_bit};
-        training_codes[index] = new_bit;
-      end
-    end
-  endfunction
-
   function [1:0] quadrant;
     input [1:0] code;
     begin
@@ -89,8 +73,8 @@ module pkd_frame_sync #(
     end
   endfunction
 
-  localparam [CODES_W-1:0] CODES_X = training_codes(`PKD_TRAIN_SEED_X);
-  localparam [CODES_W-1:0] CODES_Y = training_codes(`PKD_TRAIN_SEED_Y);
+  localparam [CODES_W-1:0] CODES_X = `PKD_TRAIN_CODES_X;
+  localparam [CODES_W-1:0] CODES_Y = `PKD_TRAIN_CODES_Y;
   localparam [CODES_W-1:0] STEPS_X = training_steps(CODES_X);
   localparam [CODES_W-1:0] STEPS_Y = training_steps(CODES_Y);
 

@@ -95,11 +95,11 @@ record constants below rely on.
 
 A lane holds a known symbol in two cases. When TAG_TRAIN_MASK[l] is set, the
 lane holds training symbol t = (TAG_TRAIN_INDEX + l − f) mod 64, where f is the
-lowest lane set in TAG_TRAIN_MASK, and its code is that of the LFSR of the
-specification's Known symbols section. Otherwise, when TAG_GRID is set and l
+lowest lane set in TAG_TRAIN_MASK, and its code is that of the training in
+the specification's Known symbols section. Otherwise, when TAG_GRID is set and l
 equals TAG_GRID_LANE, the lane holds a pilot whose codes are TAG_GRID_SYM_X and
-TAG_GRID_SYM_Y. The training codes of both polarizations are a constant table
-of 64 entries that is computed at elaboration from the LFSR definition.
+TAG_GRID_SYM_Y. The training codes of both polarizations are held as the two
+128-bit constants of that section.
 
 Notation
 ~~~~~~~~

@@ -70,6 +70,11 @@ the Frame section gives them, the reference step k (1 to 63) is
 m_t(k) = (e(c_t(k)) − e(c_t(k − 1))) mod 4, so the differential product of
 the transmitted training is a positive multiple of j^m_t(k).
 
+The codes of both trainings are a constant table in pkd_training.vh, which is
+written by the script dv/tools/gen_training.py. The script repeats the search
+from a fixed seed and stops without writing if any response other than the
+peak exceeds half of it.
+
 Correlation and peak test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

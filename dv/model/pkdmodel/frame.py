@@ -11,9 +11,12 @@ from .beat import BITS_PER_DIM, QPSK_AMP, SYM_RMS, TRAIN_LEN
 # =============================================================================
 # Sequence constants
 # =============================================================================
-TRAIN_SEED = (0x35, 0x4B)
+# Training codes, bit 2t the I bit and bit 2t + 1 the Q bit of symbol t
+TRAIN_BITS = (
+    0xFF45D75305EB902BEB33CB7763957D82,
+    0x652B32FCB78D898683F800461DEC91A1,
+)
 PILOT_SEED = (0x1A5, 0x0F3)
-TRAIN_LFSR_W = 7
 PILOT_LFSR_W = 9
 
 KIND_DATA = 0
@@ -29,7 +32,7 @@ FIXED_LEVELS = (
 
 
 # =============================================================================
-# LFSRs
+# Known sequences
 # =============================================================================
 def lfsr_bits(seed, width, tap_high, tap_low, count):
     """New bits of a Fibonacci LFSR, b = s[tap_high] ^ s[tap_low], shifted in at the bottom."""
@@ -49,7 +52,7 @@ def codes_from_bits(bits):
 
 @lru_cache(maxsize=None)
 def training_codes(pol):
-    bits = lfsr_bits(TRAIN_SEED[pol], TRAIN_LFSR_W, 6, 5, 2 * TRAIN_LEN)
+    bits = [(TRAIN_BITS[pol] >> index) & 1 for index in range(2 * TRAIN_LEN)]
     return tuple(codes_from_bits(bits))
 
 

@@ -1,6 +1,9 @@
 # =============================================================================
-# test_frame.py : LFSR sequences, frame layout and constellations
+# test_frame.py : known sequences, frame layout and constellations
 # =============================================================================
+import re
+from pathlib import Path
+
 import numpy as np
 import pytest
 
@@ -16,15 +19,18 @@ def recurrence_bits(seed, width, lag_a, lag_b, count):
 
 
 def test_training_first_symbols_by_hand():
-    # seed 0x35 gives new bits 1, 0, 1, 1, so codes {q, i} 01 and 11
-    assert frame.training_codes(0)[:2] == (1, 3)
+    # X bits end in 0x82 and Y bits in 0xA1, so codes {q, i} 10, 00, 00, 10 and 01, 00, 10, 10
+    assert frame.training_codes(0)[:4] == (2, 0, 0, 2)
+    assert frame.training_codes(1)[:4] == (1, 0, 2, 2)
 
 
-@pytest.mark.parametrize("pol", [0, 1])
-def test_training_recurrence(pol):
-    bits = recurrence_bits(frame.TRAIN_SEED[pol], 7, 7, 6, 128)
-    codes = [bits[2 * t] | (bits[2 * t + 1] << 1) for t in range(64)]
-    assert tuple(codes) == frame.training_codes(pol)
+def test_training_matches_rtl_table():
+    text = (Path(__file__).resolve().parents[3] / "rtl" / "pkd_training.vh").read_text()
+    for pol, name in enumerate(("X", "Y")):
+        found = re.search(rf"`define PKD_TRAIN_CODES_{name}\s+128'h([0-9A-Fa-f]{{32}})", text)
+        assert found, f"no PKD_TRAIN_CODES_{name}"
+        value = int(found.group(1), 16)
+        assert tuple((value >> (2 * t)) & 3 for t in range(64)) == frame.training_codes(pol)
 
 
 @pytest.mark.parametrize("pol", [0, 1])
