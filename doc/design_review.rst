@@ -111,5 +111,5 @@ and the table below gives the outcome for this design.
    * - S5
      - Two outputs carrying one polarization at different delays escape the zero-lag correlation test.
      - Medium
-     - The singularity detector also tests other lags and reloads the second row when both outputs match one training sequence.
-     - Not built. The rule is in the specification's acquisition section and the case in the test plan.
+     - The singularity detector also tests other lags and reloads the second row when both outputs match one training sequence. The X and Y trainings keep every response other than the peak at or below half of it, so frame sync does not match two outputs that carry one polarization.
+     - The singularity detector is not built. Its rule is in the specification's acquisition section and its case in the test plan. The model test test_one_polarization_never_matches passes: with both outputs carrying X, or both Y, at delays of −16 to +16 symbols, the frame sync model reports neither a match nor an offset.
