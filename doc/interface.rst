@@ -137,6 +137,7 @@ Offset  Name                  Type    Contents
 0x098   COMMIT_ACCEPT_COUNT   RO      accepted commits
 0x09C   COMMIT_REFUSE_COUNT   RO      refused commits
 0x0A0   COUNTER_CLEAR         WO      counter clears
+0x0A4   STORE_LOSS_COUNT      RO      rows lost by the lookahead store
 0x0C0   SEQ_CTRL              RSV     sequencer control
 0x0C4   SEQ_STATUS            RSV     sequencer state
 0x0C8   SEQ_TIMEOUT_SETTLE    RSV     SETTLE timeout
@@ -335,9 +336,15 @@ Bit     Name                Reset   Event
 4       SINGULARITY         0       reserved for the polarization singularity detector
 5       SEQ_LOCKED          0       reserved for the sequencer reaching LOCKED
 6       SEQ_TIMEOUT         0       reserved for a sequencer timeout
+7       STORE_LOSS          0       the lookahead store lost a row
 ======  ==================  ======  =====================================================
 
 Bits 4 to 6 read as zero and ignore writes in both registers.
+
+STORE_LOSS reports an error. The lookahead store loses no row in legal
+operation, and the specification gives what counts as a lost row in its
+chapter Lookahead store, section Losses. The symbols of a lost row are
+missing from the output stream.
 
 Counters
 --------
@@ -352,7 +359,11 @@ LOF_COUNT               0              sync_lof pulses
 DISCARD_COUNT           1              sf_discard pulses
 COMMIT_ACCEPT_COUNT     2              accepted commits
 COMMIT_REFUSE_COUNT     3              refused commits
+STORE_LOSS_COUNT        4              rows lost by the lookahead store
 ======================  =============  ==========================================
+
+STORE_LOSS_COUNT adds the number of rows lost in a cycle, which can be two,
+and saturates in the same way.
 
 Acquisition sequencer
 ---------------------
@@ -403,7 +414,7 @@ Commit request while another commit is pending         the new request is held u
 Commit request while a request is already held         the new copy replaces the held one, which is never checked or counted
 Write to CFG registers while a commit is held          no effect on the held commit, which uses its own copy
 Counter read in the cycle its event arrives            the read returns the value before the increment
-Counter clear in the cycle its event arrives           the counter becomes 1, so the event is not lost
+Counter clear in the cycle its event arrives           the counter takes the event's count, so the event is not lost
 Counter at 0xFFFFFFFF when its event arrives           the counter stays at 0xFFFFFFFF
 epoch_flip in the cycle an accepted commit writes      cannot occur, a commit is written only while no flip is awaited
 Tap window access while the tap bank is being changed  wait states until 12 cycles after the previous request, then the changed bank

@@ -522,6 +522,7 @@ m_data              out  48·LANES        symbol beat
 m_tag               out  TAG_W           frame tag
 m_rec_head          out  REC_W           record of block TAG_BLOCK_SEQ
 m_rec_next          out  REC_W           record of the next block
+loss_rows           out  2               rows lost in the previous cycle, 0 to 2
 ==================  ===  ==============  ========================================
 
 Prior and EM
@@ -600,8 +601,8 @@ Control
 pkd_ctrl has the APB4 slave ports of the block, clk, aresetn and presetn. It
 drives cfg_bank0, cfg_bank1, active_epoch, commit_pending, commit_start,
 commit_bank, every live control, the tap window, the row requests and irq. It
-reads epoch_flip, out_epoch, gains_busy, the frame sync status, sf_discard
-and tap_rdata. The register map is given in the interface document, section
+reads epoch_flip, out_epoch, gains_busy, the frame sync status, sf_discard,
+the store's loss_rows (as store_loss) and tap_rdata. The register map is given in the interface document, section
 Registers.
 
 Latency budget

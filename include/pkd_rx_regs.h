@@ -35,6 +35,7 @@
 #define PKD_COMMIT_ACCEPT_COUNT       0x098u
 #define PKD_COMMIT_REFUSE_COUNT       0x09Cu
 #define PKD_COUNTER_CLEAR             0x0A0u
+#define PKD_STORE_LOSS_COUNT          0x0A4u
 #define PKD_SEQ_CTRL                  0x0C0u
 #define PKD_SEQ_STATUS                0x0C4u
 #define PKD_SEQ_TIMEOUT_SETTLE        0x0C8u
@@ -197,6 +198,7 @@
 #define PKD_IRQ_SINGULARITY           0x00000010u
 #define PKD_IRQ_SEQ_LOCKED            0x00000020u
 #define PKD_IRQ_SEQ_TIMEOUT           0x00000040u
+#define PKD_IRQ_STORE_LOSS            0x00000080u
 
 // ----------------------------------------------------------------------------
 // Counters
@@ -205,6 +207,7 @@
 #define PKD_CLEAR_DISCARD_COUNT       0x00000002u
 #define PKD_CLEAR_COMMIT_ACCEPT       0x00000004u
 #define PKD_CLEAR_COMMIT_REFUSE       0x00000008u
+#define PKD_CLEAR_STORE_LOSS_COUNT    0x00000010u
 
 // ----------------------------------------------------------------------------
 // Acquisition sequencer, reserved

@@ -50,7 +50,9 @@ that the tap bank needs for a row reload.
 IRQ_STATUS takes its events in the cycle they arrive, and a W1C write cannot
 clear an event of the same cycle. irq is registered from the status and enable
 registers. Each counter adds one per event cycle, saturates at 2^32 − 1, and
-is loaded with the event bit when it is cleared.
+is loaded with the event bit when it is cleared. STORE_LOSS_COUNT adds the
+value of store_loss, 0 to 2, instead, saturates the same way, and is loaded
+with that value when it is cleared.
 
 Commit check
 ~~~~~~~~~~~~

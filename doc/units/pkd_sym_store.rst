@@ -144,6 +144,29 @@ the commit check, this happens only at the start of a generation to rows
 whose blocks precede the first record, which release rule 3 would drop later,
 so it does not change which rows leave.
 
+Losses
+~~~~~~
+
+In legal operation the store loses no row. Each row lost in one of the ways
+below counts as one loss:
+
+* a completed row of the current generation is refused by the row FIFO,
+  because more than STORE_BEATS − 2 rows are still unread or because the store
+  is full and has no head row to drop,
+* a row is dropped by release rule 3 or by the full rule after a row of the
+  same generation has left the store.
+
+A drop before the first row of a generation leaves is not a loss, because it
+removes rows ahead of the generation's first record, which never get one.
+With settings accepted by the commit check the full rule acts only then. A
+flush is not a loss either. A refused row and a dropped head row can fall in
+the same cycle, so up to two rows are lost per cycle.
+
+loss_rows gives the number of rows lost in cycle t in cycle t + 1, and is 0
+otherwise. pkd_ctrl sets IRQ_STATUS.STORE_LOSS and adds that number to
+STORE_LOSS_COUNT in cycle t + 2. The checker requires that loss_rows matches
+these rules and that no loss occurs.
+
 Flush
 ~~~~~
 
@@ -203,4 +226,4 @@ m_valid is high for one cycle per leaving row. m_data is the row's symbol
 beat in the symbol beat layout with every lane valid, and m_tag is its row
 tag. m_data, m_tag, m_rec_head and m_rec_next hold their last values while
 m_valid is low. aresetn empties the store and clears the fill mask and the
-phase bit.
+phase bit and clears loss_rows.

@@ -59,13 +59,14 @@ def register_map(lanes=16):
         Register("TAP_INDEX", 0x070, RW, 0x0000003F, 0),
         Register("TAP_DATA", 0x074, RW, 0xFFFFFFFF, None),
         Register("TAP_CTRL", 0x078, WO, 0x00000F07, 0),
-        Register("IRQ_ENABLE", 0x080, RW, 0x0000000F, 0),
-        Register("IRQ_STATUS", 0x084, W1C, 0x0000000F, 0),
+        Register("IRQ_ENABLE", 0x080, RW, 0x0000008F, 0),
+        Register("IRQ_STATUS", 0x084, W1C, 0x0000008F, 0),
         Register("LOF_COUNT", 0x090, RO, 0xFFFFFFFF, 0),
         Register("DISCARD_COUNT", 0x094, RO, 0xFFFFFFFF, 0),
         Register("COMMIT_ACCEPT_COUNT", 0x098, RO, 0xFFFFFFFF, 0),
         Register("COMMIT_REFUSE_COUNT", 0x09C, RO, 0xFFFFFFFF, 0),
-        Register("COUNTER_CLEAR", 0x0A0, WO, 0x0000000F, 0),
+        Register("COUNTER_CLEAR", 0x0A0, WO, 0x0000001F, 0),
+        Register("STORE_LOSS_COUNT", 0x0A4, RO, 0xFFFFFFFF, 0),
         Register("SEQ_CTRL", 0x0C0, RSV, 0, 0),
         Register("SEQ_STATUS", 0x0C4, RSV, 0, 0),
         Register("SEQ_TIMEOUT_SETTLE", 0x0C8, RSV, 0, 0),
@@ -83,6 +84,18 @@ IRQ_COMMIT_REFUSED = 1 << 0
 IRQ_EPOCH_FLIP = 1 << 1
 IRQ_LOSS_OF_FRAME = 1 << 2
 IRQ_SF_DISCARD = 1 << 3
+IRQ_STORE_LOSS = 1 << 7
+IRQ_DEFINED = IRQ_COMMIT_REFUSED | IRQ_EPOCH_FLIP | IRQ_LOSS_OF_FRAME | IRQ_SF_DISCARD | IRQ_STORE_LOSS
+
+# COUNTER_CLEAR bit of each counter
+COUNTER_CLEAR_BITS = {
+    "LOF_COUNT": 1 << 0,
+    "DISCARD_COUNT": 1 << 1,
+    "COMMIT_ACCEPT_COUNT": 1 << 2,
+    "COMMIT_REFUSE_COUNT": 1 << 3,
+    "STORE_LOSS_COUNT": 1 << 4,
+}
+COUNTER_MAX = 0xFFFFFFFF
 
 STATUS_PENDING = 1 << 0
 STATUS_HELD = 1 << 1
