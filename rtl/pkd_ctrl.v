@@ -64,7 +64,8 @@ module pkd_ctrl #(
     input wire [           3:0] sync_xy_offset,
     input wire                  sync_lof,
     input wire [`PKD_GEN_W-1:0] lock_gen,
-    input wire                  sf_discard
+    input wire                  sf_discard,
+    input wire [           1:0] store_loss
 );
 
   // ==========================================================================
@@ -151,6 +152,7 @@ module pkd_ctrl #(
       .epoch_flip       (epoch_flip),
       .sync_lof         (sync_lof),
       .sf_discard       (sf_discard),
+      .store_loss       (store_loss),
       .sync_state       (sync_state),
       .sync_hypothesis  (sync_hypothesis),
       .sync_xy_offset   (sync_xy_offset),

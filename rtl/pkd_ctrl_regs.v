@@ -72,6 +72,7 @@ module pkd_ctrl_regs #(
     input wire                  epoch_flip,
     input wire                  sync_lof,
     input wire                  sf_discard,
+    input wire [           1:0] store_loss,
     input wire [           1:0] sync_state,
     input wire [           1:0] sync_hypothesis,
     input wire [           3:0] sync_xy_offset,
@@ -110,6 +111,7 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_ACCEPT_COUNT = 10'h026;
   localparam [ADDR_W-1:0] ADDR_REFUSE_COUNT = 10'h027;
   localparam [ADDR_W-1:0] ADDR_COUNTER_CLEAR = 10'h028;
+  localparam [ADDR_W-1:0] ADDR_LOSS_COUNT = 10'h029;
   localparam [ADDR_W-1:0] ADDR_SEQ_FIRST = 10'h030;
   localparam [ADDR_W-1:0] ADDR_SEQ_LAST = 10'h035;
 
@@ -133,14 +135,19 @@ module pkd_ctrl_regs #(
   localparam [31:0] MASK_COND_CTRL = 32'h03FF_FFF7;
   localparam [31:0] MASK_SYNC_CTRL = 32'h000F_1F01;
 
-  localparam IRQ_W = 4;
+  localparam IRQ_W = 8;
   localparam IRQ_COMMIT_REFUSED = 0;
   localparam IRQ_EPOCH_FLIP = 1;
   localparam IRQ_LOSS_OF_FRAME = 2;
   localparam IRQ_SF_DISCARD = 3;
+  localparam IRQ_STORE_LOSS = 7;
+  // Bits 4 to 6 are held for the acquisition functions
+  localparam [IRQ_W-1:0] IRQ_MASK = 8'h8F;
 
   localparam COUNT_W = 32;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+  localparam CLEAR_W = 5;
+  localparam LOSS_W = 2;
   localparam TAP_INVALID = 4'd15;
   localparam TAP_BUSY_W = 4;
   localparam [TAP_BUSY_W-1:0] TAP_BUSY_CYCLES = 4'd12;
@@ -213,6 +220,8 @@ module pkd_ctrl_regs #(
   reg  [        COUNT_W-1:0] accept_count_next;
   reg  [        COUNT_W-1:0] refuse_count_reg;
   reg  [        COUNT_W-1:0] refuse_count_next;
+  reg  [        COUNT_W-1:0] loss_count_reg;
+  reg  [        COUNT_W-1:0] loss_count_next;
 
   // ==========================================================================
   // Access decode
@@ -309,8 +318,8 @@ module pkd_ctrl_regs #(
       ADDR_TAP_INDEX:      read_value = {26'd0, tap_index_reg};
       ADDR_TAP_DATA:       read_value = tap_rdata;
       ADDR_TAP_CTRL:       read_value = 32'd0;
-      ADDR_IRQ_ENABLE:     read_value = {28'd0, irq_enable_reg};
-      ADDR_IRQ_STATUS:     read_value = {28'd0, irq_status_reg};
+      ADDR_IRQ_ENABLE:     read_value = {24'd0, irq_enable_reg};
+      ADDR_IRQ_STATUS:     read_value = {24'd0, irq_status_reg};
       ADDR_LOF_COUNT: begin
         read_only  = 1'b1;
         read_value = lof_count_reg;
@@ -326,6 +335,10 @@ module pkd_ctrl_regs #(
       ADDR_REFUSE_COUNT: begin
         read_only  = 1'b1;
         read_value = refuse_count_reg;
+      end
+      ADDR_LOSS_COUNT: begin
+        read_only  = 1'b1;
+        read_value = loss_count_reg;
       end
       ADDR_COUNTER_CLEAR:  read_value = 32'd0;
       default: begin
@@ -358,6 +371,24 @@ module pkd_ctrl_regs #(
     end
   endfunction
 
+  // Store losses can bring two rows in one cycle
+  function [COUNT_W-1:0] count_add;
+    input [COUNT_W-1:0] count;
+    input clear;
+    input [LOSS_W-1:0] amount;
+    reg [COUNT_W:0] sum;
+    begin
+      sum = {1'b0, count} + {{(COUNT_W + 1 - LOSS_W) {1'b0}}, amount};
+      if (clear) begin
+        count_add = {{(COUNT_W - LOSS_W) {1'b0}}, amount};
+      end else if (sum[COUNT_W]) begin
+        count_add = COUNT_MAX;
+      end else begin
+        count_add = sum[COUNT_W-1:0];
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Next state
   // ==========================================================================
@@ -369,10 +400,13 @@ module pkd_ctrl_regs #(
     irq_events[IRQ_EPOCH_FLIP]     = epoch_flip;
     irq_events[IRQ_LOSS_OF_FRAME]  = sync_lof;
     irq_events[IRQ_SF_DISCARD]     = sf_discard;
+    irq_events[IRQ_STORE_LOSS]     = (store_loss != {LOSS_W{1'b0}});
   end
 
-  wire [      3:0] clear_bits = (write && (word == ADDR_COUNTER_CLEAR)) ? pwdata[3:0] : 4'd0;
-  wire [IRQ_W-1:0] w1c_bits = (write && (word == ADDR_IRQ_STATUS)) ? pwdata[IRQ_W-1:0] : 4'd0;
+  wire [CLEAR_W-1:0] clear_bits = (write && (word == ADDR_COUNTER_CLEAR)) ?
+      pwdata[CLEAR_W-1:0] : {CLEAR_W{1'b0}};
+  wire [  IRQ_W-1:0] w1c_bits = (write && (word == ADDR_IRQ_STATUS)) ?
+      pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
 
   always @* begin
     pready_next         = perform;
@@ -431,7 +465,7 @@ module pkd_ctrl_regs #(
             tap_busy_next  = TAP_BUSY_CYCLES;
           end
         end
-        ADDR_IRQ_ENABLE:     irq_enable_next = pwdata[IRQ_W-1:0];
+        ADDR_IRQ_ENABLE:     irq_enable_next = pwdata[IRQ_W-1:0] & IRQ_MASK;
         default:             ;
       endcase
     end
@@ -444,6 +478,7 @@ module pkd_ctrl_regs #(
     discard_count_next = count_step(discard_count_reg, clear_bits[1], sf_discard);
     accept_count_next  = count_step(accept_count_reg, clear_bits[2], commit_accepted);
     refuse_count_next  = count_step(refuse_count_reg, clear_bits[3], commit_refused);
+    loss_count_next    = count_add(loss_count_reg, clear_bits[4], store_loss);
   end
 
   // ==========================================================================
@@ -479,6 +514,7 @@ module pkd_ctrl_regs #(
       discard_count_reg  <= {COUNT_W{1'b0}};
       accept_count_reg   <= {COUNT_W{1'b0}};
       refuse_count_reg   <= {COUNT_W{1'b0}};
+      loss_count_reg     <= {COUNT_W{1'b0}};
     end else begin
       pready_reg         <= pready_next;
       prdata_reg         <= prdata_next;
@@ -508,6 +544,7 @@ module pkd_ctrl_regs #(
       discard_count_reg  <= discard_count_next;
       accept_count_reg   <= accept_count_next;
       refuse_count_reg   <= refuse_count_next;
+      loss_count_reg     <= loss_count_next;
     end
   end
 

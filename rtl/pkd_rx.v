@@ -104,6 +104,7 @@ module pkd_rx #(
   wire                   sync_lof;
   wire [`PKD_GEN_W-1:0]  lock_gen;
   wire                   sf_discard;
+  wire [1:0]             store_loss;
 
   wire [`PKD_CFG_W-1:0]  cfg_active = active_epoch ? cfg_bank1 : cfg_bank0;
 
@@ -158,7 +159,8 @@ module pkd_rx #(
       .sync_xy_offset   (sync_xy_offset),
       .sync_lof         (sync_lof),
       .lock_gen         (lock_gen),
-      .sf_discard       (sf_discard)
+      .sf_discard       (sf_discard),
+      .store_loss       (store_loss)
   );
 
   // ==========================================================================
@@ -371,7 +373,8 @@ module pkd_rx #(
       .m_data    (store_data),
       .m_tag     (store_tag),
       .m_rec_head(store_rec_head),
-      .m_rec_next(store_rec_next)
+      .m_rec_next(store_rec_next),
+      .loss_rows (store_loss)
   );
 
   // ==========================================================================

@@ -24,7 +24,10 @@ module pkd_sym_store #(
     output wire [  48*LANES-1:0] m_data,
     output wire [`PKD_TAG_W-1:0] m_tag,
     output wire [`PKD_REC_W-1:0] m_rec_head,
-    output wire [`PKD_REC_W-1:0] m_rec_next
+    output wire [`PKD_REC_W-1:0] m_rec_next,
+
+    // Rows lost in the previous cycle
+    output wire [1:0] loss_rows
 );
 
   // ==========================================================================
@@ -44,6 +47,7 @@ module pkd_sym_store #(
   localparam [ROW_PTR_W-1:0] ROW_FULL = ROW_DEPTH;
   localparam [ROW_PTR_W-1:0] ROW_UNREAD_LIMIT = ROW_DEPTH - 2;
   localparam integer REC_LIMIT_VALUE = REC_DEPTH - 2;
+  localparam LOSS_W = 2;
   localparam [REC_PTR_W-1:0] REC_LIMIT = REC_LIMIT_VALUE[REC_PTR_W-1:0];
 
   // ==========================================================================
@@ -187,6 +191,26 @@ module pkd_sym_store #(
   end
 
   // ==========================================================================
+  // Row losses
+  // ==========================================================================
+  // Drops before the first release of a generation remove the rows ahead of
+  // its first record, which never get one, so only later drops are losses.
+  reg               released_reg;
+  reg  [LOSS_W-1:0] loss_rows_reg;
+  wire              row_refused = pack_valid && (pack_gen == lock_gen) && !flush && !row_accept;
+  wire              row_dropped = (drop_order || drop_full) && released_reg && !flush;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      released_reg  <= 1'b0;
+      loss_rows_reg <= {LOSS_W{1'b0}};
+    end else begin
+      released_reg  <= (released_reg || leave) && !flush;
+      loss_rows_reg <= {1'b0, row_refused} + {1'b0, row_dropped};
+    end
+  end
+
+  // ==========================================================================
   // Output
   // ==========================================================================
   reg              out_valid_reg;
@@ -217,5 +241,6 @@ module pkd_sym_store #(
   assign m_tag      = out_tag_reg;
   assign m_rec_head = out_head_reg;
   assign m_rec_next = out_next_reg;
+  assign loss_rows  = loss_rows_reg;
 
 endmodule
