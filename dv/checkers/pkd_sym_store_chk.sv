@@ -39,7 +39,8 @@ module pkd_sym_store_chk #(
     input wire [`PKD_TAG_W-1:0] m_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`PKD_REC_W-1:0] m_rec_head,
-    input wire [`PKD_REC_W-1:0] m_rec_next
+    input wire [`PKD_REC_W-1:0] m_rec_next,
+    input wire [           1:0] loss_rows
 );
 
   localparam ROW_DEPTH = `PKD_STORE_BEATS;
@@ -88,12 +89,39 @@ module pkd_sym_store_chk #(
   assert property (disable iff (!aresetn) {1'b0, rec_pop} <= rec_count);
 
   // ==========================================================================
+  // Losses
+  // ==========================================================================
+  // A generation has released a row once a row left after its flush
+  reg        released_reg;
+  reg  [1:0] losses_reg;
+  wire       refused = pack_valid && (pack_gen == lock_gen) && !flush && !row_accept;
+  wire       dropped = (drop_order || drop_full) && released_reg && !flush;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      released_reg <= 1'b0;
+      losses_reg   <= 2'd0;
+    end else begin
+      released_reg <= (released_reg || leave) && !flush;
+      losses_reg   <= {1'b0, refused} + {1'b0, dropped};
+    end
+  end
+
+  losses_reported :
+  assert property (disable iff (!aresetn) loss_rows == losses_reg);
+
+  // The fault injection bench defines PKD_STORE_LOSS_INJECT to provoke losses
+`ifndef PKD_STORE_LOSS_INJECT
+  current_row_accepted :
+  assert property (disable iff (!aresetn) !refused);
+
+  no_drop_after_release :
+  assert property (disable iff (!aresetn) !dropped);
+`endif
+
+  // ==========================================================================
   // No overflow
   // ==========================================================================
-  current_row_accepted :
-  assert property (disable iff (!aresetn)
-      pack_valid && (pack_gen == lock_gen) && !flush |-> row_accept);
-
   row_store_bounded :
   assert property (disable iff (!aresetn) row_occupancy <= ROW_DEPTH);
 
@@ -184,5 +212,6 @@ bind pkd_sym_store pkd_sym_store_chk #(
     .m_valid      (m_valid),
     .m_tag        (m_tag),
     .m_rec_head   (m_rec_head),
-    .m_rec_next   (m_rec_next)
+    .m_rec_next   (m_rec_next),
+    .loss_rows    (loss_rows)
 );
