@@ -9,7 +9,7 @@ from top.rx_env import RxBaseTest
 from pkdmodel import beat, regs
 
 ENGINE_CYCLES = 300
-UNMAPPED = (0x004, 0x008, 0x00C, 0x028, 0x02C, 0x058, 0x05C, 0x064, 0x07C, 0x088, 0x0A4, 0x0BC,
+UNMAPPED = (0x004, 0x008, 0x00C, 0x028, 0x02C, 0x058, 0x05C, 0x064, 0x07C, 0x088, 0x0A8, 0x0BC,
             0x0D8, 0x0FC, 0x100, 0x400, 0xFFC)
 
 
@@ -155,9 +155,11 @@ class RegisterErrors(RegisterTest):
                 await self.expect(register.name, 0)
 
         # IRQ bits 4 to 6 are reserved in both registers
-        await self.write("IRQ_ENABLE", 0x7F)
-        await self.expect("IRQ_ENABLE", 0x0F)
+        await self.write("IRQ_ENABLE", 0xFF)
+        await self.expect("IRQ_ENABLE", regs.IRQ_DEFINED)
         await self.write("IRQ_ENABLE", 0)
+        await self.write("IRQ_STATUS", 0xFF)
+        await self.expect("IRQ_STATUS", 0)
         self.drop_objection()
 
 
@@ -210,7 +212,7 @@ class CommitRefusedAndW1C(RegisterTest):
         await self.write("COMMIT", 1)
         await self.wait_commit_done()
         await self.expect("COMMIT_ERROR", regs.commit_errors(bad.with_recip(), active, self.lanes))
-        await self.expect("IRQ_STATUS", regs.IRQ_COMMIT_REFUSED, 0xF)
+        await self.expect("IRQ_STATUS", regs.IRQ_COMMIT_REFUSED, regs.IRQ_DEFINED)
         await self.expect("COMMIT_REFUSE_COUNT", 1)
         await self.expect("COMMIT_ACCEPT_COUNT", 0)
         for name, value in self.active_words(active).items():
@@ -221,21 +223,56 @@ class CommitRefusedAndW1C(RegisterTest):
         await self.write("IRQ_ENABLE", 0)
         assert await self.irq_level() == 0
         await self.write("IRQ_STATUS", 0)
-        await self.expect("IRQ_STATUS", regs.IRQ_COMMIT_REFUSED, 0xF)
+        await self.expect("IRQ_STATUS", regs.IRQ_COMMIT_REFUSED, regs.IRQ_DEFINED)
         await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_REFUSED)
         assert await self.irq_level() == 1
 
         # W1C clears the bit and irq falls
         await self.write("IRQ_STATUS", regs.IRQ_COMMIT_REFUSED)
-        await self.expect("IRQ_STATUS", 0, 0xF)
+        await self.expect("IRQ_STATUS", 0, regs.IRQ_DEFINED)
         assert await self.irq_level() == 0
 
         # a second refusal counts again, then the counter clear
         await self.write("COMMIT", 1)
         await self.wait_commit_done()
         await self.expect("COMMIT_REFUSE_COUNT", 2)
-        await self.write("COUNTER_CLEAR", 1 << 3)
+        await self.write("COUNTER_CLEAR", regs.COUNTER_CLEAR_BITS["COMMIT_REFUSE_COUNT"])
         await self.expect("COMMIT_REFUSE_COUNT", 0)
+        self.drop_objection()
+
+
+@pyuvm.test()
+class CounterClearBits(RegisterTest):
+    """Each COUNTER_CLEAR bit clears its own counter and no other."""
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        active = beat.Settings().with_recip()
+        await self.program(active.replace(p=8))
+        await self.write("COMMIT", 1)
+        await self.wait_commit_done()
+        await self.program(active.replace(p=64, m=32))
+        await self.write("COMMIT", 1)
+        await self.wait_commit_done()
+        counts = {name: 0 for name in regs.COUNTER_CLEAR_BITS}
+        counts["COMMIT_REFUSE_COUNT"] = 1
+        counts["COMMIT_ACCEPT_COUNT"] = 1
+        for name, value in counts.items():
+            await self.expect(name, value)
+
+        # with no traffic no row is lost, so STORE_LOSS stays clear and irq low
+        await self.write("IRQ_ENABLE", regs.IRQ_STORE_LOSS)
+        assert await self.irq_level() == 0, "irq high with no store loss"
+        await self.expect("IRQ_STATUS", 0, regs.IRQ_STORE_LOSS)
+
+        for name, bit in regs.COUNTER_CLEAR_BITS.items():
+            await self.write("COUNTER_CLEAR", bit)
+            counts[name] = 0
+            for other, value in counts.items():
+                await self.expect(other, value)
+        await self.write("IRQ_ENABLE", 0)
         self.drop_objection()
 
 
@@ -403,10 +440,10 @@ class CommitFlipBeforeLock(RegisterTest):
         status = await self.read("COMMIT_STATUS")
         assert status & 0x7 == 0, f"COMMIT_STATUS {status:#x} still pending after the flip"
         assert (status >> 4) & 1 == 1
-        await self.expect("IRQ_STATUS", regs.IRQ_EPOCH_FLIP, 0xF)
+        await self.expect("IRQ_STATUS", regs.IRQ_EPOCH_FLIP, regs.IRQ_DEFINED)
         for name, value in self.active_words(settings).items():
             await self.expect(name, value)
-        await self.write("IRQ_STATUS", 0xF)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
 
         # refused set, seen through COMMIT_REFUSED
         await self.cycles(ENGINE_CYCLES)
