@@ -40,6 +40,8 @@ def run_bench(bench, coverage, log_dir):
         command += ["--param", f"{name}={value}"]
     for case in bench.get("testcases", []):
         command += ["--testcase", case]
+    for name in bench.get("defines", []):
+        command += ["--define", name]
     if bench.get("opt"):
         command.append(f"--opt={bench['opt']}")
     if coverage and bench.get("coverage", True):

@@ -38,6 +38,16 @@ BENCHES = [
         "module": TOP_MODULES,
         "params": {"LANES": 4},
     },
+    {
+        # store signals forced into the fault paths, with the no-loss
+        # assertions of the store checker left out
+        "name": "store_loss_lanes4",
+        "top": "pkd_rx",
+        "filelists": ["dv/top/store_loss.f"],
+        "module": "test_store_loss",
+        "params": {"LANES": 4},
+        "defines": ["PKD_STORE_LOSS_INJECT"],
+    },
 ]
 
 # The whole instance at LANES = 16, run by make test-full outside CI because
