@@ -2,6 +2,7 @@
 # beat.py : beats, tags, settings banks, records and bus packing
 # =============================================================================
 from dataclasses import dataclass, field, fields
+from functools import lru_cache
 from typing import ClassVar
 
 import numpy as np
@@ -59,33 +60,42 @@ def wrap_phase(value):
     return to_signed(int(value), PHASE_W)
 
 
+@lru_cache(maxsize=None)
+def bit_weights(width):
+    return np.int64(1) << np.arange(width, dtype=np.int64)
+
+
 def pack_elements(values, width):
-    word = 0
-    for index, value in enumerate(values):
-        word |= (int(value) & mask(width)) << (index * width)
-    return word
+    values = np.asarray(values, dtype=np.int64).ravel()
+    if width in (8, 16, 32):
+        raw = values.astype(f"<u{width // 8}").tobytes()
+    else:
+        bits = (values[:, None] >> np.arange(width)) & 1
+        raw = np.packbits(bits.astype(np.uint8).ravel(), bitorder="little").tobytes()
+    return int.from_bytes(raw, "little")
 
 
 def unpack_elements(word, width, count, signed=True):
-    word = int(word)
-    out = np.empty(count, dtype=np.int64)
-    element_mask = mask(width)
-    for index in range(count):
-        value = (word >> (index * width)) & element_mask
-        if signed and value >> (width - 1):
-            value -= 1 << width
-        out[index] = value
+    total = width * count
+    raw = (int(word) & mask(total)).to_bytes((total + 7) // 8, "little")
+    if width in (8, 16, 32):
+        kind = "i" if signed else "u"
+        return np.frombuffer(raw, dtype=f"<{kind}{width // 8}").astype(np.int64)
+    bits = np.unpackbits(np.frombuffer(raw, dtype=np.uint8), bitorder="little", count=total)
+    out = bits.reshape(count, width).astype(np.int64) @ bit_weights(width)
+    if signed:
+        out -= (out >> (width - 1)) << width
     return out
 
 
 def pack_complex(real, imag, width):
     # {Q, I} with I in the low half
-    real = np.asarray(real).ravel()
-    imag = np.asarray(imag).ravel()
-    values = []
-    for re_value, im_value in zip(real, imag):
-        values.append((int(re_value) & mask(width)) | ((int(im_value) & mask(width)) << width))
-    return pack_elements(values, 2 * width)
+    real = np.asarray(real, dtype=np.int64).ravel()
+    imag = np.asarray(imag, dtype=np.int64).ravel()
+    flat = np.empty(2 * min(len(real), len(imag)), dtype=np.int64)
+    flat[0::2] = real[: len(flat) // 2]
+    flat[1::2] = imag[: len(flat) // 2]
+    return pack_elements(flat, width)
 
 
 def unpack_complex(word, width, count):

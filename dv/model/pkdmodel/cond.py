@@ -37,7 +37,7 @@ def update_delay(lanes):
 
 
 def saturate(values, limit=OUT_LIMIT):
-    return np.clip(values, -limit, limit)
+    return np.minimum(np.maximum(values, -limit), limit)
 
 
 # =============================================================================
@@ -73,14 +73,15 @@ class InputCond:
                 self.gain_i[pol] = GAIN_RESET
                 self.gain_q[pol] = GAIN_RESET
 
-    def correct(self, pol, raw_i, raw_q):
+    def correct(self, raw_i, raw_q):
+        """Corrected samples [pol, sample] of both polarizations."""
         raw_i = np.asarray(raw_i, dtype=np.int64)
         raw_q = np.asarray(raw_q, dtype=np.int64)
-        dc_i = (self.dc_i[pol] + (1 << 11)) >> 12
-        dc_q = (self.dc_q[pol] + (1 << 11)) >> 12
-        phase = self.phase[pol] >> 8
-        gain_i = self.gain_i[pol] >> 12
-        gain_q = self.gain_q[pol] >> 12
+        dc_i = (np.array(self.dc_i, dtype=np.int64)[:, None] + (1 << 11)) >> 12
+        dc_q = (np.array(self.dc_q, dtype=np.int64)[:, None] + (1 << 11)) >> 12
+        phase = np.array(self.phase, dtype=np.int64)[:, None] >> 8
+        gain_i = np.array(self.gain_i, dtype=np.int64)[:, None] >> 12
+        gain_q = np.array(self.gain_q, dtype=np.int64)[:, None] >> 12
         u_i = 16 * raw_i - dc_i
         u_q = 16 * raw_q - dc_q
         v_q = u_q - ((phase * u_i + (1 << 13)) >> 14)
@@ -114,16 +115,14 @@ class InputCond:
         self._hold_disabled(controls.enable)
         out_i = np.zeros_like(in_beat.i)
         out_q = np.zeros_like(in_beat.q)
-        stats = []
-        for pol in range(POLS):
-            out_i[pol], out_q[pol] = self.correct(pol, in_beat.i[pol], in_beat.q[pol])
-            stats.append((
-                int(np.sum(in_beat.i[pol])),
-                int(np.sum(in_beat.q[pol])),
-                int(np.sum(out_i[pol] * out_i[pol])),
-                int(np.sum(out_q[pol] * out_q[pol])),
-                int(np.sum(out_i[pol] * out_q[pol])),
-            ))
+        out_i[...], out_q[...] = self.correct(in_beat.i, in_beat.q)
+        stats = list(zip(
+            np.sum(in_beat.i, axis=1).tolist(),
+            np.sum(in_beat.q, axis=1).tolist(),
+            np.sum(out_i * out_i, axis=1).tolist(),
+            np.sum(out_q * out_q, axis=1).tolist(),
+            np.sum(out_i * out_q, axis=1).tolist(),
+        ))
 
         # statistics of beat k update the estimates at the arrival of beat k + D, after its correction
         if self.beats_seen >= self.delay:

@@ -7,8 +7,10 @@ import numpy as np
 
 from . import frame
 from .beat import BITS_PER_DIM, LLR_MAX, LLR_SLOTS, MAX_LANES, POLS, TRAIN_LEN, LlrBeat, Tuser
+from .em import clamp
 
 LLR_STEP_NATS = 0.5
+INT64_MAX = np.iinfo(np.int64).max
 
 
 # =============================================================================
@@ -29,7 +31,7 @@ def axis_differences(value, fmt):
     """D_j of every group bit, shape [..., m]."""
     levels, labels = axis_tables(fmt)
     distance = (np.asarray(value, dtype=np.int64)[..., None] - levels) ** 2
-    big = np.iinfo(np.int64).max
+    big = INT64_MAX
     out = []
     for bit in range(labels.shape[1]):
         one = np.where(labels[:, bit] == 1, distance, big).min(axis=-1)
@@ -39,9 +41,9 @@ def axis_differences(value, fmt):
 
 
 def quantize_llr(difference, llr_scale):
-    d = np.clip(np.floor_divide(difference, 32), -32768, 32767)
+    d = clamp(np.floor_divide(difference, 32), -32768, 32767)
     s = np.asarray(llr_scale, dtype=np.int64) // 256
-    return np.clip((d * s + (1 << 19)) >> 20, -LLR_MAX, LLR_MAX)
+    return clamp((d * s + (1 << 19)) >> 20, -LLR_MAX, LLR_MAX)
 
 
 def symbol_llrs(real, imag, fmt, llr_scale):
@@ -110,11 +112,9 @@ class DemapModel:
                 continue
             fmt = banks[epoch].format
             width = 2 * BITS_PER_DIM[fmt]
-            for pol in range(POLS):
-                values = symbol_llrs(
-                    phase_row.beat.i[pol][chosen], phase_row.beat.q[pol][chosen], fmt, phase_row.llr_scale
-                )
-                llr[pol, chosen, :width] = values
+            llr[:, chosen, :width] = symbol_llrs(
+                phase_row.beat.i[:, chosen], phase_row.beat.q[:, chosen], fmt, phase_row.llr_scale
+            )
         self.previous_epoch = tag.epoch
         self.previous_gen = tag.gen
         self.out_epoch = tag.epoch

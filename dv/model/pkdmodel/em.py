@@ -36,8 +36,11 @@ def sincos(phase, out_w=16):
     rounding = (1 << (shift - 1)) if shift > 0 else 0
     sine = np.minimum((table[index] + rounding) >> shift, top)
     cosine = np.minimum((table[1023 - index] + rounding) >> shift, top)
-    cos_out = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [cosine, -sine, -cosine], sine)
-    sin_out = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [sine, cosine, -sine], -cosine)
+    first = quadrant == 0
+    second = quadrant == 1
+    third = quadrant == 2
+    cos_out = np.where(first, cosine, np.where(second, -sine, np.where(third, -cosine, sine)))
+    sin_out = np.where(first, sine, np.where(second, cosine, np.where(third, -sine, -cosine)))
     return cos_out, sin_out
 
 
@@ -99,8 +102,12 @@ def thresholds(fmt):
     return values, midpoints
 
 
+def clamp(value, low, high):
+    return np.minimum(np.maximum(value, low), high)
+
+
 def sat16(value):
-    return np.clip(value, -32768, 32767)
+    return clamp(value, -32768, 32767)
 
 
 def wrap16(value):
@@ -143,7 +150,7 @@ def soft_axis(u, k_scale, fmt, candidates):
     below = (p + 1) >> 1
 
     def ratio(j):
-        j = np.clip(j, 0, count - 2)
+        j = clamp(j, 0, count - 2)
         return (u * k_scale - midpoints[j] * k_scale) >> 16
 
     size = {0: 1, 1: 2, 2: 3, 3: 3}[candidates]
@@ -157,7 +164,7 @@ def soft_axis(u, k_scale, fmt, candidates):
     exists_a = np.zeros(u.shape, dtype=bool)
     exists_b = np.zeros(u.shape, dtype=bool)
     if size == 2:
-        pair = np.clip(below - 1, 0, count - 2)
+        pair = clamp(below - 1, 0, count - 2)
         other_a = np.where(pair == nearest, pair + 1, pair)
         z = ratio(pair)
         value_a = np.where(other_a > nearest, -z, z)
@@ -171,16 +178,16 @@ def soft_axis(u, k_scale, fmt, candidates):
         z1 = ratio(np.ones_like(nearest))
         z_top = ratio(np.full_like(nearest, count - 2))
         z_next = ratio(np.full_like(nearest, count - 3))
-        other_a = np.select([inside, low], [nearest - 1, np.ones_like(nearest)], count - 2)
-        other_b = np.select([inside, low], [nearest + 1, np.full_like(nearest, 2)], count - 3)
-        value_a = np.select([inside, low], [z_low, -z0], z_top)
-        value_b = np.select([inside, low], [-z_at, -z0 - z1], z_top + z_next)
+        other_a = np.where(inside, nearest - 1, np.where(low, 1, count - 2))
+        other_b = np.where(inside, nearest + 1, np.where(low, 2, count - 3))
+        value_a = np.where(inside, z_low, np.where(low, -z0, z_top))
+        value_b = np.where(inside, -z_at, np.where(low, -z0 - z1, z_top + z_next))
         exists_a[:] = True
         exists_b[:] = True
 
     weights = weight_table()
-    value_a = np.clip(np.where(exists_a, value_a, 1023), 0, 1023)
-    value_b = np.clip(np.where(exists_b, value_b, 1023), 0, 1023)
+    value_a = clamp(np.where(exists_a, value_a, 1023), 0, 1023)
+    value_b = clamp(np.where(exists_b, value_b, 1023), 0, 1023)
     weight_a = np.where(exists_a, weights[value_a], 0)
     weight_b = np.where(exists_b, weights[value_b], 0)
     delta_a = np.where(exists_a, levels[other_a] - levels[nearest], 0)
@@ -298,21 +305,21 @@ class EmModel:
         next_format = banks[tag.epoch].format
         k_scale = np.where(use_next, ratio_scale(rec_next.llr_scale, next_format),
                            ratio_scale(rec_head.llr_scale, head_format))
+        mean = np.stack([field("mean_x"), field("mean_y")])
+        delta = np.stack([field("delta_x"), field("delta_y")])
+        mu, a, b = prior(n, mean, delta, field("j0"), field("j1"), field("v0"), field("v1"), field("v2"))
+        known_i, known_q = known_levels(codes)
+
+        # both polarizations at once, one call per epoch
         phase = np.zeros((POLS, lanes), dtype=np.int64)
-        for pol, suffix in enumerate(("x", "y")):
-            mu, a, b = prior(
-                n, field(f"mean_{suffix}"), field(f"delta_{suffix}"), field("j0"), field("j1"),
-                field("v0"), field("v1"), field("v2"),
+        for epoch in (0, 1):
+            chosen = epochs == epoch
+            if not chosen.any():
+                continue
+            settings = banks[epoch]
+            phase[:, chosen] = em_iterations(
+                sym_beat.i[:, chosen], sym_beat.q[:, chosen], known[chosen], known_i[:, chosen],
+                known_q[:, chosen], mu[:, chosen], a[chosen], b[chosen], k_scale[chosen],
+                settings.format, settings.em_cand, settings.em_iter,
             )
-            known_i, known_q = known_levels(codes[pol])
-            for epoch in (0, 1):
-                chosen = epochs == epoch
-                if not chosen.any():
-                    continue
-                settings = banks[epoch]
-                phase[pol, chosen] = em_iterations(
-                    sym_beat.i[pol][chosen], sym_beat.q[pol][chosen], known[chosen], known_i[chosen],
-                    known_q[chosen], mu[chosen], a[chosen], b[chosen], k_scale[chosen],
-                    settings.format, settings.em_cand, settings.em_iter,
-                )
         return EmRow(sym_beat, phase, int(rec_head.llr_scale))

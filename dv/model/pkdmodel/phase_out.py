@@ -2,12 +2,13 @@
 # phase_out.py : bit-true model of the moving average and derotation
 # =============================================================================
 from dataclasses import dataclass
+from functools import lru_cache
 
 import numpy as np
 
 from . import frame
 from .beat import MAX_LANES, POLS, SymBeat
-from .em import sincos, wrap16
+from .em import clamp, sincos, wrap16
 
 SYM_MIN = -2048
 SYM_MAX = 2047
@@ -27,14 +28,19 @@ def derotate(y_i, y_q, phase):
     cosine, sine = sincos((-np.asarray(phase, dtype=np.int64)) & 0xFFFF)
     real = (y_i * cosine - y_q * sine + (1 << 14)) >> 15
     imag = (y_i * sine + y_q * cosine + (1 << 14)) >> 15
-    return np.clip(real, SYM_MIN, SYM_MAX), np.clip(imag, SYM_MIN, SYM_MAX)
+    return clamp(real, SYM_MIN, SYM_MAX), clamp(imag, SYM_MIN, SYM_MAX)
+
+
+@lru_cache(maxsize=None)
+def decision_levels(fmt):
+    positive = np.array(frame.FIXED_LEVELS[fmt], dtype=np.int64)
+    levels = np.concatenate([-positive[::-1], positive])
+    return levels, levels[:-1] + levels[1:]
 
 
 def decide(value, fmt):
     """Nearest level per axis, a tie going to the upper level."""
-    positive = np.array(frame.FIXED_LEVELS[fmt], dtype=np.int64)
-    levels = np.concatenate([-positive[::-1], positive])
-    sums = levels[:-1] + levels[1:]
+    levels, sums = decision_levels(fmt)
     index = (2 * np.asarray(value, dtype=np.int64)[..., None] >= sums).sum(axis=-1)
     return levels[index]
 
@@ -96,16 +102,10 @@ class PhaseOutModel:
 
         # unwrapped phase along the stream
         theta = np.asarray(em_row.phase, dtype=np.int64)
-        psi = np.zeros_like(theta)
-        for pol in range(POLS):
-            previous = self.last_theta[pol]
-            running = self.psi[pol]
-            for lane in range(self.lanes):
-                running += int(wrap16(theta[pol, lane] - previous))
-                psi[pol, lane] = running
-                previous = theta[pol, lane]
-            self.last_theta[pol] = previous
-            self.psi[pol] = running
+        previous = np.concatenate([self.last_theta[:, None], theta[:, :-1]], axis=1)
+        psi = self.psi[:, None] + np.cumsum(wrap16(theta - previous), axis=1)
+        self.last_theta = theta[:, -1].copy()
+        self.psi = psi[:, -1].copy()
         # each lane takes the bank of its own epoch
         epochs = np.full(self.lanes, tag.epoch, dtype=np.int64)
         if tag.sf_start and self.last_epoch is not None and not new_generation:
@@ -137,25 +137,24 @@ class PhaseOutModel:
         em_row = item["em"]
         members, psi = self._symbols(item["gen"])
         base = members.index(index) * self.lanes
-        phase = np.zeros((POLS, self.lanes), dtype=np.int64)
-        for pol in range(POLS):
-            track = psi[pol]
-            for lane in range(self.lanes):
-                length, lag, lead = window_sides(item["length"][lane])
-                weight = reciprocal_weight(length)
-                position = base + lane
-                window = np.clip(np.arange(position - lag, position + lead + 1), 0, len(track) - 1)
-                residual = int(track[window].sum()) - length * int(track[position])
-                offset = (residual * weight + (1 << 15)) >> 16
-                phase[pol, lane] = (int(item["theta"][pol, lane]) + offset) & 0xFFFF
+        offset = np.zeros((POLS, self.lanes), dtype=np.int64)
+        for lane in range(self.lanes):
+            length, lag, lead = window_sides(item["length"][lane])
+            position = base + lane
+            window = clamp(np.arange(position - lag, position + lead + 1), 0, psi.shape[1] - 1)
+            residual = psi[:, window].sum(axis=1) - length * psi[:, position]
+            offset[:, lane] = (residual * reciprocal_weight(length) + (1 << 15)) >> 16
+        phase = (item["theta"] + offset) & 0xFFFF
         real, imag = derotate(em_row.beat.i, em_row.beat.q, phase)
         item["done"] = True
         derotated = SymBeat(real, imag, em_row.beat.lane_valid, em_row.beat.head_lane, em_row.tag)
         decision_i = np.zeros_like(real)
         decision_q = np.zeros_like(imag)
-        for lane in range(self.lanes):
-            decision_i[:, lane] = decide(real[:, lane], item["format"][lane])
-            decision_q[:, lane] = decide(imag[:, lane], item["format"][lane])
+        formats = np.array(item["format"])
+        for fmt in set(item["format"]):
+            chosen = formats == fmt
+            decision_i[:, chosen] = decide(real[:, chosen], fmt)
+            decision_q[:, chosen] = decide(imag[:, chosen], fmt)
         return PhaseRow(derotated, phase, decision_i, decision_q, em_row.llr_scale)
 
     def _trim(self):

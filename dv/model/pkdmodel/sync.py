@@ -4,6 +4,7 @@
 from dataclasses import dataclass, field
 
 import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
 
 from . import frame
 from .beat import BSEQ_W, FLIP_SYMBOLS, GEN_W, POLS, TRAIN_LEN, SymBeat, Tag
@@ -103,28 +104,33 @@ class History:
             self._grow(end)
         self.a_re[:, start:end] = reduce7(sym_i)
         self.a_im[:, start:end] = reduce7(sym_q)
-        for index in range(start, end):
-            if index == 0:
-                continue
-            re_now = self.a_re[:, index]
-            im_now = self.a_im[:, index]
-            re_old = self.a_re[:, index - 1]
-            im_old = self.a_im[:, index - 1]
+
+        # differential quadrant of each symbol against the one before
+        first = max(start, 1)
+        if first < end:
+            re_now = self.a_re[:, first:end]
+            im_now = self.a_im[:, first:end]
+            re_old = self.a_re[:, first - 1 : end - 1]
+            im_old = self.a_im[:, first - 1 : end - 1]
             d_re = re_now * re_old + im_now * im_old
             d_im = im_now * re_old - re_now * im_old
             u_re = d_re - d_im
             u_im = d_re + d_im
-            self.q[:, index] = np.where(u_re < 0, -1, 1) + 1j * np.where(u_im < 0, -1, 1)
+            self.q[:, first:end] = np.where(u_re < 0, -1, 1) + 1j * np.where(u_im < 0, -1, 1)
         self.size = end
-        for index in range(max(start, TRAIN_LEN), end):
-            window = self.q[:, index - WINDOW + 1 : index + 1]
-            for train in range(POLS):
-                plain = window @ REF_PLAIN[train]
-                conjugate = window @ REF_CONJ[train]
-                power_plain = np.round(plain.real) ** 2 + np.round(plain.imag) ** 2
-                power_conj = np.round(conjugate.real) ** 2 + np.round(conjugate.imag) ** 2
-                self.passes[:, train, 0, index] = power_plain >= floor
-                self.passes[:, train, 1, index] = power_conj >= floor
+
+        # peak tests of every window that ends at a new symbol
+        first_window = max(start, TRAIN_LEN)
+        if first_window >= end:
+            return
+        windows = sliding_window_view(self.q[:, first_window - WINDOW + 1 : end], WINDOW, axis=1)
+        for train in range(POLS):
+            plain = windows @ REF_PLAIN[train]
+            conjugate = windows @ REF_CONJ[train]
+            power_plain = np.round(plain.real) ** 2 + np.round(plain.imag) ** 2
+            power_conj = np.round(conjugate.real) ** 2 + np.round(conjugate.imag) ** 2
+            self.passes[:, train, 0, first_window:end] = power_plain >= floor
+            self.passes[:, train, 1, first_window:end] = power_conj >= floor
 
     def passes_under(self, hypothesis, output, symbol):
         if symbol < TRAIN_LEN or symbol >= self.size:

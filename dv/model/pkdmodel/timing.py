@@ -17,13 +17,9 @@ ONE_TWELFTH = 10923
 OUT_LIMIT = 511
 
 
-def saturate(value):
-    return max(-OUT_LIMIT, min(OUT_LIMIT, value))
-
-
-def farrow(window, base, mu):
-    """Cubic Lagrange value at W[base + 1] + mu / 2^12, W[base] to W[base + 3]."""
-    w_m1, w_0, w_1, w_2 = (int(window[base + offset]) for offset in range(4))
+def farrow(taps, mu):
+    """Cubic Lagrange value at W[base + 1] + mu / 2^12, taps [..., output, 4] W[base] to W[base + 3]."""
+    w_m1, w_0, w_1, w_2 = (taps[..., offset] for offset in range(4))
     branch0 = w_0
     branch1 = -2 * w_m1 - 3 * w_0 + 6 * w_1 - w_2
     branch2 = 3 * w_m1 - 6 * w_0 + 3 * w_1
@@ -32,7 +28,8 @@ def farrow(window, base, mu):
     h2 = ((h3 * mu + (1 << 11)) >> 12) + 2 * branch2
     h1 = ((h2 * mu + (1 << 11)) >> 12) + 2 * branch1
     twelve_times = (h1 * mu + (1 << 11)) >> 12
-    return saturate(branch0 + ((twelve_times * ONE_TWELFTH + (1 << 16)) >> 17))
+    value = branch0 + ((twelve_times * ONE_TWELFTH + (1 << 16)) >> 17)
+    return np.minimum(np.maximum(value, -OUT_LIMIT), OUT_LIMIT)
 
 
 # =============================================================================
@@ -66,14 +63,10 @@ class TimingRec:
 
     def step(self, cond_beat, step=STEP_NOMINAL):
         bases, fractions, next_phase = self.instants(step)
-        count = len(bases)
-        outputs = np.zeros((POLS, 2, count), dtype=np.int64)
-        for pol in range(POLS):
-            for part, samples in enumerate((cond_beat.i[pol], cond_beat.q[pol])):
-                window = np.concatenate([self.history[pol, part], samples])
-                for index in range(count):
-                    outputs[pol, part, index] = farrow(window, bases[index], fractions[index])
-                self.history[pol, part] = samples[-HISTORY:]
+        window = np.concatenate([self.history, np.stack([cond_beat.i, cond_beat.q], axis=1)], axis=2)
+        taps = window[..., np.asarray(bases, dtype=np.int64)[:, None] + np.arange(4)]
+        outputs = farrow(taps, np.asarray(fractions, dtype=np.int64))
+        self.history = window[..., -HISTORY:].copy()
         self.phase = next_phase
         return self._gearbox(outputs)
 
