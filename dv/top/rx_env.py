@@ -2,15 +2,16 @@
 # rx_env.py : pyuvm environment for the pkd_rx top level
 # =============================================================================
 import sys
+from collections import deque
 from dataclasses import dataclass, replace
 from pathlib import Path
 
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.simtime import convert, get_sim_time
+from cocotb.triggers import Event, ReadOnly, RisingEdge, ValueChange
 from cocotbext.apb import ApbBus, ApbMaster
-from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
@@ -49,22 +50,57 @@ def burst_ready(period, low_cycles, offset=0):
 
 
 # =============================================================================
-# Shared cycle count
+# Cycle loop
 # =============================================================================
 class CycleCounter(uvm_component):
-    """Counts rising edges; other components stamp their samples with it."""
+    """Counts rising edges and runs both stream agents once per cycle."""
 
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
-        self.count = 0
         self.limit = ConfigDB().get(self, "", "MAX_CYCLES")
+        self.period = convert(CLOCK_NS, "ns", to="step")
+        self.first_edge = None
+
+    @property
+    def count(self):
+        """Rising edges up to now, the current one included.
+
+        It follows from the simulation time, so every task sees the same count
+        in the time step of an edge, whatever order the tasks resume in.
+        """
+        if self.first_edge is None:
+            return 0
+        return 1 + (get_sim_time("step") - self.first_edge) // self.period
 
     async def run_phase(self):
+        stream_in = ConfigDB().get(self, "", "INPUT")
+        stream_out = ConfigDB().get(self, "", "OUTPUT")
+        edge = RisingEdge(self.dut.clk)
+        read_only = ReadOnly()
+        count = 0
         while True:
-            await RisingEdge(self.dut.clk)
-            self.count += 1
-            if self.count > self.limit:
+            await edge
+            if self.first_edge is None:
+                self.first_edge = get_sim_time("step")
+            count += 1
+            if count > self.limit:
                 raise TimeoutError(f"watchdog: test ran past {self.limit} cycles")
+            stream_in.drive()
+            stream_out.drive()
+            await read_only
+            reset = self.dut.aresetn.value
+            stream_in.sample(count, reset)
+            stream_out.sample(count, reset)
+
+
+async def watch_reset(dut, agents):
+    """Tells the agents of every change of aresetn, as it happens."""
+    while True:
+        await ValueChange(dut.aresetn)
+        value = dut.aresetn.value
+        if value.is_resolvable:
+            for agent in agents:
+                agent.reset_changed(bool(int(value)))
 
 
 # =============================================================================
@@ -94,53 +130,97 @@ class RegisterAgent(uvm_component):
 # Input stream
 # =============================================================================
 class InputAgent(uvm_component):
-    """Sends input beats back to back and records every accepted one."""
+    """Sends input beats back to back and records every accepted one.
+
+    A beat is offered from the first edge after it was queued. The source
+    stops while aresetn is low, and the beat on the bus when aresetn falls is
+    dropped, never sent again.
+    """
 
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
-        self.counter = ConfigDB().get(self, "", "COUNTER")
+        self.lanes = ConfigDB().get(self, "", "LANES")
         self.accepted = []
         self.errors = []
-
-    def start(self):
-        dut = self.dut
-        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk, dut.aresetn,
-                                      reset_active_level=False)
+        self.queue = deque()
+        self.idle = Event()
+        self.idle.set()
+        self.running = False
+        self.asleep = False
+        self.woken_at = 0
+        self.valid = False
+        self.previous_reset = 0
+        self.seen_reset = False
 
     def send(self, beats):
-        for in_beat in beats:
-            self.source.send_nowait(AxiStreamFrame(in_beat.to_bytes()))
+        if self.asleep and not self.queue:
+            self.woken_at = get_sim_time("step")
+        self.queue.extend(in_beat.pack() for in_beat in beats)
+        if self.queue:
+            self.idle.clear()
 
     async def wait_sent(self):
-        await self.source.wait()
+        await self.idle.wait()
 
-    async def run_phase(self):
+    def reset_changed(self, level):
+        self.running = level
+        if level:
+            return
+        self.asleep = False
+        self.valid = False
+        self.dut.s_axis_tdata.value = 0
+        self.dut.s_axis_tvalid.value = 0
+        if not self.queue:
+            self.idle.set()
+
+    # -------------------------------------------------------------------------
+    # Driver
+    # -------------------------------------------------------------------------
+    def drive(self):
+        if not self.running:
+            return
+        if self.asleep:
+            # An idle source wakes when beats are queued and offers the first
+            # of them at the next edge, never at the edge it was queued in.
+            if not self.queue or self.woken_at >= get_sim_time("step"):
+                return
+            self.asleep = False
         dut = self.dut
-        lanes = ConfigDB().get(self, "", "LANES")
-        previous_reset = 0
-        seen_reset = False
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if not (dut.aresetn.value.is_resolvable and dut.s_axis_tready.value.is_resolvable):
-                # A four-state simulator shows unknown values until the first
-                # reset cycle, which is the only time they are allowed.
-                if not seen_reset:
-                    continue
-                if len(self.errors) < MAX_REPORTED:
-                    self.errors.append(f"cycle {self.counter.count}: s_axis_tready or aresetn unknown")
-                continue
-            reset = int(dut.aresetn.value)
-            seen_reset = seen_reset or not reset
-            ready = int(dut.s_axis_tready.value)
-            # tready is low in reset and in the first cycle after its release
-            expected_ready = 1 if (reset and previous_reset) else 0
-            if ready != expected_ready and len(self.errors) < MAX_REPORTED:
-                self.errors.append(f"cycle {self.counter.count}: s_axis_tready {ready}, expected {expected_ready}")
-            previous_reset = reset
-            if reset and ready and int(dut.s_axis_tvalid.value):
-                word = int(dut.s_axis_tdata.value)
-                self.accepted.append((self.counter.count, beat.InputBeat.unpack(word, lanes)))
+        if self.valid and not dut.s_axis_tready.value:
+            return
+        if self.queue:
+            dut.s_axis_tdata.value = self.queue.popleft()
+            dut.s_axis_tvalid.value = 1
+            self.valid = True
+        else:
+            dut.s_axis_tvalid.value = 0
+            self.valid = False
+            self.asleep = True
+            self.idle.set()
+
+    # -------------------------------------------------------------------------
+    # Monitor
+    # -------------------------------------------------------------------------
+    def sample(self, cycle, reset_value):
+        dut = self.dut
+        ready_value = dut.s_axis_tready.value
+        if not (reset_value.is_resolvable and ready_value.is_resolvable):
+            # A four-state simulator shows unknown values until the first
+            # reset cycle, which is the only time they are allowed.
+            if self.seen_reset and len(self.errors) < MAX_REPORTED:
+                self.errors.append(f"cycle {cycle}: s_axis_tready or aresetn unknown")
+            return
+        reset = int(reset_value)
+        self.seen_reset = self.seen_reset or not reset
+        ready = int(ready_value)
+        # tready is low in reset and in the first cycle after its release
+        expected_ready = 1 if (reset and self.previous_reset) else 0
+        if ready != expected_ready and len(self.errors) < MAX_REPORTED:
+            self.errors.append(f"cycle {cycle}: s_axis_tready {ready}, expected {expected_ready}")
+        self.previous_reset = reset
+        if reset and ready and int(dut.s_axis_tvalid.value):
+            word = int(dut.s_axis_tdata.value)
+            self.accepted.append((cycle, beat.InputBeat.unpack(word, self.lanes)))
 
 
 # =============================================================================
@@ -153,66 +233,86 @@ class OutputBeat:
 
 
 class OutputAgent(uvm_component):
+    """Drives m_axis_tready from a ready pattern and checks the output stream.
+
+    The pattern is advanced at every edge, and the value it gave at one edge,
+    True for a pause, sets tready from the next edge on. tready is held low
+    while aresetn is low.
+    """
+
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
-        self.counter = ConfigDB().get(self, "", "COUNTER")
         self.lanes = ConfigDB().get(self, "", "LANES")
         self.received = []
         self.errors = []
         self.stalled_cycles = 0
+        self.pattern = None
+        self.pause = True
+        self.running = False
+        self.ready = 0
+        self.held = None
+        self.previous_reset = 0
 
     def start(self, pattern=None):
-        dut = self.dut
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.aresetn,
-                                  reset_active_level=False)
-        self.sink.set_pause_generator(pattern or always_ready())
-        cocotb.start_soon(self._drain())
+        self.set_pattern(pattern or always_ready())
 
     def set_pattern(self, pattern):
-        self.sink.set_pause_generator(pattern)
+        self.pattern = pattern
+        self.pause = next(pattern)
 
-    async def _drain(self):
-        while True:
-            await self.sink.recv()
+    def reset_changed(self, level):
+        self.running = level
+        if not level:
+            self.ready = 0
+            self.dut.m_axis_tready.value = 0
 
     def error(self, text):
         if len(self.errors) < MAX_REPORTED:
             self.errors.append(text)
 
-    async def run_phase(self):
+    # -------------------------------------------------------------------------
+    # Driver
+    # -------------------------------------------------------------------------
+    def drive(self):
+        if self.pattern is None:
+            return
+        ready = 0 if self.pause else 1
+        self.pause = next(self.pattern)
+        if self.running and ready != self.ready:
+            self.dut.m_axis_tready.value = ready
+            self.ready = ready
+
+    # -------------------------------------------------------------------------
+    # Monitor
+    # -------------------------------------------------------------------------
+    def sample(self, cycle, reset_value):
         dut = self.dut
-        held = None
-        previous_reset = 0
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            reset = int(dut.aresetn.value)
-            valid = int(dut.m_axis_tvalid.value)
-            ready = int(dut.m_axis_tready.value)
-            if not reset:
-                if valid:
-                    self.error(f"cycle {self.counter.count}: m_axis_tvalid high in reset")
-                # a datapath reset starts a new output segment
-                if previous_reset:
-                    self.received.append(None)
-                previous_reset = reset
-                held = None
-                continue
-            previous_reset = reset
+        reset = int(reset_value)
+        valid = int(dut.m_axis_tvalid.value)
+        if not reset:
             if valid:
-                current = (int(dut.m_axis_tdata.value), int(dut.m_axis_tuser.value), int(dut.m_axis_tlast.value))
-                if held is not None and current != held:
-                    self.error(f"cycle {self.counter.count}: m_axis changed while stalled")
-                if ready:
-                    self.received.append(OutputBeat(self.counter.count,
-                                                    beat.LlrBeat.unpack(*current, lanes=self.lanes)))
-                    held = None
-                else:
-                    held = current
-                    self.stalled_cycles += 1
-            elif held is not None:
-                self.error(f"cycle {self.counter.count}: m_axis_tvalid fell while stalled")
-                held = None
+                self.error(f"cycle {cycle}: m_axis_tvalid high in reset")
+            # a datapath reset starts a new output segment
+            if self.previous_reset:
+                self.received.append(None)
+            self.previous_reset = reset
+            self.held = None
+            return
+        self.previous_reset = reset
+        if valid:
+            ready = int(dut.m_axis_tready.value)
+            current = (int(dut.m_axis_tdata.value), int(dut.m_axis_tuser.value), int(dut.m_axis_tlast.value))
+            if self.held is not None and current != self.held:
+                self.error(f"cycle {cycle}: m_axis changed while stalled")
+            if ready:
+                self.received.append(OutputBeat(cycle, beat.LlrBeat.unpack(*current, lanes=self.lanes)))
+                self.held = None
+            else:
+                self.held = current
+                self.stalled_cycles += 1
+        elif self.held is not None:
+            self.error(f"cycle {cycle}: m_axis_tvalid fell while stalled")
+            self.held = None
 
 
 # =============================================================================
@@ -360,9 +460,10 @@ class RxBaseTest(uvm_test):
         dut.s_axis_tvalid.value = 0
         dut.s_axis_tdata.value = 0
         dut.m_axis_tready.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
+        # the stream agents start at the release of aresetn
+        cocotb.start_soon(watch_reset(dut, (self.env.input, self.env.output)))
         self.env.registers.start()
-        self.env.input.start()
         self.env.output.start(pattern)
         await self.cycles(RESET_CYCLES)
         dut.aresetn.value = 1
