@@ -156,19 +156,13 @@ def soft_axis(u, k_scale, fmt, candidates):
     size = {0: 1, 1: 2, 2: 3, 3: 3}[candidates]
     if count == 2:
         size = min(size, 2)
-    missing = np.zeros_like(u)
-    other_a = nearest.copy()
-    other_b = nearest.copy()
-    value_a = missing
-    value_b = missing
-    exists_a = np.zeros(u.shape, dtype=bool)
-    exists_b = np.zeros(u.shape, dtype=bool)
+    # the other candidates and their distance ratios, none for a size of 1
+    others = []
     if size == 2:
         pair = clamp(below - 1, 0, count - 2)
-        other_a = np.where(pair == nearest, pair + 1, pair)
+        other = np.where(pair == nearest, pair + 1, pair)
         z = ratio(pair)
-        value_a = np.where(other_a > nearest, -z, z)
-        exists_a[:] = True
+        others.append((other, np.where(other > nearest, -z, z)))
     elif size == 3:
         inside = (nearest > 0) & (nearest < count - 1)
         low = nearest == 0
@@ -178,22 +172,20 @@ def soft_axis(u, k_scale, fmt, candidates):
         z1 = ratio(np.ones_like(nearest))
         z_top = ratio(np.full_like(nearest, count - 2))
         z_next = ratio(np.full_like(nearest, count - 3))
-        other_a = np.where(inside, nearest - 1, np.where(low, 1, count - 2))
-        other_b = np.where(inside, nearest + 1, np.where(low, 2, count - 3))
-        value_a = np.where(inside, z_low, np.where(low, -z0, z_top))
-        value_b = np.where(inside, -z_at, np.where(low, -z0 - z1, z_top + z_next))
-        exists_a[:] = True
-        exists_b[:] = True
+        others.append((np.where(inside, nearest - 1, np.where(low, 1, count - 2)),
+                       np.where(inside, z_low, np.where(low, -z0, z_top))))
+        others.append((np.where(inside, nearest + 1, np.where(low, 2, count - 3)),
+                       np.where(inside, -z_at, np.where(low, -z0 - z1, z_top + z_next))))
 
     weights = weight_table()
-    value_a = clamp(np.where(exists_a, value_a, 1023), 0, 1023)
-    value_b = clamp(np.where(exists_b, value_b, 1023), 0, 1023)
-    weight_a = np.where(exists_a, weights[value_a], 0)
-    weight_b = np.where(exists_b, weights[value_b], 0)
-    delta_a = np.where(exists_a, levels[other_a] - levels[nearest], 0)
-    delta_b = np.where(exists_b, levels[other_b] - levels[nearest], 0)
-    qs = (delta_a * weight_a + delta_b * weight_b + (1 << 11)) >> 12
-    inverse = normalizer_table()[(weight_a + weight_b) >> 7]
+    weight_sum = 0
+    weighted = 0
+    for other, value in others:
+        weight = weights[clamp(value, 0, 1023)]
+        weight_sum = weight_sum + weight
+        weighted = weighted + (levels[other] - levels[nearest]) * weight
+    qs = (weighted + (1 << 11)) >> 12
+    inverse = normalizer_table()[weight_sum >> 7]
     return 8 * levels[nearest] + ((qs * inverse + (1 << 14)) >> 15)
 
 

@@ -2,7 +2,6 @@
 # mimo.py : bit-true model of the 2x2 butterfly equalizer
 # =============================================================================
 import numpy as np
-from numpy.lib.stride_tricks import sliding_window_view
 
 from .beat import MAX_TAPS, POLS, SymBeat
 
@@ -49,21 +48,20 @@ class MimoEq:
         if not order:
             return SymBeat(out_i, out_q, half_beat.lane_valid, half_beat.head_lane)
 
-        # T/2 stream in symbol order after the held history
-        new_i = half_beat.i[:, order, :].reshape(POLS, -1)
-        new_q = half_beat.q[:, order, :].reshape(POLS, -1)
-        stream_i = np.concatenate([self.stream_i, new_i], axis=1)
-        stream_q = np.concatenate([self.stream_q, new_q], axis=1)
+        # T/2 stream in symbol order after the held history, I and Q stacked
+        new = np.stack([half_beat.i[:, order, :], half_beat.q[:, order, :]]).reshape(2, POLS, -1)
+        stream = np.concatenate([np.stack([self.stream_i, self.stream_q]), new], axis=2)
 
         # one window per symbol, its later half last; tap k meets the k-th newest sample
-        window_i = sliding_window_view(stream_i, MAX_TAPS, axis=1)[:, 0::2]
-        window_q = sliding_window_view(stream_q, MAX_TAPS, axis=1)[:, 0::2]
-        tap_re = self.tap_i[..., ::-1]
-        tap_im = self.tap_q[..., ::-1]
-        real = np.einsum("osk,snk->on", tap_re, window_i) - np.einsum("osk,snk->on", tap_im, window_q)
-        imag = np.einsum("osk,snk->on", tap_re, window_q) + np.einsum("osk,snk->on", tap_im, window_i)
-        out_i[:, order] = np.minimum(np.maximum((real + (1 << 11)) >> 12, -OUT_LIMIT - 1), OUT_LIMIT)
-        out_q[:, order] = np.minimum(np.maximum((imag + (1 << 11)) >> 12, -OUT_LIMIT - 1), OUT_LIMIT)
-        self.stream_i = stream_i[:, -HISTORY:]
-        self.stream_q = stream_q[:, -HISTORY:]
+        index = 2 * np.arange(len(order))[:, None] + np.arange(MAX_TAPS)[::-1]
+        tap_i = self.tap_i
+        tap_q = self.tap_q
+        # [real, imag] from [I, Q] samples
+        taps = np.array([[tap_i, -tap_q], [tap_q, tap_i]])
+        total = np.einsum("rcosk,csnk->ron", taps, stream[:, :, index])
+        out = np.minimum(np.maximum((total + (1 << 11)) >> 12, -OUT_LIMIT - 1), OUT_LIMIT)
+        out_i[:, order] = out[0]
+        out_q[:, order] = out[1]
+        self.stream_i = stream[0, :, -HISTORY:]
+        self.stream_q = stream[1, :, -HISTORY:]
         return SymBeat(out_i, out_q, half_beat.lane_valid, half_beat.head_lane)

@@ -4,7 +4,6 @@
 from dataclasses import dataclass, field
 
 import numpy as np
-from numpy.lib.stride_tricks import sliding_window_view
 
 from . import frame
 from .beat import BSEQ_W, FLIP_SYMBOLS, GEN_W, POLS, TRAIN_LEN, SymBeat, Tag
@@ -46,6 +45,8 @@ def training_references():
 
 
 REF_PLAIN, REF_CONJ = training_references()
+# columns in the order [train, plain or conjugate]
+REF_ALL = np.stack([REF_PLAIN[0], REF_CONJ[0], REF_PLAIN[1], REF_CONJ[1]], axis=1)
 
 
 def peak_floor(threshold):
@@ -123,14 +124,10 @@ class History:
         first_window = max(start, TRAIN_LEN)
         if first_window >= end:
             return
-        windows = sliding_window_view(self.q[:, first_window - WINDOW + 1 : end], WINDOW, axis=1)
-        for train in range(POLS):
-            plain = windows @ REF_PLAIN[train]
-            conjugate = windows @ REF_CONJ[train]
-            power_plain = np.round(plain.real) ** 2 + np.round(plain.imag) ** 2
-            power_conj = np.round(conjugate.real) ** 2 + np.round(conjugate.imag) ** 2
-            self.passes[:, train, 0, first_window:end] = power_plain >= floor
-            self.passes[:, train, 1, first_window:end] = power_conj >= floor
+        index = np.arange(first_window - WINDOW + 1, end - WINDOW + 1)[:, None] + np.arange(WINDOW)
+        sums = self.q[:, index] @ REF_ALL
+        power = np.round(sums.real) ** 2 + np.round(sums.imag) ** 2
+        self.passes[..., first_window:end] = np.moveaxis(power >= floor, 1, -1).reshape(POLS, POLS, 2, -1)
 
     def passes_under(self, hypothesis, output, symbol):
         if symbol < TRAIN_LEN or symbol >= self.size:
@@ -460,9 +457,7 @@ class FrameSync:
             self.commit_count += len(order)
 
         rows_before = self._complete_rows()
-        sym_i = np.stack([sym_beat.i[:, lane] for lane in order], axis=1)
-        sym_q = np.stack([sym_beat.q[:, lane] for lane in order], axis=1)
-        self.history.append(sym_i, sym_q, self.floor)
+        self.history.append(sym_beat.i[:, order], sym_beat.q[:, order], self.floor)
         for row in range(rows_before, self._complete_rows()):
             self._lock_checks((row + 1) * self.lanes - 1, controls)
         self._decide_rows(controls)
