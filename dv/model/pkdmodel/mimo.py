@@ -22,10 +22,6 @@ def centre_spike():
     return tap_i, tap_q
 
 
-def round_output(total):
-    return int(max(-OUT_LIMIT - 1, min(OUT_LIMIT, (int(total) + (1 << 11)) >> 12)))
-
-
 # =============================================================================
 # Model
 # =============================================================================
@@ -45,34 +41,27 @@ class MimoEq:
         self.tap_i = np.array(tap_i, dtype=np.int64)
         self.tap_q = np.array(tap_q, dtype=np.int64)
 
-    def output(self, window_i, window_q):
-        """Both outputs of the symbol whose later half is the window's last sample."""
-        # reversed, so index k of the window meets tap k
-        recent_i = window_i[:, ::-1][:, :MAX_TAPS]
-        recent_q = window_q[:, ::-1][:, :MAX_TAPS]
-        result = []
-        for output in range(POLS):
-            real = 0
-            imag = 0
-            for source in range(POLS):
-                tap_re = self.tap_i[output, source]
-                tap_im = self.tap_q[output, source]
-                real += int(np.sum(tap_re * recent_i[source] - tap_im * recent_q[source]))
-                imag += int(np.sum(tap_re * recent_q[source] + tap_im * recent_i[source]))
-            result.append((round_output(real), round_output(imag)))
-        return result
-
     def step(self, half_beat):
         out_i = np.zeros((POLS, self.lanes), dtype=np.int64)
         out_q = np.zeros((POLS, self.lanes), dtype=np.int64)
-        for lane in half_beat.symbol_order():
-            new_i = half_beat.i[:, lane, :]
-            new_q = half_beat.q[:, lane, :]
-            window_i = np.concatenate([self.stream_i, new_i], axis=1)
-            window_q = np.concatenate([self.stream_q, new_q], axis=1)
-            for output, (real, imag) in enumerate(self.output(window_i, window_q)):
-                out_i[output, lane] = real
-                out_q[output, lane] = imag
-            self.stream_i = window_i[:, -HISTORY:]
-            self.stream_q = window_q[:, -HISTORY:]
+        order = half_beat.symbol_order()
+        if not order:
+            return SymBeat(out_i, out_q, half_beat.lane_valid, half_beat.head_lane)
+
+        # T/2 stream in symbol order after the held history, I and Q stacked
+        new = np.stack([half_beat.i[:, order, :], half_beat.q[:, order, :]]).reshape(2, POLS, -1)
+        stream = np.concatenate([np.stack([self.stream_i, self.stream_q]), new], axis=2)
+
+        # one window per symbol, its later half last; tap k meets the k-th newest sample
+        index = 2 * np.arange(len(order))[:, None] + np.arange(MAX_TAPS)[::-1]
+        tap_i = self.tap_i
+        tap_q = self.tap_q
+        # [real, imag] from [I, Q] samples
+        taps = np.array([[tap_i, -tap_q], [tap_q, tap_i]])
+        total = np.einsum("rcosk,csnk->ron", taps, stream[:, :, index])
+        out = np.minimum(np.maximum((total + (1 << 11)) >> 12, -OUT_LIMIT - 1), OUT_LIMIT)
+        out_i[:, order] = out[0]
+        out_q[:, order] = out[1]
+        self.stream_i = stream[0, :, -HISTORY:]
+        self.stream_q = stream[1, :, -HISTORY:]
         return SymBeat(out_i, out_q, half_beat.lane_valid, half_beat.head_lane)

@@ -45,6 +45,8 @@ def training_references():
 
 
 REF_PLAIN, REF_CONJ = training_references()
+# columns in the order [train, plain or conjugate]
+REF_ALL = np.stack([REF_PLAIN[0], REF_CONJ[0], REF_PLAIN[1], REF_CONJ[1]], axis=1)
 
 
 def peak_floor(threshold):
@@ -103,28 +105,29 @@ class History:
             self._grow(end)
         self.a_re[:, start:end] = reduce7(sym_i)
         self.a_im[:, start:end] = reduce7(sym_q)
-        for index in range(start, end):
-            if index == 0:
-                continue
-            re_now = self.a_re[:, index]
-            im_now = self.a_im[:, index]
-            re_old = self.a_re[:, index - 1]
-            im_old = self.a_im[:, index - 1]
+
+        # differential quadrant of each symbol against the one before
+        first = max(start, 1)
+        if first < end:
+            re_now = self.a_re[:, first:end]
+            im_now = self.a_im[:, first:end]
+            re_old = self.a_re[:, first - 1 : end - 1]
+            im_old = self.a_im[:, first - 1 : end - 1]
             d_re = re_now * re_old + im_now * im_old
             d_im = im_now * re_old - re_now * im_old
             u_re = d_re - d_im
             u_im = d_re + d_im
-            self.q[:, index] = np.where(u_re < 0, -1, 1) + 1j * np.where(u_im < 0, -1, 1)
+            self.q[:, first:end] = np.where(u_re < 0, -1, 1) + 1j * np.where(u_im < 0, -1, 1)
         self.size = end
-        for index in range(max(start, TRAIN_LEN), end):
-            window = self.q[:, index - WINDOW + 1 : index + 1]
-            for train in range(POLS):
-                plain = window @ REF_PLAIN[train]
-                conjugate = window @ REF_CONJ[train]
-                power_plain = np.round(plain.real) ** 2 + np.round(plain.imag) ** 2
-                power_conj = np.round(conjugate.real) ** 2 + np.round(conjugate.imag) ** 2
-                self.passes[:, train, 0, index] = power_plain >= floor
-                self.passes[:, train, 1, index] = power_conj >= floor
+
+        # peak tests of every window that ends at a new symbol
+        first_window = max(start, TRAIN_LEN)
+        if first_window >= end:
+            return
+        index = np.arange(first_window - WINDOW + 1, end - WINDOW + 1)[:, None] + np.arange(WINDOW)
+        sums = self.q[:, index] @ REF_ALL
+        power = np.round(sums.real) ** 2 + np.round(sums.imag) ** 2
+        self.passes[..., first_window:end] = np.moveaxis(power >= floor, 1, -1).reshape(POLS, POLS, 2, -1)
 
     def passes_under(self, hypothesis, output, symbol):
         if symbol < TRAIN_LEN or symbol >= self.size:
@@ -454,9 +457,7 @@ class FrameSync:
             self.commit_count += len(order)
 
         rows_before = self._complete_rows()
-        sym_i = np.stack([sym_beat.i[:, lane] for lane in order], axis=1)
-        sym_q = np.stack([sym_beat.q[:, lane] for lane in order], axis=1)
-        self.history.append(sym_i, sym_q, self.floor)
+        self.history.append(sym_beat.i[:, order], sym_beat.q[:, order], self.floor)
         for row in range(rows_before, self._complete_rows()):
             self._lock_checks((row + 1) * self.lanes - 1, controls)
         self._decide_rows(controls)
