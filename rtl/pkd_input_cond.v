@@ -26,7 +26,7 @@ module pkd_input_cond #(
   localparam LOG2_SAMPLES = $clog2(SAMPLES);
   localparam TREE_STAGES = (LOG2_SAMPLES + 1) / 2;
 
-  localparam OUT_STAGE = 4;
+  localparam OUT_STAGE = 5;
   localparam STAT_STAGE = 5 + TREE_STAGES;
   localparam UPDATE_DELAY = STAT_STAGE + 1;
   localparam QUEUE_DEPTH = UPDATE_DELAY;

@@ -28,6 +28,8 @@ module pkd_input_cond_pol #(
   // Widths and constants
   // ==========================================================================
   localparam LOG2_SAMPLES = $clog2(SAMPLES);
+  localparam COPY_SAMPLES = 8;
+  localparam COPIES = (SAMPLES + COPY_SAMPLES - 1) / COPY_SAMPLES;
 
   localparam IN_W = `PKD_IN_W;
   localparam OUT_W = `PKD_SMP_W;
@@ -99,18 +101,65 @@ module pkd_input_cond_pol #(
   // ==========================================================================
   // Estimate snapshots travelling with the beat
   // ==========================================================================
-  reg signed [COEF_APP_W-1:0] coef_1_reg;
+  // The copies that feed the multipliers are kept apart, one for every
+  // COPY_SAMPLES samples, so that no snapshot bit drives the whole beat.
+  (* keep *) reg signed [COEF_APP_W-1:0] coef_1_reg[0:COPIES-1];
   reg [GAIN_APP_W-1:0] gain_i_1_reg;
   reg [GAIN_APP_W-1:0] gain_q_1_reg;
   reg [GAIN_APP_W-1:0] gain_i_2_reg;
   reg [GAIN_APP_W-1:0] gain_q_2_reg;
+  (* keep *) reg [GAIN_APP_W-1:0] gain_i_3_reg[0:COPIES-1];
+  (* keep *) reg [GAIN_APP_W-1:0] gain_q_3_reg[0:COPIES-1];
+
+  integer copy;
 
   always @(posedge clk) begin
-    coef_1_reg   <= coef_app;
     gain_i_1_reg <= gain_i_app;
     gain_q_1_reg <= gain_q_app;
     gain_i_2_reg <= gain_i_1_reg;
     gain_q_2_reg <= gain_q_1_reg;
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin
+      coef_1_reg[copy]   <= coef_app;
+      gain_i_3_reg[copy] <= gain_i_2_reg;
+      gain_q_3_reg[copy] <= gain_q_2_reg;
+    end
+  end
+
+  // ==========================================================================
+  // Shift controls
+  // ==========================================================================
+  // Each shifter of the estimate updates has its own kept copy, so that the
+  // shift bits reach the adders without a wide fan-out. The copies make the
+  // shifts take effect one cycle after the ports change.
+  localparam SHIFT_DC_I_LOSS = 0;
+  localparam SHIFT_DC_I_GAIN = 1;
+  localparam SHIFT_DC_Q_LOSS = 2;
+  localparam SHIFT_DC_Q_GAIN = 3;
+  localparam DC_SHIFTS = 4;
+
+  (* keep *) reg [3:0] dc_shift_reg[0:DC_SHIFTS-1];
+  (* keep *) reg [3:0] iq_shift_reg;
+  (* keep *) reg [3:0] agc_i_shift_reg;
+  (* keep *) reg [3:0] agc_q_shift_reg;
+
+  integer shift_copy;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      for (shift_copy = 0; shift_copy < DC_SHIFTS; shift_copy = shift_copy + 1) begin
+        dc_shift_reg[shift_copy] <= 4'd0;
+      end
+      iq_shift_reg    <= 4'd0;
+      agc_i_shift_reg <= 4'd0;
+      agc_q_shift_reg <= 4'd0;
+    end else begin
+      for (shift_copy = 0; shift_copy < DC_SHIFTS; shift_copy = shift_copy + 1) begin
+        dc_shift_reg[shift_copy] <= dc_shift;
+      end
+      iq_shift_reg    <= iq_shift;
+      agc_i_shift_reg <= agc_shift;
+      agc_q_shift_reg <= agc_shift;
+    end
   end
 
   // ==========================================================================
@@ -140,26 +189,37 @@ module pkd_input_cond_pol #(
         u_q_reg <= u_q_next;
       end
 
-      // Orthogonalization
-      wire signed [LEAK_W-1:0] leak_full = coef_1_reg * u_i_reg;
+      // Leak product
+      wire signed [LEAK_W-1:0] leak_full = coef_1_reg[sample/COPY_SAMPLES] * u_i_reg;
       // The bits below the binary point are rounded away.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [LEAK_W-1:0] leak_round = leak_full + 29'sd8192;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [V_W-1:0] leak = leak_round[LEAK_W-1:14];
-      wire signed [V_W-1:0] u_q_wide = {{(V_W - U_W) {u_q_reg[U_W-1]}}, u_q_reg};
-      wire signed [V_W-1:0] v_q_next = u_q_wide - leak;
+      wire signed [V_W-1:0] leak_next = leak_round[LEAK_W-1:14];
+      reg signed [V_W-1:0] leak_reg;
       reg signed [U_W-1:0] u_i_2_reg;
+      reg signed [U_W-1:0] u_q_2_reg;
+
+      always @(posedge clk) begin
+        leak_reg  <= leak_next;
+        u_i_2_reg <= u_i_reg;
+        u_q_2_reg <= u_q_reg;
+      end
+
+      // Orthogonalization
+      wire signed [V_W-1:0] u_q_wide = {{(V_W - U_W) {u_q_2_reg[U_W-1]}}, u_q_2_reg};
+      wire signed [V_W-1:0] v_q_next = u_q_wide - leak_reg;
+      reg signed [U_W-1:0] u_i_3_reg;
       reg signed [V_W-1:0] v_q_reg;
 
       always @(posedge clk) begin
-        u_i_2_reg <= u_i_reg;
+        u_i_3_reg <= u_i_2_reg;
         v_q_reg   <= v_q_next;
       end
 
       // Scaling
-      wire signed [GAIN_APP_W+U_W:0] scaled_i_full = $signed({1'b0, gain_i_2_reg}) * u_i_2_reg;
-      wire signed [GAIN_APP_W+V_W:0] scaled_q_full = $signed({1'b0, gain_q_2_reg}) * v_q_reg;
+      wire signed [GAIN_APP_W+U_W:0] scaled_i_full = $signed({1'b0, gain_i_3_reg[sample/COPY_SAMPLES]}) * u_i_3_reg;
+      wire signed [GAIN_APP_W+V_W:0] scaled_q_full = $signed({1'b0, gain_q_3_reg[sample/COPY_SAMPLES]}) * v_q_reg;
       // The bits below the binary point are rounded away.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [GAIN_APP_W+U_W:0] scaled_i_round = scaled_i_full + 29'sd16384;
@@ -199,11 +259,13 @@ module pkd_input_cond_pol #(
       end
 
       // Second moments
+      // The products are taken from y ahead of its register, so the moments
+      // reach stage 5 together with y and the update delay stays at D.
       // Bit 19 of each product repeats bit 18 because |y| is at most 511.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [ 2*OUT_W-1:0] power_i_full = y_i_reg * y_i_reg;
-      wire signed [ 2*OUT_W-1:0] power_q_full = y_q_reg * y_q_reg;
-      wire signed [ 2*OUT_W-1:0] cross_full = y_i_reg * y_q_reg;
+      wire signed [ 2*OUT_W-1:0] power_i_full = y_i_next * y_i_next;
+      wire signed [ 2*OUT_W-1:0] power_q_full = y_q_next * y_q_next;
+      wire signed [ 2*OUT_W-1:0] cross_full = y_i_next * y_q_next;
       /* verilator lint_on UNUSEDSIGNAL */
       reg signed  [SQUARE_W-1:0] power_i_reg;
       reg signed  [SQUARE_W-1:0] power_q_reg;
@@ -352,16 +414,16 @@ module pkd_input_cond_pol #(
   // instead rounds differently and can come out one lower.
   wire signed [DC_W-1:0] dc_i_target = {head_raw_i, {(DC_W - RAW_SUM_W) {1'b0}}};
   wire signed [DC_W-1:0] dc_q_target = {head_raw_q, {(DC_W - RAW_SUM_W) {1'b0}}};
-  wire signed [DC_W-1:0] dc_i_gain = dc_i_target >>> dc_shift;
-  wire signed [DC_W-1:0] dc_q_gain = dc_q_target >>> dc_shift;
-  wire signed [DC_W-1:0] dc_i_loss = dc_i_reg >>> dc_shift;
-  wire signed [DC_W-1:0] dc_q_loss = dc_q_reg >>> dc_shift;
+  wire signed [DC_W-1:0] dc_i_gain = dc_i_target >>> dc_shift_reg[SHIFT_DC_I_GAIN];
+  wire signed [DC_W-1:0] dc_q_gain = dc_q_target >>> dc_shift_reg[SHIFT_DC_Q_GAIN];
+  wire signed [DC_W-1:0] dc_i_loss = dc_i_reg >>> dc_shift_reg[SHIFT_DC_I_LOSS];
+  wire signed [DC_W-1:0] dc_q_loss = dc_q_reg >>> dc_shift_reg[SHIFT_DC_Q_LOSS];
   wire signed [DC_W-1:0] dc_i_sum = dc_i_reg - dc_i_loss + dc_i_gain;
   wire signed [DC_W-1:0] dc_q_sum = dc_q_reg - dc_q_loss + dc_q_gain;
 
   // I/Q phase coefficient
   wire signed [COEF_STEP_W-1:0] coef_error = {head_cross, {(9 - LOG2_SAMPLES) {1'b0}}};
-  wire signed [COEF_STEP_W-1:0] coef_step = coef_error >>> iq_shift;
+  wire signed [COEF_STEP_W-1:0] coef_step = coef_error >>> iq_shift_reg;
   wire signed [COEF_SUM_W-1:0] coef_wide = {{(COEF_SUM_W - COEF_W) {coef_reg[COEF_W-1]}}, coef_reg};
   wire signed [COEF_SUM_W-1:0] coef_step_wide = {coef_step[COEF_STEP_W-1], coef_step};
   wire signed [COEF_SUM_W-1:0] coef_sum = coef_wide + coef_step_wide;
@@ -376,8 +438,8 @@ module pkd_input_cond_pol #(
   // AGC gains
   wire signed [GAIN_STEP_W-1:0] gain_i_scaled = {gain_i_error, {(10 - LOG2_SAMPLES) {1'b0}}};
   wire signed [GAIN_STEP_W-1:0] gain_q_scaled = {gain_q_error, {(10 - LOG2_SAMPLES) {1'b0}}};
-  wire signed [GAIN_STEP_W-1:0] gain_i_step = gain_i_scaled >>> agc_shift;
-  wire signed [GAIN_STEP_W-1:0] gain_q_step = gain_q_scaled >>> agc_shift;
+  wire signed [GAIN_STEP_W-1:0] gain_i_step = gain_i_scaled >>> agc_i_shift_reg;
+  wire signed [GAIN_STEP_W-1:0] gain_q_step = gain_q_scaled >>> agc_q_shift_reg;
   wire signed [GAIN_SUM_W-1:0] gain_i_wide = {{(GAIN_SUM_W - GAIN_W) {1'b0}}, gain_i_reg};
   wire signed [GAIN_SUM_W-1:0] gain_q_wide = {{(GAIN_SUM_W - GAIN_W) {1'b0}}, gain_q_reg};
   wire signed [GAIN_SUM_W-1:0] gain_i_step_wide = {gain_i_step[GAIN_STEP_W-1], gain_i_step};

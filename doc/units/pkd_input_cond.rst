@@ -86,7 +86,7 @@ s_agc = cond_agc_shift, the updates are the following.
   and likewise for Q.
 
 The steps are normalized by 2^13, which is close to T² at the default target
-of 91. The shift controls are read in the cycle of the update. The term
+of 91. The shift controls are read one cycle before the update. The term
 N·T² − P is formed when the statistics of beat k are complete, from the value
 that cond_agc_target had D − 2 cycles after beat k entered.
 
@@ -137,5 +137,5 @@ Reset and latency
 ~~~~~~~~~~~~~~~~~
 
 aresetn clears the estimates to the values above, the beat count and the
-statistics queue. m_valid follows s_valid after exactly 4 cycles, and every
+statistics queue. m_valid follows s_valid after exactly 5 cycles, and every
 input beat gives one output beat.

@@ -28,7 +28,7 @@ module pkd_input_cond_chk #(
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam int LATENCY = 4;
+  localparam int LATENCY = 5;
   localparam int VALUES = 4 * LANES * 2;
   localparam logic [9:0] MOST_NEGATIVE = 10'h200;
   localparam logic [26:0] GAIN_ONE = 27'h0800000;

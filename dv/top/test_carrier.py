@@ -22,9 +22,9 @@ LATENCY_SLACK = 200
 
 # Frame sync counts a commit from the beats at its input 3 cycles before
 # commit_pending rises, which is 29 cycles after the COMMIT access. Those beats
-# entered 20 cycles earlier, through conditioning, timing and the equalizer.
+# entered 21 cycles earlier, through conditioning, timing and the equalizer.
 COMMIT_COUNT_DELAY = 29 - 3
-FRONT_LATENCY = 4 + 10 + 6
+FRONT_LATENCY = 5 + 10 + 6
 
 # Fixed polarization rotation, undone by the taps loaded at the centre tap
 ANGLE = 0.5
