@@ -619,7 +619,7 @@ pkd_timing_rec        12        conditioned beat to T/2 beat
 pkd_mimo_eq           8         T/2 beat to symbol beat
 pkd_frame_sync        6         symbol beat to tagged beat
 pkd_freq_rec          8         tagged beat to derotated beat
-pkd_freq_rec          14        derotated beat to its pilot phase
+pkd_freq_rec          21        tagged beat to its pilot phase
 pkd_kalman            24        last pilot of a window to its record
 pkd_em                48        store output to EM phases
 pkd_phase_out         19        EM phases to derotated symbols, rows back to back

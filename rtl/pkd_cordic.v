@@ -24,7 +24,7 @@ module pkd_cordic #(
   localparam ANGLE_FRAC_W = 2;
   localparam W = IN_W + 7;
   localparam ANGLE_W = `PKD_PHASE_W + ANGLE_FRAC_W;
-  localparam STAGES = (ITERATIONS - 1) / 2 + 2;
+  localparam STAGES = ITERATIONS + 1;
   localparam GAIN_W = 16;
 
   localparam [ANGLE_W-1:0] HALF_TURN = {2'b10, {(ANGLE_W - 2) {1'b0}}};
@@ -98,42 +98,33 @@ module pkd_cordic #(
   end
 
   // ==========================================================================
-  // Stages 2 to 8: two iterations each
+  // Stages 2 to 15: one iteration each
   // ==========================================================================
   genvar stage;
   generate
     for (stage = 2; stage < STAGES; stage = stage + 1) begin : g_stage
-      localparam integer FIRST = 2 * stage - 3;
-      localparam integer SECOND = FIRST + 1;
+      localparam integer ITERATION = stage - 1;
 
       wire signed [W-1:0] x_in = x_reg[stage-1];
       wire signed [W-1:0] y_in = y_reg[stage-1];
       wire [ANGLE_W-1:0] z_in = z_reg[stage-1];
 
-      wire signed [W-1:0] x_mid;
-      wire signed [W-1:0] y_mid;
-      wire [ANGLE_W-1:0] z_mid;
-
-      assign x_mid = y_in[W-1] ? x_in - (y_in >>> FIRST) : x_in + (y_in >>> FIRST);
-      assign y_mid = y_in[W-1] ? y_in + (x_in >>> FIRST) : y_in - (x_in >>> FIRST);
-      assign z_mid = y_in[W-1] ? z_in - arctan(FIRST) : z_in + arctan(FIRST);
-
       always @(posedge clk) begin
-        if (y_mid[W-1]) begin
-          x_reg[stage] <= x_mid - (y_mid >>> SECOND);
-          y_reg[stage] <= y_mid + (x_mid >>> SECOND);
-          z_reg[stage] <= z_mid - arctan(SECOND);
+        if (y_in[W-1]) begin
+          x_reg[stage] <= x_in - (y_in >>> ITERATION);
+          y_reg[stage] <= y_in + (x_in >>> ITERATION);
+          z_reg[stage] <= z_in - arctan(ITERATION);
         end else begin
-          x_reg[stage] <= x_mid + (y_mid >>> SECOND);
-          y_reg[stage] <= y_mid - (x_mid >>> SECOND);
-          z_reg[stage] <= z_mid + arctan(SECOND);
+          x_reg[stage] <= x_in + (y_in >>> ITERATION);
+          y_reg[stage] <= y_in - (x_in >>> ITERATION);
+          z_reg[stage] <= z_in + arctan(ITERATION);
         end
       end
     end
   endgenerate
 
   // ==========================================================================
-  // Stage 9: angle rounding and gain correction
+  // Stage 16: angle rounding and gain correction
   // ==========================================================================
   // The fraction bits of the angle, the guard bits and the sign of x (never
   // set) are dropped here, and the low product bits are rounded away.

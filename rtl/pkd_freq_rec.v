@@ -38,7 +38,7 @@ module pkd_freq_rec #(
   localparam ROTATE_SHIFT = 15;
   localparam PRODUCT_W = SYM_W + 1;
   localparam BEAT_DELAY = 7;
-  localparam CORDIC_LATENCY = 9;
+  localparam CORDIC_LATENCY = 16;
   localparam PILOT_INFO_W = PHASE_W + `PKD_BSEQ_W + 1 + 1 + `PKD_GEN_W;
 
   function [COUNT_W-1:0] count_lanes;
@@ -314,7 +314,7 @@ module pkd_freq_rec #(
   assign m_tag   = tag_delay_reg[BEAT_DELAY];
 
   // ==========================================================================
-  // Stages 4 to 13: pilot angles
+  // Stages 4 to 20: pilot angles
   // ==========================================================================
   wire [PHASE_W-1:0] cordic_phase[0:`PKD_POLS-1];
   wire               cordic_valid[0:`PKD_POLS-1];

@@ -82,7 +82,6 @@ for smaller inputs because the input itself is quantized.
 Pipeline
 ~~~~~~~~
 
-Stage 1 holds the fold and iteration 0. Stages 2 to 8 hold two iterations
-each (1 and 2 up to 13 and 14). Stage 9 rounds the angle and forms the
-magnitude. An input presented with in_valid in cycle t appears with out_valid
-in cycle t + 9.
+Stage 1 holds the fold and iteration 0. Stages 2 to 15 hold one iteration
+each (1 up to 14). Stage 16 rounds the angle and forms the magnitude. An input
+presented with in_valid in cycle t appears with out_valid in cycle t + 16.

@@ -74,4 +74,4 @@ Latency
 
 A beat presented at s_valid in cycle t appears at m_valid, derotated and with
 its tag, in cycle t + 7. Its pilot phases appear with pilot_valid in cycle
-t + 13. The valid pipeline is reset by aresetn and the data path is not.
+t + 20. The valid pipeline is reset by aresetn and the data path is not.

@@ -21,7 +21,7 @@ module pkd_freq_rec_chk (
   // Local state
   // ==========================================================================
   localparam BEAT_LATENCY = 7;
-  localparam PILOT_LATENCY = 13;
+  localparam PILOT_LATENCY = 20;
 
   reg [4:0] settled_reg;
   always @(posedge clk) begin
@@ -56,7 +56,7 @@ module pkd_freq_rec_chk (
   // ==========================================================================
   // Pilot path
   // ==========================================================================
-  // The pilot checks look 13 cycles back at a handful of bits, which costs
+  // The pilot checks look 20 cycles back at a handful of bits, which costs
   // little in simulation.
   /* verilator lint_off TICKCOUNT */
   a_pilot_latency :
