@@ -500,7 +500,9 @@ module pkd_sync_ctrl #(
   reg final_valid_reg;
   reg [SQUARE_W-1:0] corr_energy_reg[0:`PKD_POLS-1];
   reg [TOTAL_W-1:0] total_energy_reg[0:`PKD_POLS-1];
-  reg [15:0] threshold_reg;
+  // One kept copy of the threshold for each polarization's product, apart
+  // from the correlator's own copy, to keep the fan-out of each bit small.
+  (* keep *) reg [15:0] threshold_reg[0:`PKD_POLS-1];
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -510,8 +512,12 @@ module pkd_sync_ctrl #(
     end
   end
 
+  integer threshold_copy;
+
   always @(posedge clk) begin
-    threshold_reg <= sync_threshold;
+    for (threshold_copy = 0; threshold_copy < `PKD_POLS; threshold_copy = threshold_copy + 1) begin
+      threshold_reg[threshold_copy] <= sync_threshold;
+    end
   end
 
   generate
@@ -543,7 +549,7 @@ module pkd_sync_ctrl #(
       wire [TOTAL_W-1:0] total = total_energy_reg[pol];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [15:0] reduced = total[NORM_SHIFT+:16];
-      wire [31:0] bound = threshold_reg * reduced;
+      wire [31:0] bound = threshold_reg[pol] * reduced;
       always @(posedge clk) begin
         verdict_pass_reg[pol] <= (scaled_corr >= {3'b000, bound});
       end

@@ -170,57 +170,85 @@ module pkd_sync_tag #(
   // ==========================================================================
   // Settings of the current and the next epoch
   // ==========================================================================
+  // The values are formed from both banks a cycle early and picked by the
+  // registered epoch_next, so the flip decision reaches only a multiplexer
+  // and not the product and sums behind it. Each pick has its own kept copy
+  // of the select.
+  localparam BANKS = 2;
+  localparam INDEX_W = 6;
+  localparam TRAIN_STARTS = 4;
+
   reg epoch_reg;
   wire epoch_next;
 
-  // Frame sync reads only P and M from the banks.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`PKD_CFG_W-1:0] bank_current = epoch_next ? cfg_bank1 : cfg_bank0;
-  wire [`PKD_CFG_W-1:0] bank_other = epoch_next ? cfg_bank0 : cfg_bank1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [P_W-1:0] spacing_next = bank_current[`PKD_CFG_P];
-  wire [M_W-1:0] blocks_next = bank_current[`PKD_CFG_M];
+  (* keep *) reg select_spacing_reg;
+  (* keep *) reg select_block_reg;
+  (* keep *) reg select_train_reg;
+  (* keep *) reg select_length_reg;
 
-  reg [P_W-1:0] spacing_reg;
-  reg [P_W-1:0] spacing_other_reg;
-  reg [M_W-1:0] last_block_reg;
-  reg [2:0] train_blocks_reg;
-  reg [5:0] train_index_reg[0:3];
-  reg [15:0] length_reg;
+  always @(posedge clk) begin
+    select_spacing_reg <= epoch_next;
+    select_block_reg   <= epoch_next;
+    select_train_reg   <= epoch_next;
+    select_length_reg  <= epoch_next;
+  end
+
+  reg [P_W-1:0] spacing_bank_reg[0:BANKS-1];
+  reg [M_W-1:0] last_block_bank_reg[0:BANKS-1];
+  reg [2:0] train_blocks_bank_reg[0:BANKS-1];
+  reg [TRAIN_STARTS*INDEX_W-1:0] train_index_bank_reg[0:BANKS-1];
+  reg [15:0] length_bank_reg[0:BANKS-1];
+
+  genvar bank;
+
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      // Frame sync reads only P and M from the banks.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`PKD_CFG_W-1:0] settings = (bank == 0) ? cfg_bank0 : cfg_bank1;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [P_W-1:0] spacing_next = settings[`PKD_CFG_P];
+      wire [M_W-1:0] blocks_next = settings[`PKD_CFG_M];
+
+      // Blocks whose start lies in the training: ceil(64 / P).
+      wire [2:0] train_blocks_next = (spacing_next >= 9'd64) ? 3'd1 :
+                                     (spacing_next >= 9'd32) ? 3'd2 :
+                                     (spacing_next >= 9'd22) ? 3'd3 : 3'd4;
+      // L is at most 32,768 in every accepted set, so 16 bits hold it.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [LENGTH_W-1:0] length_product = spacing_next * blocks_next;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [5:0] spacing_twice = {spacing_next[4:0], 1'b0};
+      wire [5:0] spacing_thrice = {spacing_next[4:0], 1'b0} + spacing_next[5:0];
+
+      always @(posedge clk) begin
+        spacing_bank_reg[bank]      <= spacing_next;
+        last_block_bank_reg[bank]   <= blocks_next - 1'b1;
+        train_blocks_bank_reg[bank] <= train_blocks_next;
+        train_index_bank_reg[bank]  <= {spacing_thrice, spacing_twice, spacing_next[5:0], {INDEX_W{1'b0}}};
+        length_bank_reg[bank]       <= length_product[15:0];
+      end
+    end
+  endgenerate
+
+  wire [P_W-1:0] spacing_current = spacing_bank_reg[select_spacing_reg];
+  wire [P_W-1:0] spacing_other = spacing_bank_reg[~select_spacing_reg];
+  wire [M_W-1:0] last_block_current = last_block_bank_reg[select_block_reg];
+  wire [2:0] train_blocks = train_blocks_bank_reg[select_train_reg];
+  wire [TRAIN_STARTS*INDEX_W-1:0] train_index = train_index_bank_reg[select_train_reg];
+  wire [15:0] length_current = length_bank_reg[select_length_reg];
+
   reg [SYM_COUNT_W-1:0] first_pilot_reg;
   reg [SYM_COUNT_W-1:0] cutoff_reg;
   reg [SYM_COUNT_W-1:0] lock_reg;
 
-  // Blocks whose start lies in the training: ceil(64 / P).
-  wire [2:0] train_blocks_next = (spacing_next >= 9'd64) ? 3'd1 :
-                                 (spacing_next >= 9'd32) ? 3'd2 :
-                                 (spacing_next >= 9'd22) ? 3'd3 : 3'd4;
-  // L is at most 32,768 in every accepted set, so 16 bits hold it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LENGTH_W-1:0] length_product = spacing_next * blocks_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [5:0] spacing_twice = {spacing_next[4:0], 1'b0};
-  wire [5:0] spacing_thrice = {spacing_next[4:0], 1'b0} + spacing_next[5:0];
-
-  always @(posedge clk) begin
-    spacing_reg        <= spacing_next;
-    spacing_other_reg  <= bank_other[`PKD_CFG_P];
-    last_block_reg     <= blocks_next - 1'b1;
-    train_blocks_reg   <= train_blocks_next;
-    train_index_reg[0] <= 6'd0;
-    train_index_reg[1] <= spacing_next[5:0];
-    train_index_reg[2] <= spacing_twice;
-    train_index_reg[3] <= spacing_thrice;
-    length_reg         <= length_product[15:0];
-  end
-
   // Offsets from a hunt peak to its first pilot, the confirmation cutoff and
   // the lock start.
-  wire [P_W+1:0] first_pilot_span = (train_blocks_reg == 3'd1) ? {2'b00, spacing_reg} :
-                                    (train_blocks_reg == 3'd2) ? {1'b0, spacing_reg, 1'b0} :
-                                    (train_blocks_reg == 3'd3) ? {1'b0, spacing_reg, 1'b0} + {2'b00, spacing_reg} :
-                                    {spacing_reg, 2'b00};
-  wire [SYM_COUNT_W-1:0] length_wide = {{(SYM_COUNT_W - 16) {1'b0}}, length_reg};
+  wire [P_W+1:0] first_pilot_span = (train_blocks == 3'd1) ? {2'b00, spacing_current} :
+                                    (train_blocks == 3'd2) ? {1'b0, spacing_current, 1'b0} :
+                                    (train_blocks == 3'd3) ? {1'b0, spacing_current, 1'b0} + {2'b00, spacing_current} :
+                                    {spacing_current, 2'b00};
+  wire [SYM_COUNT_W-1:0] length_wide = {{(SYM_COUNT_W - 16) {1'b0}}, length_current};
 
   always @(posedge clk) begin
     first_pilot_reg <= {{(SYM_COUNT_W - P_W - 2) {1'b0}}, first_pilot_span} - PEAK_DISTANCE;
@@ -228,7 +256,7 @@ module pkd_sync_tag #(
     lock_reg        <= length_wide - PEAK_DISTANCE;
   end
 
-  assign pilot_spacing      = spacing_reg;
+  assign pilot_spacing      = spacing_current;
   assign first_pilot_offset = first_pilot_reg;
   assign cutoff_offset      = cutoff_reg;
   assign lock_offset        = lock_reg;
@@ -251,20 +279,31 @@ module pkd_sync_tag #(
   reg [SYM_COUNT_W-1:0] next_symbol_reg;
 
   wire locked = (sync_state == STATE_LOCK);
-  wire [P_W-1:0] spacing = spacing_reg;
+  wire [P_W-1:0] spacing = spacing_current;
   wire [OFS_W-1:0] spacing_wide = {1'b0, spacing};
 
   // Lock start beat
-  wire [SYM_COUNT_W-1:0] arm_distance = arm_symbol_reg - symbol_4_reg;
-  wire arm_in_beat = (arm_distance < {{(SYM_COUNT_W - COUNT_W) {1'b0}}, count_4_reg});
-  wire start = valid_4_reg & armed_reg & locked & arm_in_beat;
-  wire [OFS_W-1:0] arm_lanes = {{(OFS_W - POS_W) {1'b0}}, arm_distance[POS_W-1:0]};
+  // The distance from the beat to the lock start is formed a stage early,
+  // from the symbol index of stage 3 and the arm symbol that stage 4 will
+  // hold, to keep the subtract off the tracker's one-cycle loop.
+  wire [SYM_COUNT_W-1:0] arm_symbol_next = arm_valid ? arm_symbol : arm_symbol_reg;
+  wire [SYM_COUNT_W-1:0] arm_distance_next = arm_symbol_next - symbol_3_reg;
+  reg [POS_W-1:0] arm_lane_reg;
+  reg arm_in_beat_reg;
+
+  always @(posedge clk) begin
+    arm_lane_reg     <= arm_distance_next[POS_W-1:0];
+    arm_in_beat_reg  <= (arm_distance_next < {{(SYM_COUNT_W - COUNT_W) {1'b0}}, count_3_reg});
+  end
+
+  wire start = valid_4_reg & armed_reg & locked & arm_in_beat_reg;
+  wire [OFS_W-1:0] arm_lanes = {{(OFS_W - POS_W) {1'b0}}, arm_lane_reg};
   wire arm_at_head = (arm_lanes == {OFS_W{1'b0}});
   wire active = valid_4_reg & ((sync_reg & locked) | start);
 
   // Head lane state
   wire [OFS_W-1:0] offset_now = start ? (arm_at_head ? {OFS_W{1'b0}} : spacing_wide - arm_lanes) : offset_reg;
-  wire [M_W-1:0] block_now = start ? (arm_at_head ? {M_W{1'b0}} : last_block_reg) : block_reg;
+  wire [M_W-1:0] block_now = start ? (arm_at_head ? {M_W{1'b0}} : last_block_current) : block_reg;
   wire [BSEQ_W-1:0] sequence_now = start ? (arm_at_head ? {BSEQ_W{1'b0}} : BLOCK_BEFORE) : sequence_reg;
   wire [TPOS_W-1:0] train_pos_now = start ? TRAIN_END : train_pos_reg;
 
@@ -273,12 +312,12 @@ module pkd_sync_tag #(
   wire offset_zero = (offset_now == {OFS_W{1'b0}});
   wire grid = offset_zero | (beat_end > spacing_wide);
   wire [OFS_W-1:0] grid_index = offset_zero ? {OFS_W{1'b0}} : spacing_wide - offset_now;
-  wire last_block = (block_now == last_block_reg);
+  wire last_block = (block_now == last_block_current);
   wire [M_W-1:0] block_after = last_block ? {M_W{1'b0}} : block_now + 1'b1;
   wire [M_W-1:0] grid_block = offset_zero ? block_now : block_after;
   wire [BSEQ_W-1:0] grid_sequence = offset_zero ? sequence_now : sequence_now + 1'b1;
   wire superframe = grid & (grid_block == {M_W{1'b0}});
-  wire grid_training = (grid_block < {{(M_W - 3) {1'b0}}, train_blocks_reg});
+  wire grid_training = (grid_block < {{(M_W - 3) {1'b0}}, train_blocks});
   wire [POS_W-1:0] grid_lane = head_4_reg + grid_index[POS_W-1:0];
 
   // Epoch flip
@@ -292,10 +331,10 @@ module pkd_sync_tag #(
   // A whole block passes after the grid point only when P is 16 and the grid
   // point is the head lane, so one compare catches it.
   wire [OFS_W-1:0] relative = {{(OFS_W - COUNT_W) {1'b0}}, count_4_reg} - grid_index;
-  wire [OFS_W-1:0] relative_limit = flip_locked ? {1'b0, spacing_other_reg} : spacing_wide;
+  wire [OFS_W-1:0] relative_limit = flip_locked ? {1'b0, spacing_other} : spacing_wide;
   wire relative_wrap = (relative == relative_limit);
   wire end_wrap = (beat_end == spacing_wide);
-  wire [M_W-1:0] grid_block_after = (grid_block == last_block_reg) ? {M_W{1'b0}} : grid_block + 1'b1;
+  wire [M_W-1:0] grid_block_after = (grid_block == last_block_current) ? {M_W{1'b0}} : grid_block + 1'b1;
 
   reg [OFS_W-1:0] offset_next;
   reg [M_W-1:0] block_next;
@@ -376,9 +415,7 @@ module pkd_sync_tag #(
   end
 
   always @(posedge clk) begin
-    if (arm_valid) begin
-      arm_symbol_reg <= arm_symbol;
-    end
+    arm_symbol_reg <= arm_symbol_next;
   end
 
   // ==========================================================================
@@ -437,7 +474,7 @@ module pkd_sync_tag #(
     grid_training_5_reg <= grid_training;
     grid_lane_5_reg <= grid_lane;
     grid_index_5_reg <= grid_index[POS_W-1:0];
-    train_index_5_reg <= train_index_reg[grid_block[1:0]];
+    train_index_5_reg <= train_index[grid_block[1:0]*INDEX_W+:INDEX_W];
     pilot_x_5_reg <= pilot_code(lfsr_x_reg);
     pilot_y_5_reg <= pilot_code(lfsr_y_reg);
     offset_5_reg <= offset_now[7:0];
