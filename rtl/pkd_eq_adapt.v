@@ -118,15 +118,6 @@ module pkd_eq_adapt #(
   reg                  taps_load_reg;
   reg                  taps_load_next;
 
-  function [TAP_CPX_W-1:0] bank_tap;
-    input [TAPS_BUS_W-1:0] bank;
-    input integer filter;
-    input integer index;
-    begin
-      bank_tap = bank[(filter*TAPS+index)*TAP_CPX_W+:TAP_CPX_W];
-    end
-  endfunction
-
   localparam [TAPS_BUS_W-1:0] BANK_RESET =
       ({{(TAPS_BUS_W - TAP_CPX_W) {1'b0}}, TAP_ONE} << ((FILTER_XX * TAPS + CENTRE) * TAP_CPX_W)) |
       ({{(TAPS_BUS_W - TAP_CPX_W) {1'b0}}, TAP_ONE} << ((FILTER_YY * TAPS + CENTRE) * TAP_CPX_W));
@@ -159,23 +150,40 @@ module pkd_eq_adapt #(
   // --------------------------------------------------------------------------
   // Row shift
   // --------------------------------------------------------------------------
-  // New tap k of the second row is old tap k + 2n.
+  // New tap k of the second row is old tap k + 2n. Each row is read from a
+  // copy with SHIFT_PAD zero taps below it and zeros above, so that a source
+  // outside the row reads zero and every index stays inside the copy.
+  localparam SHIFT_PAD = 16;
+  localparam PADDED_TAPS = 64;
+  localparam PADDED_W = PADDED_TAPS * TAP_CPX_W;
+  localparam PADDED_INDEX_W = 6;
+
+  wire [PADDED_W-1:0] padded_yx = {
+    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
+    bank_reg[FILTER_YX*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
+    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
+  };
+  wire [PADDED_W-1:0] padded_yy = {
+    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
+    bank_reg[FILTER_YY*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
+    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
+  };
+  wire [PADDED_INDEX_W-1:0] shift_offset = {
+    {(PADDED_INDEX_W - 5) {req_shift_symbols_reg[3]}}, req_shift_symbols_reg, 1'b0
+  };
+
   reg [ROW_W-1:0] shifted_row;
+  reg [PADDED_INDEX_W-1:0] shift_source;
 
   integer shift_index;
-  integer shift_source;
 
   always @* begin
     for (shift_index = 0; shift_index < TAPS; shift_index = shift_index + 1) begin
-      shift_source = shift_index + 2 * $signed(req_shift_symbols_reg);
-      if (shift_source >= 0 && shift_source < TAPS) begin
-        shifted_row[shift_index*TAP_CPX_W+:TAP_CPX_W] = bank_tap(bank_reg, FILTER_YX, shift_source);
-        shifted_row[(TAPS+shift_index)*TAP_CPX_W+:TAP_CPX_W] =
-            bank_tap(bank_reg, FILTER_YY, shift_source);
-      end else begin
-        shifted_row[shift_index*TAP_CPX_W+:TAP_CPX_W] = {TAP_CPX_W{1'b0}};
-        shifted_row[(TAPS+shift_index)*TAP_CPX_W+:TAP_CPX_W] = {TAP_CPX_W{1'b0}};
-      end
+      shift_source = shift_index[PADDED_INDEX_W-1:0] + SHIFT_PAD[PADDED_INDEX_W-1:0] + shift_offset;
+      shifted_row[shift_index*TAP_CPX_W+:TAP_CPX_W] =
+          padded_yx[shift_source*TAP_CPX_W+:TAP_CPX_W];
+      shifted_row[(TAPS+shift_index)*TAP_CPX_W+:TAP_CPX_W] =
+          padded_yy[shift_source*TAP_CPX_W+:TAP_CPX_W];
     end
   end
 
@@ -335,29 +343,38 @@ module pkd_eq_adapt #(
   // --------------------------------------------------------------------------
   reg [ROW_W-1:0] mirror_row_reg;
 
+  wire [PADDED_W-1:0] padded_xx = {
+    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
+    bank_reg[FILTER_XX*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
+    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
+  };
+  wire [PADDED_W-1:0] padded_xy = {
+    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
+    bank_reg[FILTER_XY*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
+    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
+  };
+  wire [PADDED_INDEX_W-1:0] mirror_base = {1'b0, centroid_reg, 1'b0} + SHIFT_PAD[PADDED_INDEX_W-1:0];
+
   integer mirror_index;
-  integer mirror_source;
+  reg [PADDED_INDEX_W-1:0] mirror_source;
   reg [TAP_CPX_W-1:0] mirror_xx;
   reg [TAP_CPX_W-1:0] mirror_xy;
   reg [ROW_W-1:0] mirror_row_next;
 
+  // Sources outside the first row read zero taps from the padding, and a
+  // zero tap mirrors to zero.
   always @* begin
-    mirror_row_next = {ROW_W{1'b0}};
     for (mirror_index = 0; mirror_index < TAPS; mirror_index = mirror_index + 1) begin
-      mirror_source = 2 * centroid_reg - mirror_index;
-      mirror_xx = {TAP_CPX_W{1'b0}};
-      mirror_xy = {TAP_CPX_W{1'b0}};
-      if (mirror_source >= 0 && mirror_source < TAPS) begin
-        mirror_xx = bank_tap(bank_reg, FILTER_XX, mirror_source);
-        mirror_xy = bank_tap(bank_reg, FILTER_XY, mirror_source);
-        // hyx = -conj(hxy), hyy = conj(hxx)
-        mirror_row_next[mirror_index*TAP_CPX_W+:TAP_CPX_W] = {
-          mirror_xy[TAP_CPX_W-1:TAP_W], negate_sat(mirror_xy[TAP_W-1:0])
-        };
-        mirror_row_next[(TAPS+mirror_index)*TAP_CPX_W+:TAP_CPX_W] = {
-          negate_sat(mirror_xx[TAP_CPX_W-1:TAP_W]), mirror_xx[TAP_W-1:0]
-        };
-      end
+      mirror_source = mirror_base - mirror_index[PADDED_INDEX_W-1:0];
+      mirror_xx = padded_xx[mirror_source*TAP_CPX_W+:TAP_CPX_W];
+      mirror_xy = padded_xy[mirror_source*TAP_CPX_W+:TAP_CPX_W];
+      // hyx = -conj(hxy), hyy = conj(hxx)
+      mirror_row_next[mirror_index*TAP_CPX_W+:TAP_CPX_W] = {
+        mirror_xy[TAP_CPX_W-1:TAP_W], negate_sat(mirror_xy[TAP_W-1:0])
+      };
+      mirror_row_next[(TAPS+mirror_index)*TAP_CPX_W+:TAP_CPX_W] = {
+        negate_sat(mirror_xx[TAP_CPX_W-1:TAP_W]), mirror_xx[TAP_W-1:0]
+      };
     end
   end
 
@@ -426,11 +443,15 @@ module pkd_eq_adapt #(
   wire [          5:0] read_tap = {tap_addr[ADDR_OUTPUT], tap_addr[ADDR_INPUT]} * TAPS[5:0] +
       {2'b00, tap_addr[ADDR_TAP_MSB:0]};
 
+  // The bank is read through a copy of 64 taps, so the six-bit index never
+  // passes its end. read_valid keeps the index below 60 in any case.
+  wire [PADDED_W-1:0] read_bank = {{(PADDED_W - TAPS_BUS_W) {1'b0}}, bank_reg};
+
   always @(posedge clk) begin
     if (!aresetn) begin
       tap_rdata_reg <= {TAP_CPX_W{1'b0}};
     end else if (read_valid) begin
-      tap_rdata_reg <= bank_reg[read_tap*TAP_CPX_W+:TAP_CPX_W];
+      tap_rdata_reg <= read_bank[read_tap*TAP_CPX_W+:TAP_CPX_W];
     end else begin
       tap_rdata_reg <= {TAP_CPX_W{1'b0}};
     end
