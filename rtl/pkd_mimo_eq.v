@@ -49,7 +49,7 @@ module pkd_mimo_eq #(
   localparam PROD_W = ACC_W;
   localparam TERMS = 2 * TAPS;
   localparam ROUND_SHIFT = 12;
-  localparam PIPE_DEPTH = 6;
+  localparam PIPE_DEPTH = 7;
 
   localparam signed [SYM_W-1:0] SYM_MAX = {1'b0, {(SYM_W - 1) {1'b1}}};
   localparam signed [SYM_W-1:0] SYM_MIN = {1'b1, {(SYM_W - 1) {1'b0}}};
@@ -64,13 +64,20 @@ module pkd_mimo_eq #(
   // --------------------------------------------------------------------------
   // Tap copy
   // --------------------------------------------------------------------------
+  // The products run a stage behind the window registers, so they read the
+  // copy one cycle late to keep the tap set that the beat arrived with.
   reg [TAPS_BUS_W-1:0] tap_copy_reg;
+  reg [TAPS_BUS_W-1:0] tap_apply_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      tap_copy_reg <= TAPS_RESET;
-    end else if (taps_load) begin
-      tap_copy_reg <= taps;
+      tap_copy_reg  <= TAPS_RESET;
+      tap_apply_reg <= TAPS_RESET;
+    end else begin
+      if (taps_load) begin
+        tap_copy_reg <= taps;
+      end
+      tap_apply_reg <= tap_copy_reg;
     end
   end
 
@@ -158,7 +165,10 @@ module pkd_mimo_eq #(
   reg [LANES*SPAN-1:0] use_current_next;
   reg [LANES*SPAN-1:0] use_current_reg;
   reg [LANES*SPAN*HIST_INDEX_W-1:0] hist_index_next;
+  // Not read when the history holds one entry.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [LANES*SPAN*HIST_INDEX_W-1:0] hist_index_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   integer select_lane;
   integer select_back;
@@ -186,7 +196,7 @@ module pkd_mimo_eq #(
   end
 
   // --------------------------------------------------------------------------
-  // Stages 2 and 3: complex products
+  // Stages 3 and 4: complex products
   // --------------------------------------------------------------------------
   // Product term index is in_pol * TAPS + tap.
   wire signed [PROD_W-1:0] product_re[0:LANES-1][0:1][0:TERMS-1];
@@ -198,13 +208,32 @@ module pkd_mimo_eq #(
       for (back = 0; back < SPAN; back = back + 1) begin : g_window_back
         localparam SOURCE_LANE = (lane - back + LANES * SPAN) % LANES;
         localparam SELECT = lane * SPAN + back;
-        wire [HIST_INDEX_W-1:0] hist_index = hist_index_reg[SELECT*HIST_INDEX_W+:HIST_INDEX_W];
+        wire [SYMBOL_W-1:0] older;
 
-        assign window[back] = use_current_reg[SELECT] ? current_symbol[SOURCE_LANE] :
-            history[hist_index][SOURCE_LANE];
+        // With one history entry the index bit is set only where the current
+        // beat is used, so the entry is read without it.
+        if (HIST_DEPTH == 1) begin : g_one_deep
+          assign older = history[0][SOURCE_LANE];
+        end else begin : g_deep
+          wire [HIST_INDEX_W-1:0] hist_index = hist_index_reg[SELECT*HIST_INDEX_W+:HIST_INDEX_W];
+          assign older = history[hist_index][SOURCE_LANE];
+        end
+
+        assign window[back] = use_current_reg[SELECT] ? current_symbol[SOURCE_LANE] : older;
       end
 
       for (out_pol = 0; out_pol < 2; out_pol = out_pol + 1) begin : g_out
+        // Stage 2: window, one kept copy for each output
+        (* keep *) reg [SYMBOL_W-1:0] window_reg[0:SPAN-1];
+
+        integer window_back;
+
+        always @(posedge clk) begin
+          for (window_back = 0; window_back < SPAN; window_back = window_back + 1) begin
+            window_reg[window_back] <= window[window_back];
+          end
+        end
+
         for (in_pol = 0; in_pol < 2; in_pol = in_pol + 1) begin : g_in
           for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
             // Tap k meets half 1 - k%2 of symbol s - k/2.
@@ -213,8 +242,8 @@ module pkd_mimo_eq #(
             localparam SAMPLE_OFS = in_pol * PAIR_W + HALF * SMP_CPX_W;
             localparam TAP_OFS = ((out_pol * 2 + in_pol) * TAPS + tap) * TAP_CPX_W;
 
-            wire [SMP_CPX_W-1:0] sample = window[BACK][SAMPLE_OFS+:SMP_CPX_W];
-            wire [TAP_CPX_W-1:0] coeff = tap_copy_reg[TAP_OFS+:TAP_CPX_W];
+            wire [SMP_CPX_W-1:0] sample = window_reg[BACK][SAMPLE_OFS+:SMP_CPX_W];
+            wire [TAP_CPX_W-1:0] coeff = tap_apply_reg[TAP_OFS+:TAP_CPX_W];
 
             pkd_cmul #(
                 .A_W  (TAP_W),
@@ -271,7 +300,7 @@ module pkd_mimo_eq #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
-  // Stages 4 to 6: sums, rounding and saturation
+  // Stages 5 to 7: sums, rounding and saturation
   // --------------------------------------------------------------------------
   localparam LEVEL1 = TERMS / 2;
   localparam LEVEL2 = (LEVEL1 + 1) / 2;

@@ -145,7 +145,8 @@ loses is dropped, not held.
 Latency
 ~~~~~~~
 
-A beat whose s_valid is in cycle t appears at m_valid in cycle t + 6. The first
-cycle registers the beat and the lane selects, the next two form the complex
+A beat whose s_valid is in cycle t appears at m_valid in cycle t + 7. The first
+cycle registers the beat and the lane selects, the second registers the
+window of symbols that each lane's filter reads, the next two form the complex
 products in pkd_cmul, two more sum 30 products down to two, and the last adds
 the pair, rounds and saturates.

@@ -20,7 +20,7 @@ module pkd_mimo_eq_chk #(
   // ==========================================================================
   // Constants
   // ==========================================================================
-  localparam int LATENCY = 6;
+  localparam int LATENCY = 7;
   localparam int LANE_BITS = $clog2(LANES);
   localparam logic [15:0] LANE_MASK = 16'((32'd1 << LANES) - 1);
 

@@ -22,9 +22,9 @@ LATENCY_SLACK = 200
 
 # Frame sync counts a commit from the beats at its input 3 cycles before
 # commit_pending rises, which is 29 cycles after the COMMIT access. Those beats
-# entered 21 cycles earlier, through conditioning, timing and the equalizer.
+# entered 22 cycles earlier, through conditioning, timing and the equalizer.
 COMMIT_COUNT_DELAY = 29 - 3
-FRONT_LATENCY = 5 + 10 + 6
+FRONT_LATENCY = 5 + 10 + 7
 
 # Fixed polarization rotation, undone by the taps loaded at the centre tap
 ANGLE = 0.5
@@ -239,7 +239,7 @@ class CarrierTest(TrafficTest):
         self.env.scoreboard.markers.append(Marker("commit", self.beats_before(first_counted), record))
         return box[0], record
 
-    async def live_n0(self, value, pilot_delay=45):
+    async def live_n0(self, value, pilot_delay=54):
         """Write N0_DEFAULT during traffic, taken by pilots of beats from the write on."""
         box = []
         watcher = cocotb.start_soon(

@@ -20,7 +20,7 @@ from pkdmodel.eq_adapt import TapBank, window_mask  # noqa: E402
 from pkdmodel.mimo import MimoEq  # noqa: E402
 
 CLOCK_NS = 3.0
-OUTPUT_DELAY = 6
+OUTPUT_DELAY = 7
 RESET_CYCLES = 5
 MAX_REPORTED = 10
 
