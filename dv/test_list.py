@@ -38,22 +38,31 @@ BENCHES = [
         "module": TOP_MODULES,
         "params": {"LANES": 4},
     },
-]
-
-# The whole instance at LANES = 16, run by make test-full outside CI because
-# its model build alone takes about half an hour.
-FULL_BENCHES = [
+    # The product build, without coverage counters to keep the longest build
+    # of the list short
     {
         "name": "top_lanes16",
         "top": "pkd_rx",
         "filelists": ["dv/sim_rx.f"],
-        "module": "test_regs,test_carrier",
+        "module": "test_regs,test_resets,test_carrier,test_product",
         "params": {"LANES": 16},
-        "testcases": ["RegisterResetValues", "EndToEnd64Qam"],
+        "testcases": [
+            "RegisterResetValues",
+            "FourteenSymbolBeatsMinus100ppm",
+            "SixteenSymbolBeatsPlus100ppm",
+            "PilotEdgesLaneZero",
+            "PilotEdgesLaneFifteen",
+            "EndToEnd64Qam",
+            "FecReadyDropMidSuperframe",
+            "DatapathResetMidTraffic",
+        ],
         "opt": "-O1",
         "coverage": False,
     },
 ]
+
+FULL_BENCHES = []
+
 
 # A shorter selection of the top-level tests, which the mutants of units that
 # are tested at the top level run against.
