@@ -61,7 +61,56 @@ BENCHES = [
     },
 ]
 
-FULL_BENCHES = []
+# The other top-level tests at LANES = 16, run by make test-full outside CI
+# because of their run time. ReducedBuildTransitions needs LANES = 4.
+FULL_BENCHES = [
+    {
+        "name": "top_lanes16_full",
+        "top": "pkd_rx",
+        "filelists": ["dv/sim_rx.f"],
+        "module": TOP_MODULES,
+        "params": {"LANES": 16},
+        "testcases": [
+            "RegisterReadWrite",
+            "RegisterErrors",
+            "RegisterApbTiming",
+            "CommitRefusedAndW1C",
+            "CommitCheckRandom",
+            "CommitCapacityEdges",
+            "CommitFlipBeforeLock",
+            "TapWindowAccess",
+            "AcceptedSetAfterDatapathReset",
+            "RegisterResetMidTraffic",
+            "LaneRuleMinus100ppm",
+            "LaneRuleNominal",
+            "LaneRulePlus100ppm",
+            "OddBeatsFourteen",
+            "OddBeatsSixteen",
+            "PilotInLaneZero",
+            "PilotInLaneFifteen",
+            "LockPlain",
+            "LockSwapped",
+            "LockConjugated",
+            "LockSwappedConjugated",
+            "LossOfFrameRelock",
+            "ConditioningImpairments",
+            "ConditioningLoopsOff",
+            "XyOffsetThenShift",
+            "EndToEndQpsk",
+            "EndToEnd16Qam",
+            "EndToEnd256Qam",
+            "MovingAverage31",
+            "ReadyOneCycle",
+            "ReadyFifteenCycles",
+            "ReadySeveralSuperframes",
+            "ReadyMidSuperframe",
+            "KFallAndRiseNearSuperframe",
+            "NoiseChanges",
+        ],
+        "opt": "-O1",
+        "coverage": False,
+    },
+]
 
 
 # A shorter selection of the top-level tests, which the mutants of units that

@@ -13,6 +13,8 @@ from pkdmodel import channel, demap, frame
 
 PRODUCT_LANES = 16
 TRAINING = 64
+# Channel symbol k is symbol k + 3 of the stream, which the equalizer delay and
+# the channel's timing offset give at the centre-tap setting.
 EQ_DELAY_SYMBOLS = 3
 MAX_DATA_BER = 1e-2
 END_MARGIN_BEATS = 100
