@@ -38,12 +38,12 @@ test: test-model test-benches
 test-model:
 	$(PYTHON) -m pytest -q dv/model/tests
 
-# Every bench is built with coverage counters, so that make coverage reports
-# on the same runs.
+# Every bench but the LANES = 16 top level is built with coverage counters,
+# so that make coverage reports on the same runs.
 test-benches:
 	cd dv && $(PYTHON) run_tests.py --jobs $(JOBS) --coverage
 
-# The whole instance at LANES = 16, outside CI because of its build time
+# The other top-level tests at LANES = 16, outside CI because of their run time
 test-full:
 	cd dv && $(PYTHON) run_tests.py --jobs $(JOBS) --full
 
