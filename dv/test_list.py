@@ -48,22 +48,80 @@ BENCHES = [
         "params": {"LANES": 4},
         "defines": ["PKD_STORE_LOSS_INJECT"],
     },
-]
-
-# The whole instance at LANES = 16, run by make test-full outside CI because
-# its model build alone takes about half an hour.
-FULL_BENCHES = [
+    # The product build, without coverage counters to keep the longest build
+    # of the list short
     {
         "name": "top_lanes16",
         "top": "pkd_rx",
         "filelists": ["dv/sim_rx.f"],
-        "module": "test_regs,test_carrier",
+        "module": "test_regs,test_resets,test_carrier,test_product",
         "params": {"LANES": 16},
-        "testcases": ["RegisterResetValues", "EndToEnd64Qam"],
+        "testcases": [
+            "RegisterResetValues",
+            "FourteenSymbolBeatsMinus100ppm",
+            "SixteenSymbolBeatsPlus100ppm",
+            "PilotEdgesLaneZero",
+            "PilotEdgesLaneFifteen",
+            "EndToEnd64Qam",
+            "FecReadyDropMidSuperframe",
+            "DatapathResetMidTraffic",
+        ],
         "opt": "-O1",
         "coverage": False,
     },
 ]
+
+# The other top-level tests at LANES = 16, run by make test-full outside CI
+# because of their run time. ReducedBuildTransitions needs LANES = 4.
+FULL_BENCHES = [
+    {
+        "name": "top_lanes16_full",
+        "top": "pkd_rx",
+        "filelists": ["dv/sim_rx.f"],
+        "module": TOP_MODULES,
+        "params": {"LANES": 16},
+        "testcases": [
+            "RegisterReadWrite",
+            "RegisterErrors",
+            "RegisterApbTiming",
+            "CommitRefusedAndW1C",
+            "CommitCheckRandom",
+            "CommitCapacityEdges",
+            "CommitFlipBeforeLock",
+            "TapWindowAccess",
+            "AcceptedSetAfterDatapathReset",
+            "RegisterResetMidTraffic",
+            "LaneRuleMinus100ppm",
+            "LaneRuleNominal",
+            "LaneRulePlus100ppm",
+            "OddBeatsFourteen",
+            "OddBeatsSixteen",
+            "PilotInLaneZero",
+            "PilotInLaneFifteen",
+            "LockPlain",
+            "LockSwapped",
+            "LockConjugated",
+            "LockSwappedConjugated",
+            "LossOfFrameRelock",
+            "ConditioningImpairments",
+            "ConditioningLoopsOff",
+            "XyOffsetThenShift",
+            "EndToEndQpsk",
+            "EndToEnd16Qam",
+            "EndToEnd256Qam",
+            "MovingAverage31",
+            "ReadyOneCycle",
+            "ReadyFifteenCycles",
+            "ReadySeveralSuperframes",
+            "ReadyMidSuperframe",
+            "KFallAndRiseNearSuperframe",
+            "NoiseChanges",
+        ],
+        "opt": "-O1",
+        "coverage": False,
+    },
+]
+
 
 # A shorter selection of the top-level tests, which the mutants of units that
 # are tested at the top level run against.
