@@ -2,7 +2,6 @@
 # rx_env.py : pyuvm environment for the pkd_rx top level
 # =============================================================================
 import sys
-from collections import deque
 from dataclasses import dataclass, replace
 from pathlib import Path
 
@@ -10,8 +9,9 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.simtime import convert, get_sim_time
-from cocotb.triggers import Event, ReadOnly, RisingEdge, ValueChange
+from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
@@ -53,7 +53,7 @@ def burst_ready(period, low_cycles, offset=0):
 # Cycle loop
 # =============================================================================
 class CycleCounter(uvm_component):
-    """Counts rising edges and runs both stream agents once per cycle."""
+    """Counts rising edges and samples both streams once per cycle."""
 
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
@@ -85,22 +85,10 @@ class CycleCounter(uvm_component):
             count += 1
             if count > self.limit:
                 raise TimeoutError(f"watchdog: test ran past {self.limit} cycles")
-            stream_in.drive()
-            stream_out.drive()
             await read_only
             reset = self.dut.aresetn.value
             stream_in.sample(count, reset)
             stream_out.sample(count, reset)
-
-
-async def watch_reset(dut, agents):
-    """Tells the agents of every change of aresetn, as it happens."""
-    while True:
-        await ValueChange(dut.aresetn)
-        value = dut.aresetn.value
-        if value.is_resolvable:
-            for agent in agents:
-                agent.reset_changed(bool(int(value)))
 
 
 # =============================================================================
@@ -130,73 +118,29 @@ class RegisterAgent(uvm_component):
 # Input stream
 # =============================================================================
 class InputAgent(uvm_component):
-    """Sends input beats back to back and records every accepted one.
-
-    A beat is offered from the first edge after it was queued. The source
-    stops while aresetn is low, and the beat on the bus when aresetn falls is
-    dropped, never sent again.
-    """
+    """Sends input beats back to back and records every accepted one."""
 
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
         self.lanes = ConfigDB().get(self, "", "LANES")
         self.accepted = []
         self.errors = []
-        self.queue = deque()
-        self.idle = Event()
-        self.idle.set()
-        self.running = False
-        self.asleep = False
-        self.woken_at = 0
-        self.valid = False
         self.previous_reset = 0
         self.seen_reset = False
 
+    def start(self):
+        dut = self.dut
+        self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk, dut.aresetn,
+                                      reset_active_level=False)
+        # Every beat would otherwise be logged at INFO level.
+        self.source.log.setLevel("WARNING")
+
     def send(self, beats):
-        if self.asleep and not self.queue:
-            self.woken_at = get_sim_time("step")
-        self.queue.extend(in_beat.pack() for in_beat in beats)
-        if self.queue:
-            self.idle.clear()
+        for in_beat in beats:
+            self.source.send_nowait(AxiStreamFrame(in_beat.to_bytes()))
 
     async def wait_sent(self):
-        await self.idle.wait()
-
-    def reset_changed(self, level):
-        self.running = level
-        if level:
-            return
-        self.asleep = False
-        self.valid = False
-        self.dut.s_axis_tdata.value = 0
-        self.dut.s_axis_tvalid.value = 0
-        if not self.queue:
-            self.idle.set()
-
-    # -------------------------------------------------------------------------
-    # Driver
-    # -------------------------------------------------------------------------
-    def drive(self):
-        if not self.running:
-            return
-        if self.asleep:
-            # An idle source wakes when beats are queued and offers the first
-            # of them at the next edge, never at the edge it was queued in.
-            if not self.queue or self.woken_at >= get_sim_time("step"):
-                return
-            self.asleep = False
-        dut = self.dut
-        if self.valid and not dut.s_axis_tready.value:
-            return
-        if self.queue:
-            dut.s_axis_tdata.value = self.queue.popleft()
-            dut.s_axis_tvalid.value = 1
-            self.valid = True
-        else:
-            dut.s_axis_tvalid.value = 0
-            self.valid = False
-            self.asleep = True
-            self.idle.set()
+        await self.source.wait()
 
     # -------------------------------------------------------------------------
     # Monitor
@@ -233,12 +177,7 @@ class OutputBeat:
 
 
 class OutputAgent(uvm_component):
-    """Drives m_axis_tready from a ready pattern and checks the output stream.
-
-    The pattern is advanced at every edge, and the value it gave at one edge,
-    True for a pause, sets tready from the next edge on. tready is held low
-    while aresetn is low.
-    """
+    """Drives m_axis_tready from a ready pattern and checks the output stream."""
 
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
@@ -246,41 +185,27 @@ class OutputAgent(uvm_component):
         self.received = []
         self.errors = []
         self.stalled_cycles = 0
-        self.pattern = None
-        self.pause = True
-        self.running = False
-        self.ready = 0
         self.held = None
         self.previous_reset = 0
 
     def start(self, pattern=None):
-        self.set_pattern(pattern or always_ready())
+        dut = self.dut
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.aresetn,
+                                  reset_active_level=False)
+        self.sink.log.setLevel("WARNING")
+        self.sink.set_pause_generator(pattern or always_ready())
+        cocotb.start_soon(self._drain())
 
     def set_pattern(self, pattern):
-        self.pattern = pattern
-        self.pause = next(pattern)
+        self.sink.set_pause_generator(pattern)
 
-    def reset_changed(self, level):
-        self.running = level
-        if not level:
-            self.ready = 0
-            self.dut.m_axis_tready.value = 0
+    async def _drain(self):
+        while True:
+            await self.sink.recv()
 
     def error(self, text):
         if len(self.errors) < MAX_REPORTED:
             self.errors.append(text)
-
-    # -------------------------------------------------------------------------
-    # Driver
-    # -------------------------------------------------------------------------
-    def drive(self):
-        if self.pattern is None:
-            return
-        ready = 0 if self.pause else 1
-        self.pause = next(self.pattern)
-        if self.running and ready != self.ready:
-            self.dut.m_axis_tready.value = ready
-            self.ready = ready
 
     # -------------------------------------------------------------------------
     # Monitor
@@ -461,9 +386,8 @@ class RxBaseTest(uvm_test):
         dut.s_axis_tdata.value = 0
         dut.m_axis_tready.value = 0
         Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
-        # the stream agents start at the release of aresetn
-        cocotb.start_soon(watch_reset(dut, (self.env.input, self.env.output)))
         self.env.registers.start()
+        self.env.input.start()
         self.env.output.start(pattern)
         await self.cycles(RESET_CYCLES)
         dut.aresetn.value = 1
