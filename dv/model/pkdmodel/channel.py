@@ -49,6 +49,21 @@ class ChannelConfig:
     conjugate: bool = False
     scrambled_trainings: tuple = ()
     lanes: int = 16
+    change: "FrameChange" = None
+
+
+@dataclass
+class FrameChange:
+    """New frame settings from a chosen superframe start of the stream on.
+
+    at_superframe counts the superframe starts of the stream from 0, as
+    scrambled_trainings does. A field left at None keeps the old value.
+    """
+
+    at_superframe: int
+    fmt: int = None
+    p: int = None
+    m: int = None
 
 
 @dataclass
@@ -65,11 +80,72 @@ class ChannelOutput:
     adc_i: np.ndarray
     adc_q: np.ndarray
     beats: list = field(default_factory=list)
+    formats: np.ndarray = None
+    frames: list = field(default_factory=list)
 
     def data_bits(self, pol):
         """Transmitted data bits of one polarization in stream order."""
         chosen = self.kinds == frame.KIND_DATA
-        return self.labels[pol][chosen].ravel()
+        if self.formats is None or np.all(self.formats == self.config.fmt):
+            width = 2 * BITS_PER_DIM[self.config.fmt]
+            return self.labels[pol][chosen][:, :width].ravel()
+        widths = 2 * np.asarray(BITS_PER_DIM)[self.formats[chosen]]
+        rows = self.labels[pol][chosen]
+        keep = np.arange(rows.shape[1])[None, :] < widths[:, None]
+        return rows[keep]
+
+    def superframe_starts(self):
+        """Whole superframes of the stream as (first symbol, FrameSegment)."""
+        found = []
+        for start in np.flatnonzero(self.positions == 0):
+            segment = segment_at(self.frames, int(start))
+            if start + segment.p * segment.m <= len(self.positions):
+                found.append((int(start), segment))
+        return found
+
+
+# =============================================================================
+# Frame segments
+# =============================================================================
+@dataclass(frozen=True)
+class FrameSegment:
+    """Symbols from first on use this frame and format."""
+
+    first: int
+    fmt: int
+    p: int
+    m: int
+
+    @property
+    def length(self):
+        return self.p * self.m
+
+
+def segment_at(frames, symbol):
+    chosen = frames[0]
+    for segment in frames:
+        if segment.first <= symbol:
+            chosen = segment
+    return chosen
+
+
+def frame_segments(config):
+    """The frame of every part of the stream, with the change at a superframe start."""
+    first = FrameSegment(0, config.fmt, config.p, config.m)
+    change = config.change
+    if change is None:
+        return [first]
+    offset = config.frame_offset % first.length
+    begin = (first.length - offset) % first.length + change.at_superframe * first.length
+    if begin >= config.symbols:
+        raise ValueError(f"superframe {change.at_superframe} starts past the {config.symbols} symbols")
+    second = FrameSegment(
+        begin,
+        config.fmt if change.fmt is None else change.fmt,
+        config.p if change.p is None else change.p,
+        config.m if change.m is None else change.m,
+    )
+    return [first, second]
 
     def packed_beats(self):
         return [one_beat.pack() for one_beat in self.beats]
@@ -80,25 +156,43 @@ class ChannelOutput:
 # =============================================================================
 def frame_symbols(config, rng):
     """Symbol stream of both polarizations with labels, kinds and known points."""
-    layout = frame.FrameLayout(config.p, config.m)
-    per_dim = BITS_PER_DIM[config.fmt]
-    positions = (np.arange(config.symbols) + config.frame_offset) % layout.length
-    kinds = layout.kinds()[positions]
+    frames = frame_segments(config)
+    count = config.symbols
+    width = 2 * max(BITS_PER_DIM[segment.fmt] for segment in frames)
+    positions = np.zeros(count, dtype=np.int64)
+    kinds = np.zeros(count, dtype=np.int8)
+    formats = np.zeros(count, dtype=np.int64)
+    codes = np.zeros((2, count), dtype=np.int64)
+    for number, segment in enumerate(frames):
+        last = frames[number + 1].first if number + 1 < len(frames) else count
+        span = slice(segment.first, last)
+        layout = frame.FrameLayout(segment.p, segment.m)
+        # the first segment keeps the frame offset, a later one starts with its training
+        shift = config.frame_offset if number == 0 else -segment.first
+        positions[span] = (np.arange(segment.first, last) + shift) % layout.length
+        kinds[span] = layout.kinds()[positions[span]]
+        formats[span] = segment.fmt
+        for pol in range(2):
+            codes[pol, span] = layout.known_codes(pol)[positions[span]]
+
     labels = []
-    exact = np.zeros((2, config.symbols), dtype=complex)
-    fixed_i = np.zeros((2, config.symbols), dtype=np.int64)
-    fixed_q = np.zeros((2, config.symbols), dtype=np.int64)
+    exact = np.zeros((2, count), dtype=complex)
+    fixed_i = np.zeros((2, count), dtype=np.int64)
+    fixed_q = np.zeros((2, count), dtype=np.int64)
+    known = kinds != frame.KIND_DATA
     for pol in range(2):
-        bits = rng.integers(0, 2, (config.symbols, 2 * per_dim))
-        codes = layout.known_codes(pol)[positions]
-        known = kinds != frame.KIND_DATA
+        bits = rng.integers(0, 2, (count, width))
         bits[known] = 0
+        for segment in frames:
+            chosen = formats == segment.fmt
+            used = 2 * BITS_PER_DIM[segment.fmt]
+            bits[chosen, used:] = 0
+            exact[pol, chosen] = frame.map_exact(bits[chosen, :used], segment.fmt)
+            fixed_i[pol, chosen], fixed_q[pol, chosen] = frame.map_fixed(bits[chosen, :used], segment.fmt)
         labels.append(bits)
-        exact[pol] = frame.map_exact(bits, config.fmt)
-        fixed_i[pol], fixed_q[pol] = frame.map_fixed(bits, config.fmt)
         for index in np.flatnonzero(known):
-            exact[pol, index] = frame.known_point_exact(int(codes[index]))
-            fixed_i[pol, index], fixed_q[pol, index] = frame.known_point(int(codes[index]))
+            exact[pol, index] = frame.known_point_exact(int(codes[pol, index]))
+            fixed_i[pol, index], fixed_q[pol, index] = frame.known_point(int(codes[pol, index]))
 
     # trainings replaced by random QPSK so that frame sync misses them
     starts = np.flatnonzero(positions == 0)
@@ -112,7 +206,7 @@ def frame_symbols(config, rng):
             points = [frame.known_point(int(code)) for code in codes]
             fixed_i[pol, span] = [point[0] for point in points]
             fixed_q[pol, span] = [point[1] for point in points]
-    return positions, kinds, labels, exact, fixed_i, fixed_q
+    return positions, kinds, labels, exact, fixed_i, fixed_q, formats, frames
 
 
 def root_raised_cosine(roll_off, oversample, span):
@@ -173,7 +267,7 @@ def resample(signal, positions, half_width=INTERP_HALF_WIDTH):
 def generate(config):
     """Frames, channel and front end down to 8-bit input beats."""
     rng = np.random.default_rng(config.seed)
-    positions, kinds, labels, exact, fixed_i, fixed_q = frame_symbols(config, rng)
+    positions, kinds, labels, exact, fixed_i, fixed_q, formats, frames = frame_symbols(config, rng)
     count = config.symbols
 
     # transmit pulse
@@ -252,6 +346,8 @@ def generate(config):
         adc_i=adc_i,
         adc_q=adc_q,
         beats=beats,
+        formats=formats,
+        frames=frames,
     )
 
 
@@ -291,7 +387,7 @@ def symbol_channel(fmt, p, m, symbols, snr_db, linewidth_ts, seed, frame_offset=
     config = ChannelConfig(fmt=fmt, p=p, m=m, symbols=symbols, frame_offset=frame_offset,
                            seed=seed, snr_db=snr_db, linewidth_ts=linewidth_ts)
     rng = np.random.default_rng(seed)
-    positions, kinds, labels, exact, fixed_i, fixed_q = frame_symbols(config, rng)
+    positions, kinds, labels, exact, fixed_i, fixed_q, _, _ = frame_symbols(config, rng)
     phase = np.zeros((2, symbols))
     if linewidth_ts > 0:
         common = wiener_phase(rng, symbols, 2.0 * np.pi * linewidth_ts)
@@ -309,3 +405,10 @@ def symbol_channel(fmt, p, m, symbols, snr_db, linewidth_ts, seed, frame_offset=
         "rx": received,
         "n0": sigma2,
     }
+
+
+def beat_of_symbol(config, symbol):
+    """Input beat that holds the sample nearest before a symbol's centre."""
+    step = TX_OVERSAMPLE / ADC_SAMPLES_PER_SYMBOL * (1.0 + config.ppm * 1e-6)
+    sample = (TX_OVERSAMPLE * symbol - config.timing_offset * TX_OVERSAMPLE) / step
+    return int(sample) // (2 * config.lanes)

@@ -116,7 +116,8 @@ def build_row(symbols, lanes):
         tag.train_index = symbols[min(train_lanes)].train_index
     tag.block_ofs = symbols[0].offset
     tag.block_seq = symbols[0].block
-    tag.epoch = symbols[0].epoch
+    # Lanes before the superframe start may come from a beat of the old epoch.
+    tag.epoch = symbols[tag.sf_lane].epoch if tag.sf_start else symbols[0].epoch
     tag.gen = symbols[0].gen
     return SymBeat(real, imag, tag.lane_valid, 0, tag)
 
