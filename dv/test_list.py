@@ -2,6 +2,8 @@
 # test_list.py : benches that make test runs
 # =============================================================================
 TOP_MODULES = "test_regs,test_resets,test_front,test_carrier"
+LATENCY_CASES = [f"LatencyP{p}K{k}" for p in (16, 64, 256) for k in (1, 2, 4)]
+SETTINGS_CASES = ["PilotSpacingFall", "FormatFall", "FormatRise", "CommitNearSuperframe"] + LATENCY_CASES
 
 BENCHES = [
     {
@@ -38,6 +40,16 @@ BENCHES = [
         "module": TOP_MODULES,
         "params": {"LANES": 4},
     },
+    # Settings changes in traffic and latency over P and K. The changes that
+    # the reduced build's store cannot hold run only at LANES = 16.
+    {
+        "name": "settings_lanes4",
+        "top": "pkd_rx",
+        "filelists": ["dv/sim_rx.f"],
+        "module": "test_settings",
+        "params": {"LANES": 4},
+        "testcases": SETTINGS_CASES,
+    },
 ]
 
 # The whole instance at LANES = 16, run by make test-full outside CI because
@@ -50,6 +62,16 @@ FULL_BENCHES = [
         "module": "test_regs,test_carrier",
         "params": {"LANES": 16},
         "testcases": ["RegisterResetValues", "EndToEnd64Qam"],
+        "opt": "-O1",
+        "coverage": False,
+    },
+    {
+        "name": "settings_lanes16",
+        "top": "pkd_rx",
+        "filelists": ["dv/sim_rx.f"],
+        "module": "test_settings",
+        "params": {"LANES": 16},
+        "testcases": SETTINGS_CASES + ["PilotSpacingRise", "StoreDrain"],
         "opt": "-O1",
         "coverage": False,
     },

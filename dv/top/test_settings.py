@@ -1,0 +1,472 @@
+# =============================================================================
+# test_settings.py : frame settings changed in traffic, and latency
+# =============================================================================
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+import pyuvm
+
+from top.test_carrier import TAPE, CarrierTest, RecordingStore, pn_var_at
+from pkdmodel import chain as chain_module
+from pkdmodel import channel, frame, regs
+from pkdmodel.beat import BITS_PER_DIM, FLIP_SYMBOLS, TRAIN_LEN, Settings
+
+LATENCY_SLACK = 200
+CAPACITY_ERROR = 1 << 7
+# A superframe demapped in the wrong frame or format has about half its bits wrong
+MAX_BIT_ERROR_RATE = 0.05
+FLIP_BEAT_TOLERANCE = 4
+
+# Store occupancy by epoch after every beat, in step with TAPE
+HELD = []
+
+
+class HoldingStore(RecordingStore):
+    def beat(self, sym_beat):
+        super().beat(sym_beat)
+        held = [0, 0]
+        for row in self.rows:
+            held[row.tag.epoch] += 1
+        HELD.append(tuple(held))
+
+
+def latency_limit(settings):
+    return (settings.k + 1) * settings.p / 15.0 + LATENCY_SLACK
+
+
+# =============================================================================
+# Delivered superframes against the transmitter
+# =============================================================================
+@dataclass
+class Delivered:
+    """A whole superframe from m_axis and the channel superframe it carries."""
+
+    beats: list
+    fmt: int
+    start: int = None
+    segment: object = None
+    bit_errors: int = 0
+    bits: int = 0
+    latency: int = None
+    first_cycle: int = 0
+    payload: list = field(default_factory=list)
+
+
+def whole_superframes(received):
+    found = []
+    current = []
+    for item in received:
+        if item is None:
+            current = []
+            continue
+        current.append(item)
+        if item.llr_beat.tlast:
+            if not any(entry.llr_beat.tuser.discard for entry in current):
+                found.append(Delivered(current, current[0].llr_beat.tuser.format,
+                                       first_cycle=current[0].cycle))
+            current = []
+    return found
+
+
+def payload_lanes(delivered, lanes):
+    """Payload index and (beat, lane) of every symbol of a delivered superframe."""
+    spots = []
+    for number, entry in enumerate(delivered.beats):
+        valid = entry.llr_beat.tuser.lane_valid
+        for lane in range(lanes):
+            if (valid >> lane) & 1:
+                spots.append((number, lane))
+    return spots
+
+
+def match_transmitter(delivered, output, lanes):
+    """Channel superframe with the fewest data bit errors, its errors and its latency."""
+    spots = payload_lanes(delivered, lanes)
+    llr = np.stack([delivered.beats[number].llr_beat.llr[:, lane, :] for number, lane in spots], axis=1)
+    best = None
+    for start, segment in output.superframe_starts():
+        if segment.length - TRAIN_LEN != len(spots) or segment.fmt != delivered.fmt:
+            continue
+        width = 2 * BITS_PER_DIM[segment.fmt]
+        span = slice(start + TRAIN_LEN, start + segment.length)
+        data = output.kinds[span] == frame.KIND_DATA
+        errors = 0
+        for pol in range(2):
+            hard = (llr[pol][data][:, :width] < 0).astype(np.int64)
+            errors += int(np.count_nonzero(hard != output.labels[pol][span][data][:, :width]))
+        if best is None or errors < best[0]:
+            best = (errors, start, segment, 2 * width * int(np.count_nonzero(data)))
+    if best is None:
+        return delivered
+    delivered.bit_errors, delivered.start, delivered.segment, delivered.bits = best
+    delivered.payload = spots
+    return delivered
+
+
+def superframe_latency(delivered, config, accepted):
+    """Largest cycle count from a symbol's centre at the input to its LLR at the output."""
+    worst = None
+    previous = None
+    for index, (number, _) in enumerate(delivered.payload):
+        if number == previous:
+            continue
+        previous = number
+        symbol = delivered.start + TRAIN_LEN + index
+        input_beat = channel.beat_of_symbol(config, symbol)
+        if input_beat >= len(accepted):
+            return None
+        latency = delivered.beats[number].cycle - accepted[input_beat][0]
+        worst = latency if worst is None else max(worst, latency)
+    return worst
+
+
+# =============================================================================
+# Base test
+# =============================================================================
+class SettingsTest(CarrierTest):
+    """CarrierTest traffic with the delivered stream checked against the transmitter."""
+
+    measure = False
+    check_latency = False
+    snr_db = 24.0
+    linewidth = 1e-5
+    min_superframes = 3
+
+    def build_phase(self):
+        super().build_phase()
+        self.frame = replace(self.frame, pn_var=pn_var_at(self.linewidth))
+
+    def start_of_simulation_phase(self):
+        TAPE.clear()
+        HELD.clear()
+        self.saved_store = chain_module.StoreModel
+        chain_module.StoreModel = HoldingStore
+
+    def delivered(self):
+        output = self.traffic_output
+        found = [match_transmitter(item, output, self.lanes)
+                 for item in whole_superframes(self.env.output.received)]
+        for item in found:
+            if item.start is not None:
+                item.latency = superframe_latency(item, output.config, self.env.input.accepted)
+        return found
+
+    def check_transmitter(self, found):
+        assert found, "no whole superframe delivered"
+        rates = [f"{item.bit_errors / max(item.bits, 1):.2g}" for item in found]
+        self.logger.info(f"bit error rate by delivered superframe: {', '.join(rates)}")
+        for number, item in enumerate(found):
+            assert item.start is not None, (f"delivered superframe {number} (format {item.fmt}, "
+                                            f"{len(payload_lanes(item, self.lanes))} payload symbols) "
+                                            f"fits no transmitted superframe")
+            rate = item.bit_errors / max(item.bits, 1)
+            assert rate <= MAX_BIT_ERROR_RATE, (f"delivered superframe {number} at symbol {item.start}: "
+                                                f"{item.bit_errors} of {item.bits} bits wrong")
+
+
+# =============================================================================
+# Frame change at a chosen superframe
+# =============================================================================
+class FrameChangeTest(SettingsTest):
+    """The transmitter changes its frame at a superframe start and the commit flips there.
+
+    The commit is placed so that frame sync starts counting half an old
+    superframe before the window whose end is the change, so the flip lands
+    on the transmitter's change.
+    """
+
+    changed = None
+    superframes_after = 3
+    extra_symbols = 1500
+    lead_beats = 9
+
+    def new_settings(self):
+        return replace(self.changed, pn_var=pn_var_at(self.linewidth)).with_recip()
+
+    def channel_config(self):
+        config = super().channel_config()
+        old = self.frame
+        new = self.new_settings()
+        first = (old.length - config.frame_offset % old.length) % old.length
+
+        # lock at most two superframes after the hold-off, then the commit and its flip
+        earliest_commit = FLIP_SYMBOLS + 2 * old.length + 512
+        ordinal = -(-(earliest_commit + FLIP_SYMBOLS + old.length // 2 - first) // old.length)
+        self.change_ordinal = self.choose_ordinal(ordinal, first, old)
+        config.change = channel.FrameChange(self.change_ordinal, fmt=new.format, p=new.p, m=new.m)
+        self.change_symbol = first + self.change_ordinal * old.length
+        config.symbols = self.change_symbol + self.superframes_after * new.length + self.extra_symbols
+        return config
+
+    def choose_ordinal(self, ordinal, first, old):
+        return ordinal
+
+    def commit_beat(self):
+        count_from = self.change_symbol - FLIP_SYMBOLS - self.frame.length // 2
+        return channel.beat_of_symbol(self.traffic_output.config, count_from) - self.lead_beats
+
+    async def traffic(self):
+        old = self.frame
+        new = self.new_settings()
+        errors = regs.commit_errors(new, old, self.lanes)
+        assert errors == 0, f"the change is refused at LANES = {self.lanes}, COMMIT_ERROR {errors:#x}"
+        self.send(self.traffic_output.beats)
+        self.commit_cycle, self.commit_record = await self.live_commit(new, at_beat=self.commit_beat())
+        await self.env.input.wait_sent()
+        await self.cycles(self.drain_cycles)
+
+    async def after_traffic(self):
+        await super().after_traffic()
+        self.lof_count = await self.read("LOF_COUNT")
+        self.accept_count = await self.read("COMMIT_ACCEPT_COUNT")
+        self.active_frame = await self.read("ACTIVE_FRAME")
+        self.active_mode = await self.read("ACTIVE_MODE")
+
+    def flip_beat(self):
+        """Tape beat that carries the change's superframe start."""
+        chain = self.env.scoreboard.chain
+        flips = [event for event in chain.sync.events if event.kind == "epoch_flip"]
+        assert len(flips) == 2, f"{len(flips)} epoch flips in the model, expected the first commit's and one more"
+        epoch = flips[-1].detail["epoch"]
+        for index, sym_beat in enumerate(TAPE):
+            tag = sym_beat.tag
+            if tag.sync and tag.sf_start and tag.epoch == epoch:
+                return index
+        raise AssertionError("no tagged superframe start of the new epoch in the model")
+
+    def check_phase(self):
+        super().check_phase()
+        new = self.new_settings()
+        assert self.lof_count == 0, f"LOF_COUNT {self.lof_count}"
+        assert self.accept_count == 2, f"COMMIT_ACCEPT_COUNT {self.accept_count}, expected 2"
+        assert self.active_frame == regs.frame_word(new), f"ACTIVE_FRAME {self.active_frame:#x}"
+        assert self.active_mode == regs.mode_word(new), f"ACTIVE_MODE {self.active_mode:#x}"
+        kinds = [event.kind for event in self.env.scoreboard.chain.sync.events]
+        assert "miss" not in kinds and "lof" not in kinds, "the model missed a training peak"
+
+        # the flip lands on the transmitter's change, with old rows still held
+        config = self.traffic_output.config
+        flip = self.flip_beat()
+        expected = channel.beat_of_symbol(config, self.change_symbol)
+        assert abs(flip - expected) <= FLIP_BEAT_TOLERANCE, (
+            f"flip in input beat {flip}, the change's training is in beat {expected}")
+        old_rows = HELD[flip][self.frame_epoch(flip)]
+        self.logger.info(f"flip in input beat {flip} with {old_rows} rows of the old epoch in the store")
+        assert old_rows > 0, "no row of the old epoch was held in the store at the flip"
+
+        # whole superframes on both sides, against the transmitted bits
+        found = self.delivered()
+        self.check_transmitter(found)
+        before = [item for item in found if item.start < self.change_symbol]
+        after = [item for item in found if item.start >= self.change_symbol]
+        self.logger.info(f"{len(before)} superframes before the change and {len(after)} after, "
+                         f"{sum(item.bit_errors for item in found)} bit errors in "
+                         f"{sum(item.bits for item in found)} bits")
+        assert len(before) >= 2 and len(after) >= 2, f"{len(before)} superframes before, {len(after)} after"
+        assert all(item.segment.fmt == new.format and item.segment.p == new.p for item in after)
+        self.after_change = after
+
+    def frame_epoch(self, flip):
+        return TAPE[flip - 1].tag.epoch
+
+
+@pyuvm.test()
+class PilotSpacingFall(FrameChangeTest):
+    """P from 64 to 32 at 64-QAM, committed with old pilots in the store."""
+
+    seed = 301
+    frame = Settings(format=2, p=64, m=16, k=2)
+    changed = Settings(format=2, p=32, m=32, k=2)
+
+
+@pyuvm.test()
+class PilotSpacingRise(FrameChangeTest):
+    """P from 16 to 256 at 64-QAM, which the store holds only at LANES = 16."""
+
+    seed = 302
+    frame = Settings(format=2, p=16, m=64, k=2)
+    changed = Settings(format=2, p=256, m=4, k=2)
+
+
+@pyuvm.test()
+class FormatFall(FrameChangeTest):
+    """64-QAM to 16-QAM at P = 32."""
+
+    seed = 303
+    frame = Settings(format=2, p=32, m=32, k=2)
+    changed = Settings(format=1, p=32, m=32, k=2)
+
+
+@pyuvm.test()
+class FormatRise(FrameChangeTest):
+    """QPSK to 256-QAM at P = 32."""
+
+    seed = 304
+    snr_db = 28.0
+    frame = Settings(format=0, p=32, m=32, k=2)
+    changed = Settings(format=3, p=32, m=32, k=2)
+
+
+@pyuvm.test()
+class StoreDrain(FrameChangeTest):
+    """K·P falls from 1,024 to 16 and the store's backlog drains to the new latency.
+
+    At 15/16 of a row in and one row out per cycle, a backlog of 64 rows takes
+    about 1,024 cycles, so the stream runs 16 superframes past the change.
+    """
+
+    seed = 305
+    frame = Settings(format=2, p=256, m=4, k=4)
+    changed = Settings(format=2, p=16, m=64, k=1)
+    superframes_after = 16
+    settled_superframes = 3
+
+    def check_phase(self):
+        super().check_phase()
+        new = self.new_settings()
+        limit = latency_limit(new)
+        profile = [item.latency for item in self.after_change]
+        self.logger.info(f"latency by superframe after the change: {profile}, limit {limit:.1f}")
+        assert None not in profile, "a superframe after the change has no latency"
+        settled = profile[-self.settled_superframes:]
+        assert max(settled) <= limit, f"latency {settled} in the last superframes, limit {limit:.1f}"
+
+
+@pyuvm.test()
+class CommitNearSuperframe(FrameChangeTest):
+    """K, P and format committed within 10 cycles of a superframe start at L = 1,024."""
+
+    seed = 306
+    frame = Settings(format=2, p=32, m=32, k=2)
+    changed = Settings(format=1, p=64, m=16, k=1)
+    lead_beats = 8
+
+    def choose_ordinal(self, ordinal, first, old):
+        # 8,192 symbols are exactly eight superframes, so a count that starts
+        # just before superframe n flips at superframe n + 8
+        self.near_ordinal = ordinal - FLIP_SYMBOLS // old.length
+        return ordinal
+
+    def commit_beat(self):
+        near = self.change_symbol - FLIP_SYMBOLS
+        return channel.beat_of_symbol(self.traffic_output.config, near) - self.lead_beats
+
+    def check_phase(self):
+        super().check_phase()
+        near = self.change_symbol - FLIP_SYMBOLS
+        near_beat = channel.beat_of_symbol(self.traffic_output.config, near)
+        sf_beats = [index for index, sym_beat in enumerate(TAPE) if sym_beat.tag.sync and sym_beat.tag.sf_start]
+        tagged = min(sf_beats, key=lambda index: abs(index - near_beat))
+        gap = self.env.input.accepted[tagged][0] - self.commit_cycle
+        self.logger.info(f"commit {gap} cycles before the superframe start")
+        assert abs(gap) <= 10, f"commit {gap} cycles from the superframe start"
+
+
+# =============================================================================
+# Latency over P and K
+# =============================================================================
+class LatencyPoint(SettingsTest):
+    """Latency of every delivered symbol against (K+1)·P/15 + 200 cycles.
+
+    A set that the build's store cannot hold is refused by the commit check,
+    which the test then checks instead.
+    """
+
+    symbols = 15_000
+    min_superframes = 3
+
+    async def run_phase(self):
+        self.raise_objection()
+        active = Settings().with_recip()
+        self.expected_errors = regs.commit_errors(self.frame.with_recip(), active, self.lanes)
+        if self.expected_errors:
+            self.compare_output = False
+            # the gain engine works on bank 0 after reset and holds the commit
+            await self.start(self.ready_pattern())
+            await self.cycles(300)
+            await self.commit(self.frame, wait_cycles=64)
+            self.commit_status = await self.read("COMMIT_STATUS")
+            self.commit_error = await self.read("COMMIT_ERROR")
+            self.refuse_count = await self.read("COMMIT_REFUSE_COUNT")
+        else:
+            await super().run_phase()
+        self.drop_objection()
+
+    def check_phase(self):
+        settings = self.frame
+        if self.expected_errors:
+            self.logger.info(f"P = {settings.p}, K = {settings.k}: refused at LANES = {self.lanes}, "
+                             f"COMMIT_ERROR {self.commit_error:#x}")
+            assert self.expected_errors == CAPACITY_ERROR, f"model refuses with {self.expected_errors:#x}"
+            assert self.commit_status & 1 == 0, f"COMMIT_STATUS {self.commit_status:#x}, still pending"
+            assert self.commit_error == CAPACITY_ERROR, f"COMMIT_ERROR {self.commit_error:#x}"
+            assert self.refuse_count == 1, f"COMMIT_REFUSE_COUNT {self.refuse_count}"
+            return
+        super().check_phase()
+        found = self.delivered()
+        self.check_transmitter(found)
+        latencies = [item.latency for item in found if item.latency is not None]
+        limit = latency_limit(settings)
+        assert len(latencies) >= 2, f"{len(latencies)} superframes with a latency"
+        self.logger.info(f"P = {settings.p}, K = {settings.k}, LANES = {self.lanes}: latency "
+                         f"{min(latencies)} to {max(latencies)} cycles over {len(latencies)} superframes, "
+                         f"limit {limit:.1f}")
+        assert max(latencies) <= limit, f"latency {max(latencies)} cycles, limit {limit:.1f}"
+
+
+def latency_frame(p, k):
+    return Settings(format=2, p=p, m=1024 // p, k=k)
+
+
+@pyuvm.test()
+class LatencyP16K1(LatencyPoint):
+    seed = 311
+    frame = latency_frame(16, 1)
+
+
+@pyuvm.test()
+class LatencyP16K2(LatencyPoint):
+    seed = 312
+    frame = latency_frame(16, 2)
+
+
+@pyuvm.test()
+class LatencyP16K4(LatencyPoint):
+    seed = 313
+    frame = latency_frame(16, 4)
+
+
+@pyuvm.test()
+class LatencyP64K1(LatencyPoint):
+    seed = 314
+    frame = latency_frame(64, 1)
+
+
+@pyuvm.test()
+class LatencyP64K2(LatencyPoint):
+    seed = 315
+    frame = latency_frame(64, 2)
+
+
+@pyuvm.test()
+class LatencyP64K4(LatencyPoint):
+    seed = 316
+    frame = latency_frame(64, 4)
+
+
+@pyuvm.test()
+class LatencyP256K1(LatencyPoint):
+    seed = 317
+    frame = latency_frame(256, 1)
+
+
+@pyuvm.test()
+class LatencyP256K2(LatencyPoint):
+    seed = 318
+    frame = latency_frame(256, 2)
+
+
+@pyuvm.test()
+class LatencyP256K4(LatencyPoint):
+    seed = 319
+    frame = latency_frame(256, 4)
