@@ -334,31 +334,35 @@ class StoreDrain(FrameChangeTest):
 
 @pyuvm.test()
 class CommitNearSuperframe(FrameChangeTest):
-    """K, P and format committed within 10 cycles of a superframe start at L = 1,024."""
+    """K, P and format committed within 10 cycles of a superframe start at L = 1,024.
+
+    The commit follows the superframe start by a few cycles, so frame sync
+    starts counting after it. 8,192 symbols are exactly eight superframes, so
+    the flip comes at the ninth superframe start after the commit.
+    """
 
     seed = 306
     frame = Settings(format=2, p=32, m=32, k=2)
     changed = Settings(format=1, p=64, m=16, k=1)
-    lead_beats = 8
+    commit_delay_beats = 1
 
     def choose_ordinal(self, ordinal, first, old):
-        # 8,192 symbols are exactly eight superframes, so a count that starts
-        # just before superframe n flips at superframe n + 8
-        self.near_ordinal = ordinal - FLIP_SYMBOLS // old.length
-        return ordinal
+        return ordinal + 1
+
+    def near_symbol(self):
+        return self.change_symbol - FLIP_SYMBOLS - self.frame.length
 
     def commit_beat(self):
-        near = self.change_symbol - FLIP_SYMBOLS
-        return channel.beat_of_symbol(self.traffic_output.config, near) - self.lead_beats
+        return channel.beat_of_symbol(self.traffic_output.config, self.near_symbol()) + self.commit_delay_beats
 
     def check_phase(self):
         super().check_phase()
-        near = self.change_symbol - FLIP_SYMBOLS
+        near = self.near_symbol()
         near_beat = channel.beat_of_symbol(self.traffic_output.config, near)
         sf_beats = [index for index, sym_beat in enumerate(TAPE) if sym_beat.tag.sync and sym_beat.tag.sf_start]
         tagged = min(sf_beats, key=lambda index: abs(index - near_beat))
-        gap = self.env.input.accepted[tagged][0] - self.commit_cycle
-        self.logger.info(f"commit {gap} cycles before the superframe start")
+        gap = self.commit_cycle - self.env.input.accepted[tagged][0]
+        self.logger.info(f"commit {gap} cycles after the superframe start's input beat")
         assert abs(gap) <= 10, f"commit {gap} cycles from the superframe start"
 
 
