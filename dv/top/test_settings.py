@@ -333,6 +333,16 @@ class StoreDrain(FrameChangeTest):
 
 
 @pyuvm.test()
+class StoreDrainReduced(StoreDrain):
+    """K·P falls from 192 to 16, the largest fall that the reduced build's store holds."""
+
+    seed = 307
+    frame = Settings(format=2, p=64, m=16, k=3)
+    changed = Settings(format=2, p=16, m=64, k=1)
+    superframes_after = 8
+
+
+@pyuvm.test()
 class CommitNearSuperframe(FrameChangeTest):
     """K, P and format committed within 10 cycles of a superframe start at L = 1,024.
 
