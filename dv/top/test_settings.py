@@ -3,10 +3,12 @@
 # =============================================================================
 from dataclasses import dataclass, field, replace
 
+import cocotb
 import numpy as np
 import pyuvm
 
-from top.test_carrier import TAPE, CarrierTest, RecordingStore, pn_var_at
+from top.rx_env import Marker
+from top.test_carrier import FRONT_LATENCY, TAPE, CarrierTest, RecordingStore, pn_var_at
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, frame, regs
 from pkdmodel.beat import BITS_PER_DIM, FLIP_SYMBOLS, TRAIN_LEN, Settings
@@ -16,6 +18,11 @@ CAPACITY_ERROR = 1 << 7
 # A superframe demapped in the wrong frame or format has about half its bits wrong
 MAX_BIT_ERROR_RATE = 0.05
 FLIP_BEAT_TOLERANCE = 4
+COMMIT_CHECK_CYCLES = 29
+STATUS_PENDING = 1 << 0
+STATUS_HELD = 1 << 1
+STATUS_FLIP_WAIT = 1 << 2
+STATUS_GAINS_BUSY = 1 << 5
 
 # Store occupancy by epoch after every beat, in step with TAPE
 HELD = []
@@ -142,6 +149,45 @@ class SettingsTest(CarrierTest):
         self.saved_store = chain_module.StoreModel
         chain_module.StoreModel = HoldingStore
 
+    async def observed_commit(self, settings, at_beat):
+        """Commit in traffic and give the model the cycle at which commit_pending was seen to rise.
+
+        COMMIT_STATUS is read back to back from the COMMIT write on, so the
+        rise of FLIP_WAIT is known to within one read of three cycles. A hold
+        before the check delays it, and the model takes the commit where frame
+        sync starts counting, 3 cycles before commit_pending.
+        """
+        await self.write("CFG_FRAME", regs.frame_word(settings))
+        await self.write("CFG_MODE", regs.mode_word(settings))
+        await self.write("CFG_PN_VAR", settings.pn_var)
+        await self.wait_beats(at_beat)
+        box = []
+        watcher = cocotb.start_soon(self.first_access_cycle(regs.register_map(self.lanes)["COMMIT"].offset, box))
+        await self.write("COMMIT", 1)
+        await watcher
+        self.commit_cycle = box[0]
+        self.held_cycles = 0
+        rise = None
+        previous = self.env.counter.count
+        while rise is None:
+            status = await self.read("COMMIT_STATUS")
+            now = self.env.counter.count
+            if status & STATUS_HELD:
+                self.held_cycles += now - previous
+            if status & STATUS_FLIP_WAIT:
+                rise = now - 2
+            assert status & STATUS_PENDING, f"COMMIT_STATUS {status:#x}, the commit is not pending"
+            assert now - self.commit_cycle < 2000, "commit_pending never rose"
+            previous = now
+        self.pending_delay = rise - self.commit_cycle
+        first_counted = rise - 3 - FRONT_LATENCY
+        record = {"settings": settings}
+        counted_from = self.beats_before(first_counted)
+        self.env.scoreboard.markers.append(Marker("commit", counted_from, record))
+        self.logger.info(f"commit_pending seen {self.pending_delay} cycles after the COMMIT access, "
+                         f"HELD seen for {self.held_cycles} cycles, limit {COMMIT_CHECK_CYCLES} without a hold")
+        return counted_from
+
     def delivered(self):
         output = self.traffic_output
         found = [match_transmitter(item, output, self.lanes)
@@ -168,50 +214,89 @@ class SettingsTest(CarrierTest):
 # Frame change at a chosen superframe
 # =============================================================================
 class FrameChangeTest(SettingsTest):
-    """The transmitter changes its frame at a superframe start and the commit flips there.
+    """The transmitter changes its frame at the superframe start where the commit flips.
 
-    The commit is placed so that frame sync starts counting half an old
-    superframe before the window whose end is the change, so the flip lands
-    on the transmitter's change.
+    The commit waits a variable time before its check (COMMIT_STATUS.HELD),
+    so the superframe of the flip is known only once commit_pending is seen.
+    The stream is therefore sent in two parts. The part up to shortly after
+    the commit is the same for every choice of change, and the rest comes
+    from the channel with the change at the superframe that frame sync will
+    flip at.
     """
 
     changed = None
     superframes_after = 3
     extra_symbols = 1500
     lead_beats = 9
+    spare_superframes = 5
+    edge_symbols = 48
 
     def new_settings(self):
         return replace(self.changed, pn_var=pn_var_at(self.linewidth)).with_recip()
+
+    def start_symbol(self, ordinal):
+        return self.first_start + ordinal * self.frame.length
 
     def channel_config(self):
         config = super().channel_config()
         old = self.frame
         new = self.new_settings()
-        first = (old.length - config.frame_offset % old.length) % old.length
+        self.first_start = (old.length - config.frame_offset % old.length) % old.length
 
         # lock at most two superframes after the hold-off, then the commit and its flip
         earliest_commit = FLIP_SYMBOLS + 2 * old.length + 512
-        ordinal = -(-(earliest_commit + FLIP_SYMBOLS + old.length // 2 - first) // old.length)
-        self.change_ordinal = self.choose_ordinal(ordinal, first, old)
+        ordinal = -(-(earliest_commit + FLIP_SYMBOLS + old.length - self.first_start) // old.length)
+        self.change_ordinal = self.choose_ordinal(ordinal)
+        self.earliest_change = self.start_symbol(self.change_ordinal)
         config.change = channel.FrameChange(self.change_ordinal, fmt=new.format, p=new.p, m=new.m)
-        self.change_symbol = first + self.change_ordinal * old.length
-        config.symbols = self.change_symbol + self.superframes_after * new.length + self.extra_symbols
+        self.change_symbol = self.earliest_change
+        last = self.start_symbol(self.change_ordinal + self.spare_superframes)
+        config.symbols = last + self.superframes_after * new.length + self.extra_symbols
         return config
 
-    def choose_ordinal(self, ordinal, first, old):
+    def choose_ordinal(self, ordinal):
         return ordinal
 
     def commit_beat(self):
-        count_from = self.change_symbol - FLIP_SYMBOLS - self.frame.length // 2
+        count_from = self.earliest_change - FLIP_SYMBOLS - self.frame.length + self.frame.length // 8
         return channel.beat_of_symbol(self.traffic_output.config, count_from) - self.lead_beats
+
+    def flip_ordinal(self, counted_from):
+        """First superframe start with 8,192 symbols counted before its beat."""
+        config = self.traffic_output.config
+        per_beat = 2 * self.lanes / channel.ADC_SAMPLES_PER_SYMBOL
+        for ordinal in range(self.change_ordinal, self.change_ordinal + self.spare_superframes + 1):
+            counted = (channel.beat_of_symbol(config, self.start_symbol(ordinal)) - counted_from) * per_beat
+            if counted >= FLIP_SYMBOLS:
+                if counted < FLIP_SYMBOLS + self.edge_symbols:
+                    self.logger.warning(f"the flip falls within {self.edge_symbols} symbols of a superframe edge")
+                return ordinal
+        raise AssertionError("commit_pending came too late for the stream")
 
     async def traffic(self):
         old = self.frame
         new = self.new_settings()
         errors = regs.commit_errors(new, old, self.lanes)
         assert errors == 0, f"the change is refused at LANES = {self.lanes}, COMMIT_ERROR {errors:#x}"
-        self.send(self.traffic_output.beats)
-        self.commit_cycle, self.commit_record = await self.live_commit(new, at_beat=self.commit_beat())
+        config = self.traffic_output.config
+        prefix = channel.beat_of_symbol(config, self.earliest_change - 4 * channel.PULSE_SPAN)
+        self.send(self.traffic_output.beats[:prefix])
+        counted_from = await self.observed_commit(new, self.commit_beat())
+        assert len(self.env.input.accepted) < prefix, "the first part of the stream ran out before the commit"
+
+        # the rest of the stream from the channel with the change where the flip will be
+        ordinal = self.flip_ordinal(counted_from)
+        if ordinal != self.change_ordinal:
+            config.change = replace(config.change, at_superframe=ordinal)
+            output = channel.generate(config)
+            for number in range(prefix):
+                assert output.beats[number].pack() == self.traffic_output.beats[number].pack(), (
+                    f"input beat {number} differs between the two changes")
+            self.traffic_output = output
+            self.change_ordinal = ordinal
+            self.change_symbol = self.start_symbol(ordinal)
+        self.logger.info(f"change at superframe {ordinal} of the stream, symbol {self.change_symbol}")
+        self.send(self.traffic_output.beats[prefix:])
         await self.env.input.wait_sent()
         await self.cycles(self.drain_cycles)
 
@@ -348,7 +433,7 @@ class CommitNearSuperframe(FrameChangeTest):
 
     The commit follows the superframe start by a few cycles, so frame sync
     starts counting after it. 8,192 symbols are exactly eight superframes, so
-    the flip comes at the ninth superframe start after the commit.
+    without a hold the flip comes at the ninth superframe start after it.
     """
 
     seed = 306
@@ -356,11 +441,11 @@ class CommitNearSuperframe(FrameChangeTest):
     changed = Settings(format=1, p=64, m=16, k=1)
     commit_delay_beats = 1
 
-    def choose_ordinal(self, ordinal, first, old):
+    def choose_ordinal(self, ordinal):
         return ordinal + 1
 
     def near_symbol(self):
-        return self.change_symbol - FLIP_SYMBOLS - self.frame.length
+        return self.earliest_change - FLIP_SYMBOLS - self.frame.length
 
     def commit_beat(self):
         return channel.beat_of_symbol(self.traffic_output.config, self.near_symbol()) + self.commit_delay_beats
@@ -374,6 +459,33 @@ class CommitNearSuperframe(FrameChangeTest):
         gap = self.commit_cycle - self.env.input.accepted[tagged][0]
         self.logger.info(f"commit {gap} cycles after the superframe start's input beat")
         assert abs(gap) <= 10, f"commit {gap} cycles from the superframe start"
+
+
+@pyuvm.test()
+class CommitWithoutHold(SettingsTest):
+    """A commit in lock with no hold condition raises commit_pending 29 cycles after the access."""
+
+    seed = 308
+    symbols = 13_000
+    compare_output = False
+    min_superframes = 0
+
+    async def traffic(self):
+        self.send(self.traffic_output.beats)
+        await self.wait_beats(channel.beat_of_symbol(self.traffic_output.config, 12_000))
+        sync_status = await self.read("SYNC_STATUS")
+        status = await self.read("COMMIT_STATUS")
+        assert sync_status & 0x3 == 2, f"SYNC_STATUS {sync_status:#x}, not in lock"
+        assert status & (STATUS_PENDING | STATUS_GAINS_BUSY) == 0, f"COMMIT_STATUS {status:#x} before the commit"
+        assert self.env.output.received, "no output beat of the active epoch yet"
+        await self.observed_commit(replace(self.frame, k=1).with_recip(), 0)
+        await self.env.input.wait_sent()
+
+    def check_phase(self):
+        super().check_phase()
+        assert self.held_cycles == 0, f"COMMIT_STATUS.HELD seen for {self.held_cycles} cycles with no hold condition"
+        assert self.pending_delay <= COMMIT_CHECK_CYCLES + 3, (
+            f"commit_pending {self.pending_delay} cycles after the access, {COMMIT_CHECK_CYCLES} expected")
 
 
 # =============================================================================
