@@ -3,7 +3,9 @@
 # =============================================================================
 TOP_MODULES = "test_regs,test_resets,test_front,test_carrier"
 LATENCY_CASES = [f"LatencyP{p}K{k}" for p in (16, 64, 256) for k in (1, 2, 4)]
-SETTINGS_CASES = ["PilotSpacingFall", "FormatFall", "FormatRise", "StoreDrainReduced", "CommitNearSuperframe"] + LATENCY_CASES
+SETTINGS_CASES = [
+    "PilotSpacingFall", "FormatFall", "FormatRise", "StoreDrainReduced", "CommitNearSuperframe", "CommitWithoutHold",
+] + LATENCY_CASES
 
 BENCHES = [
     {
