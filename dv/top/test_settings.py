@@ -55,7 +55,6 @@ class Delivered:
     bit_errors: int = 0
     bits: int = 0
     latency: int = None
-    first_cycle: int = 0
     payload: list = field(default_factory=list)
 
 
@@ -69,8 +68,7 @@ def whole_superframes(received):
         current.append(item)
         if item.llr_beat.tlast:
             if not any(entry.llr_beat.tuser.discard for entry in current):
-                found.append(Delivered(current, current[0].llr_beat.tuser.format,
-                                       first_cycle=current[0].cycle))
+                found.append(Delivered(current, current[0].llr_beat.tuser.format))
             current = []
     return found
 
@@ -87,7 +85,7 @@ def payload_lanes(delivered, lanes):
 
 
 def match_transmitter(delivered, output, lanes):
-    """Channel superframe with the fewest data bit errors, its errors and its latency."""
+    """Channel superframe of the same format and length with the fewest data bit errors."""
     spots = payload_lanes(delivered, lanes)
     llr = np.stack([delivered.beats[number].llr_beat.llr[:, lane, :] for number, lane in spots], axis=1)
     best = None
@@ -466,13 +464,17 @@ class CommitWithoutHold(SettingsTest):
     """A commit in lock with no hold condition raises commit_pending 29 cycles after the access."""
 
     seed = 308
-    symbols = 13_000
+    symbols = 16_000
     compare_output = False
     min_superframes = 0
 
     async def traffic(self):
         self.send(self.traffic_output.beats)
         await self.wait_beats(channel.beat_of_symbol(self.traffic_output.config, 12_000))
+        for _ in range(2000):
+            if self.env.output.received:
+                break
+            await self.cycles(1)
         sync_status = await self.read("SYNC_STATUS")
         status = await self.read("COMMIT_STATUS")
         assert sync_status & 0x3 == 2, f"SYNC_STATUS {sync_status:#x}, not in lock"
