@@ -2,6 +2,10 @@
 # test_list.py : benches that make test runs
 # =============================================================================
 TOP_MODULES = "test_regs,test_resets,test_front,test_carrier"
+LATENCY_CASES = [f"LatencyP{p}K{k}" for p in (16, 64, 256) for k in (1, 2, 4)]
+SETTINGS_CASES = [
+    "PilotSpacingFall", "FormatFall", "FormatRise", "StoreDrainReduced", "CommitNearSuperframe", "CommitWithoutHold",
+] + LATENCY_CASES
 
 BENCHES = [
     {
@@ -48,6 +52,16 @@ BENCHES = [
         "params": {"LANES": 4},
         "defines": ["PKD_STORE_LOSS_INJECT"],
     },
+    # Settings changes in traffic and latency over P and K. The changes that
+    # the reduced build's store cannot hold run only at LANES = 16.
+    {
+        "name": "settings_lanes4",
+        "top": "pkd_rx",
+        "filelists": ["dv/sim_rx.f"],
+        "module": "test_settings",
+        "params": {"LANES": 4},
+        "testcases": SETTINGS_CASES,
+    },
     # The product build, without coverage counters to keep the longest build
     # of the list short
     {
@@ -74,6 +88,16 @@ BENCHES = [
 # The other top-level tests at LANES = 16, run by make test-full outside CI
 # because of their run time. ReducedBuildTransitions needs LANES = 4.
 FULL_BENCHES = [
+    {
+        "name": "settings_lanes16",
+        "top": "pkd_rx",
+        "filelists": ["dv/sim_rx.f"],
+        "module": "test_settings",
+        "params": {"LANES": 16},
+        "testcases": SETTINGS_CASES + ["PilotSpacingRise", "StoreDrain"],
+        "opt": "-O1",
+        "coverage": False,
+    },
     {
         "name": "top_lanes16_full",
         "top": "pkd_rx",
