@@ -100,6 +100,8 @@ def main():
     parser.add_argument("--waves", action="store_true")
     parser.add_argument("--opt", default="-O1", help="C++ optimization level of the model build")
     parser.add_argument("--no-build", action="store_true", help="run the model already in --build")
+    parser.add_argument("--build-only", action="store_true", help="build the model and run nothing")
+    parser.add_argument("--test-dir", help="where the run writes its results, --build unless given")
     args = parser.parse_args()
 
     sources = []
@@ -128,6 +130,10 @@ def main():
             # mutant that does not build is no kill.
             print(f"build failed: {error}", file=sys.stderr)
             return BUILD_FAILED
+    if args.build_only:
+        return 0
+    test_dir = Path(args.test_dir).resolve() if args.test_dir else build_dir
+    test_dir.mkdir(parents=True, exist_ok=True)
 
     runner = get_runner("verilator")
     python_path = [str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(ROOT / "dv" / "top")]
@@ -135,7 +141,7 @@ def main():
     # The runner hands sys.path to the simulator's Python as its PYTHONPATH.
     sys.path[0:0] = python_path
     # A results file left by an earlier run must not count for this one.
-    (build_dir / "results.xml").unlink(missing_ok=True)
+    (test_dir / "results.xml").unlink(missing_ok=True)
     try:
         results = runner.test(
             test_module=args.module.split(","),
@@ -144,7 +150,7 @@ def main():
             testcase=args.testcase,
             seed=args.seed,
             build_dir=build_dir,
-            test_dir=build_dir,
+            test_dir=test_dir,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{int(args.seed) + 1}"],
             waves=args.waves,
         )
@@ -152,7 +158,7 @@ def main():
         # A failed assertion stops the simulator with an error code. The tests
         # it cut short are in the results file as failures.
         print(f"simulator stopped: {error}", file=sys.stderr)
-        results = build_dir / "results.xml"
+        results = test_dir / "results.xml"
     tests, failures = count_failures(results)
     print(f"{args.module}: {tests - failures} passed, {failures} failed")
     if tests == 0:

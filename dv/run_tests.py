@@ -7,12 +7,13 @@ import os
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 from test_list import BENCHES, FULL_BENCHES
 
 ROOT = Path(__file__).resolve().parent.parent
+MODEL_DIR = ROOT / "build" / "models"
 
 
 def known_failures():
@@ -27,31 +28,54 @@ def known_failures():
     return known
 
 
-def run_bench(bench, coverage, log_dir):
-    command = [
-        sys.executable, str(ROOT / "dv" / "run_bench.py"),
-        "--top", bench["top"],
-        "--module", bench["module"],
-        "--build", str(ROOT / "build" / "test" / bench["name"]),
-        "--seed", str(bench.get("seed", 1)),
-    ]
+def model_options(bench, coverage):
+    """Options of run_bench.py that say which model a bench needs."""
+    options = ["--top", bench["top"]]
     for filelist in bench["filelists"]:
-        command += ["--filelist", str(ROOT / filelist)]
+        options += ["--filelist", str(ROOT / filelist)]
     for name, value in bench.get("params", {}).items():
-        command += ["--param", f"{name}={value}"]
-    for case in bench.get("testcases", []):
-        command += ["--testcase", case]
+        options += ["--param", f"{name}={value}"]
     for name in bench.get("defines", []):
-        command += ["--define", name]
+        options += ["--define", name]
     if bench.get("opt"):
-        command.append(f"--opt={bench['opt']}")
+        options.append(f"--opt={bench['opt']}")
     if coverage and bench.get("coverage", True):
-        command.append("--coverage")
-    log = log_dir / f"{bench['name']}.log"
+        options.append("--coverage")
+    return options
+
+
+def build_model(owner, coverage, log_dir):
+    command = [sys.executable, str(ROOT / "dv" / "run_bench.py"), "--build-only",
+               "--module", owner["module"], "--build", str(MODEL_DIR / owner["name"])]
+    command += model_options(owner, coverage)
+    log = log_dir / f"{owner['name']}.build.log"
     start = time.time()
     with open(log, "w") as handle:
         result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
-    return bench, result.returncode, time.time() - start, log
+    return result.returncode, time.time() - start
+
+
+def run_bench(bench, owner, built, coverage, log_dir):
+    """Runs one bench on its model once that model is built."""
+    build_code, build_seconds = built.result()
+    log = log_dir / f"{bench['name']}.log"
+    if build_code != 0:
+        log.write_text(f"model {owner['name']} did not build, see {owner['name']}.build.log\n")
+        return bench, build_code, build_seconds, 0.0, log
+    command = [
+        sys.executable, str(ROOT / "dv" / "run_bench.py"), "--no-build",
+        "--module", bench["module"],
+        "--build", str(MODEL_DIR / owner["name"]),
+        "--test-dir", str(ROOT / "build" / "test" / bench["name"]),
+        "--seed", str(bench.get("seed", 1)),
+    ]
+    command += model_options(owner, coverage)
+    for case in bench.get("testcases", []):
+        command += ["--testcase", case]
+    start = time.time()
+    with open(log, "w") as handle:
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT)
+    return bench, result.returncode, build_seconds, time.time() - start, log
 
 
 def main():
@@ -71,11 +95,22 @@ def main():
                if not args.only or b["name"] in args.only]
     known = known_failures()
 
+    # A bench with a "model" key runs on the model of the bench it names, so
+    # each model is built once and its benches then run side by side.
+    everything = {b["name"]: b for b in BENCHES + FULL_BENCHES}
+    owners = {b["name"]: everything[b.get("model", b["name"])] for b in benches}
+
     passed = failed = known_failed = 0
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for bench, code, seconds, log in pool.map(
-            lambda b: run_bench(b, args.coverage, log_dir), benches
-        ):
+    with ThreadPoolExecutor(max_workers=args.jobs) as builds, \
+            ThreadPoolExecutor(max_workers=args.jobs) as runs:
+        built = {}
+        for owner in owners.values():
+            if owner["name"] not in built:
+                built[owner["name"]] = builds.submit(build_model, owner, args.coverage, log_dir)
+        futures = [runs.submit(run_bench, b, owners[b["name"]], built[owners[b["name"]]["name"]],
+                               args.coverage, log_dir) for b in benches]
+        for future in as_completed(futures):
+            bench, code, build_seconds, run_seconds, log = future.result()
             name = bench["name"]
             if code == 0:
                 passed += 1
@@ -88,7 +123,8 @@ def main():
                 verdict = "FAIL"
             summary = [line for line in log.read_text().splitlines() if " passed, " in line]
             detail = summary[-1] if summary else "no result line"
-            print(f"{name:32s} {seconds:7.1f} s  {verdict}  ({detail})", flush=True)
+            print(f"{name:24s} build {build_seconds:6.0f} s  run {run_seconds:6.0f} s  {verdict}  ({detail})",
+                  flush=True)
 
     if known_failed:
         print(f"{known_failed} benches fail on listed known issues and do not fail the run")

@@ -35,12 +35,31 @@ BENCHES = [
         "module": "test_em",
         "opt": "-O1",
     },
+    # The reduced build, whose model the next three benches share
     {
         "name": "top_lanes4",
         "top": "pkd_rx",
         "filelists": ["dv/sim_rx.f"],
-        "module": TOP_MODULES,
+        "module": "test_regs,test_resets",
         "params": {"LANES": 4},
+    },
+    {
+        "name": "top_lanes4_front",
+        "model": "top_lanes4",
+        "module": "test_front",
+    },
+    {
+        "name": "top_lanes4_carrier",
+        "model": "top_lanes4",
+        "module": "test_carrier",
+    },
+    # Settings changes in traffic and latency over P and K. The changes that
+    # the reduced build's store cannot hold run only at LANES = 16.
+    {
+        "name": "settings_lanes4",
+        "model": "top_lanes4",
+        "module": "test_settings",
+        "testcases": SETTINGS_CASES,
     },
     {
         # store signals forced into the fault paths, with the no-loss
@@ -51,16 +70,6 @@ BENCHES = [
         "module": "test_store_loss",
         "params": {"LANES": 4},
         "defines": ["PKD_STORE_LOSS_INJECT"],
-    },
-    # Settings changes in traffic and latency over P and K. The changes that
-    # the reduced build's store cannot hold run only at LANES = 16.
-    {
-        "name": "settings_lanes4",
-        "top": "pkd_rx",
-        "filelists": ["dv/sim_rx.f"],
-        "module": "test_settings",
-        "params": {"LANES": 4},
-        "testcases": SETTINGS_CASES,
     },
     # The product build, without coverage counters to keep the longest build
     # of the list short
@@ -83,27 +92,21 @@ BENCHES = [
         "opt": "-O1",
         "coverage": False,
     },
+    {
+        "name": "settings_lanes16",
+        "model": "top_lanes16",
+        "module": "test_settings",
+        "testcases": SETTINGS_CASES + ["PilotSpacingRise", "StoreDrain"],
+    },
 ]
 
 # The other top-level tests at LANES = 16, run by make test-full outside CI
 # because of their run time. ReducedBuildTransitions needs LANES = 4.
 FULL_BENCHES = [
     {
-        "name": "settings_lanes16",
-        "top": "pkd_rx",
-        "filelists": ["dv/sim_rx.f"],
-        "module": "test_settings",
-        "params": {"LANES": 16},
-        "testcases": SETTINGS_CASES + ["PilotSpacingRise", "StoreDrain"],
-        "opt": "-O1",
-        "coverage": False,
-    },
-    {
         "name": "top_lanes16_full",
-        "top": "pkd_rx",
-        "filelists": ["dv/sim_rx.f"],
+        "model": "top_lanes16",
         "module": TOP_MODULES,
-        "params": {"LANES": 16},
         "testcases": [
             "RegisterReadWrite",
             "RegisterErrors",
@@ -141,8 +144,6 @@ FULL_BENCHES = [
             "KFallAndRiseNearSuperframe",
             "NoiseChanges",
         ],
-        "opt": "-O1",
-        "coverage": False,
     },
 ]
 
