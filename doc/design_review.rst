@@ -41,7 +41,7 @@ those of make test.
      - A commit of K flipped the epoch 68 cycles later, before the gain engine had finished.
      - High
      - The epoch flips at the first superframe start at least 8,192 symbols after the commit.
-     - test_carrier KFallAndRiseNearSuperframe passes with LLRs equal to the model on both sides. Changes of P and format are not written yet.
+     - test_carrier KFallAndRiseNearSuperframe and test_settings CommitNearSuperframe (K, P and format committed one to two cycles after a superframe start at L = 1,024) pass with LLRs equal to the model on both sides. test_settings PilotSpacingFall, FormatFall and FormatRise change P and format with old-setting rows in the store and pass at LANES = 4 and 16.
    * - R5
      - Nine one-cycle drops of tready filled the output FIFO, and a cut superframe had no tlast or flag.
      - High
@@ -92,7 +92,7 @@ and the table below gives the outcome for this design.
      - After K·P falls from 1,024 to 16, a backlog of 67 beats never drains, the record FIFO overflows and latency stays over its limit.
      - High
      - Beats are packed into full rows at the store input, so rows can leave faster than they arrive and the backlog drains. The record FIFO holds every block the store can hold.
-     - Not yet tested. A fall of K·P from 1,024 to 16 is in the test plan.
+     - test_settings StoreDrain (K·P from 1,024 to 16 at LANES = 16) passes with LLRs equal to the model and no record lost, and the latency falls back within the new limit from the fifth superframe after the change. StoreDrainReduced runs the largest fall the reduced build holds, 192 to 16.
    * - S2
      - X and Y training peaks one symbol apart never start confirmation, so the X/Y correction never runs.
      - High
