@@ -55,6 +55,16 @@ function signed [LEVEL_W-1:0] level_value;
   end
 endfunction
 
+// Every level of one format, level k in bits k·LEVEL_W and up
+function [(1<<INDEX_W)*LEVEL_W-1:0] level_row;
+  input [1:0] fmt;
+  integer k;
+  begin
+    for (k = 0; k < (1 << INDEX_W); k = k + 1) begin
+      level_row[k*LEVEL_W+:LEVEL_W] = level_value(fmt, k[INDEX_W-1:0]);
+    end
+  end
+endfunction
 
 // Nominal spacing of adjacent levels, used in the pair ratios.
 function [LEVEL_W-1:0] level_spacing;

@@ -29,6 +29,7 @@ module pkd_em_soft #(
   localparam U_W = 16;
   localparam LEVEL_W = 11;
   localparam INDEX_W = 4;
+  localparam LEVEL_N = 1 << INDEX_W;
   localparam POS_W = 5;
   localparam THRESH_N = 31;
   localparam SUM_W = PROD_W + 1;
@@ -87,13 +88,39 @@ module pkd_em_soft #(
     end
   endfunction
 
-  function threshold_used;
+  function [THRESH_N*U_W-1:0] threshold_row;
     input [1:0] fmt;
-    input integer q;
+    integer q;
     begin
-      threshold_used = (q < (4 << fmt) - 1);
+      for (q = 0; q < THRESH_N; q = q + 1) begin
+        threshold_row[q*U_W+:U_W] = threshold(fmt, q);
+      end
     end
   endfunction
+
+  function [THRESH_N-1:0] threshold_used_row;
+    input [1:0] fmt;
+    integer q;
+    begin
+      for (q = 0; q < THRESH_N; q = q + 1) begin
+        threshold_used_row[q] = (q < (4 << fmt) - 1);
+      end
+    end
+  endfunction
+
+  // Tables per format, format 0 in the low bits
+  localparam [4*LEVEL_N*LEVEL_W-1:0] LEVEL_TABLE = {
+    level_row(2'd3), level_row(2'd2), level_row(2'd1), level_row(2'd0)
+  };
+  localparam [4*THRESH_N*U_W-1:0] THRESHOLD_TABLE = {
+    threshold_row(2'd3), threshold_row(2'd2), threshold_row(2'd1), threshold_row(2'd0)
+  };
+  localparam [4*THRESH_N-1:0] THRESHOLD_USED_TABLE = {
+    threshold_used_row(2'd3),
+    threshold_used_row(2'd2),
+    threshold_used_row(2'd1),
+    threshold_used_row(2'd0)
+  };
 
   // ==========================================================================
   // Normalizer table
@@ -112,14 +139,18 @@ module pkd_em_soft #(
     end
   endfunction
 
-  wire [INV_W*INV_N-1:0] inv_table;
-
-  genvar entry;
-  generate
-    for (entry = 0; entry < INV_N; entry = entry + 1) begin : g_inv
-      assign inv_table[entry*INV_W+:INV_W] = inv_entry(entry);
+  function [INV_W*INV_N-1:0] inv_row;
+    input integer entries;
+    integer g;
+    begin
+      inv_row = {(INV_W * INV_N) {1'b0}};
+      for (g = 0; g < entries; g = g + 1) begin
+        inv_row[g*INV_W+:INV_W] = inv_entry(g);
+      end
     end
-  endgenerate
+  endfunction
+
+  localparam [INV_W*INV_N-1:0] INV_TABLE = inv_row(INV_N);
 
   // ==========================================================================
   // Stage A: derotated value and threshold compares
@@ -145,16 +176,15 @@ module pkd_em_soft #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [U_W-1:0] u_value = u_full[U_W-1:0];
 
+  wire [THRESH_N*U_W-1:0] thresholds = THRESHOLD_TABLE[format*THRESH_N*U_W+:THRESH_N*U_W];
+  wire [THRESH_N-1:0] thresholds_used = THRESHOLD_USED_TABLE[format*THRESH_N+:THRESH_N];
   wire [THRESH_N-1:0] above;
 
   genvar q_index;
   generate
     for (q_index = 0; q_index < THRESH_N; q_index = q_index + 1) begin : g_thresh
-      assign above[q_index] = threshold_used(
-          format, q_index
-      ) && (u_value >= threshold(
-          format, q_index
-      ));
+      wire signed [U_W-1:0] bound = thresholds[q_index*U_W+:U_W];
+      assign above[q_index] = thresholds_used[q_index] && (u_value >= bound);
     end
   endgenerate
 
@@ -271,15 +301,14 @@ module pkd_em_soft #(
     end
   end
 
-  wire signed [LEVEL_W-1:0] nearest_level = level_value(a_format_reg, nearest);
-  wire signed [DELTA_W-1:0] delta_a = valid_a ? level_value(
-      a_format_reg, other_a
-  ) - nearest_level : $signed(
+  wire [LEVEL_N*LEVEL_W-1:0] levels = LEVEL_TABLE[a_format_reg*LEVEL_N*LEVEL_W+:LEVEL_N*LEVEL_W];
+  wire signed [LEVEL_W-1:0] nearest_level = levels[nearest*LEVEL_W+:LEVEL_W];
+  wire signed [LEVEL_W-1:0] other_a_level = levels[other_a*LEVEL_W+:LEVEL_W];
+  wire signed [LEVEL_W-1:0] other_b_level = levels[other_b*LEVEL_W+:LEVEL_W];
+  wire signed [DELTA_W-1:0] delta_a = valid_a ? other_a_level - nearest_level : $signed(
       {DELTA_W{1'b0}}
   );
-  wire signed [DELTA_W-1:0] delta_b = valid_b ? level_value(
-      a_format_reg, other_b
-  ) - nearest_level : $signed(
+  wire signed [DELTA_W-1:0] delta_b = valid_b ? other_b_level - nearest_level : $signed(
       {DELTA_W{1'b0}}
   );
 
@@ -352,19 +381,29 @@ module pkd_em_soft #(
     endcase
   end
 
-  function [WEIGHT_IDX_W-1:0] clamp_index;
-    input signed [T_W-1:0] value;
-    input used;
-    begin
-      if (!used || (value > $signed({{(T_W - WEIGHT_IDX_W) {1'b0}}, {WEIGHT_IDX_W{1'b1}}}))) begin
-        clamp_index = {WEIGHT_IDX_W{1'b1}};
-      end else if (value[T_W-1]) begin
-        clamp_index = {WEIGHT_IDX_W{1'b0}};
-      end else begin
-        clamp_index = value[WEIGHT_IDX_W-1:0];
-      end
+  // Unused candidates take the last entry, whose weight is zero.
+  localparam signed [T_W-1:0] INDEX_MAX = {{(T_W - WEIGHT_IDX_W) {1'b0}}, {WEIGHT_IDX_W{1'b1}}};
+
+  reg [WEIGHT_IDX_W-1:0] index_a;
+  reg [WEIGHT_IDX_W-1:0] index_b;
+
+  always @* begin
+    if (!l_valid_a_reg || (log_a > INDEX_MAX)) begin
+      index_a = {WEIGHT_IDX_W{1'b1}};
+    end else if (log_a[T_W-1]) begin
+      index_a = {WEIGHT_IDX_W{1'b0}};
+    end else begin
+      index_a = log_a[WEIGHT_IDX_W-1:0];
     end
-  endfunction
+
+    if (!l_valid_b_reg || (log_b > INDEX_MAX)) begin
+      index_b = {WEIGHT_IDX_W{1'b1}};
+    end else if (log_b[T_W-1]) begin
+      index_b = {WEIGHT_IDX_W{1'b0}};
+    end else begin
+      index_b = log_b[WEIGHT_IDX_W-1:0];
+    end
+  end
 
   reg [WEIGHT_IDX_W-1:0] z_index_a_reg;
   reg [WEIGHT_IDX_W-1:0] z_index_b_reg;
@@ -376,8 +415,8 @@ module pkd_em_soft #(
   reg z_known_bit_reg;
 
   always @(posedge clk) begin
-    z_index_a_reg   <= clamp_index(log_a, l_valid_a_reg);
-    z_index_b_reg   <= clamp_index(log_b, l_valid_b_reg);
+    z_index_a_reg   <= index_a;
+    z_index_b_reg   <= index_b;
     z_delta_a_reg   <= l_delta_a_reg;
     z_delta_b_reg   <= l_delta_b_reg;
     z_nearest_reg   <= l_nearest_reg;
@@ -470,7 +509,7 @@ module pkd_em_soft #(
 
   always @(posedge clk) begin
     s_offset_reg    <= offset_eighths[U_W-1:0];
-    s_inv_reg       <= inv_table[p_inv_index_reg*INV_W+:INV_W];
+    s_inv_reg       <= INV_TABLE[p_inv_index_reg*INV_W+:INV_W];
     s_nearest_reg   <= p_nearest_reg;
     s_u_reg         <= p_u_reg;
     s_known_reg     <= p_known_reg;
