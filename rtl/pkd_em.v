@@ -47,6 +47,26 @@ module pkd_em #(
   // ==========================================================================
   `include "pkd_em_levels.vh"
 
+  localparam MID_W = LEVEL_W + 3;
+
+  function [PAIRS*MID_W-1:0] midpoint_row;
+    input [1:0] fmt;
+    integer pair_index;
+    begin
+      for (pair_index = 0; pair_index < PAIRS; pair_index = pair_index + 1) begin
+        midpoint_row[pair_index*MID_W+:MID_W] = midpoint_eighths(fmt, pair_index[INDEX_W-1:0]);
+      end
+    end
+  endfunction
+
+  // Tables per format, format 0 in the low bits
+  localparam [4*LEVEL_W-1:0] SPACING_TABLE = {
+    level_spacing(2'd3), level_spacing(2'd2), level_spacing(2'd1), level_spacing(2'd0)
+  };
+  localparam [4*PAIRS*MID_W-1:0] MIDPOINT_TABLE = {
+    midpoint_row(2'd3), midpoint_row(2'd2), midpoint_row(2'd1), midpoint_row(2'd0)
+  };
+
   // Training bits of one polarization: bit 2t is the I bit and bit 2t + 1
   // the Q bit of training symbol t.
   function [TRAIN_BITS-1:0] training_bits;
@@ -183,8 +203,8 @@ module pkd_em #(
   // ==========================================================================
   // Stage 2: pair scales and known symbol codes
   // ==========================================================================
-  wire [LEVEL_W-1:0] spacing_head = level_spacing(format_head_1_reg);
-  wire [LEVEL_W-1:0] spacing_next = level_spacing(format_next_1_reg);
+  wire [LEVEL_W-1:0] spacing_head = SPACING_TABLE[format_head_1_reg*LEVEL_W+:LEVEL_W];
+  wire [LEVEL_W-1:0] spacing_next = SPACING_TABLE[format_next_1_reg*LEVEL_W+:LEVEL_W];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [26:0] scale_head_full = ls_head_1_reg * spacing_head + 27'd32;
   wire [26:0] scale_next_full = ls_next_1_reg * spacing_next + 27'd32;
@@ -268,16 +288,15 @@ module pkd_em #(
       wire signed [16:0] tap_head = {1'b0, ctx_tap[CTX_W-1-:16]};
       wire signed [16:0] tap_next = {1'b0, ctx_tap[19:4]};
 
+      wire [PAIRS*MID_W-1:0] midpoints_head = MIDPOINT_TABLE[tap_format_head*PAIRS*MID_W+:PAIRS*MID_W];
+      wire [PAIRS*MID_W-1:0] midpoints_next = MIDPOINT_TABLE[tap_format_next*PAIRS*MID_W+:PAIRS*MID_W];
+
       reg [PAIRS*MK_W-1:0] head_reg;
       reg [PAIRS*MK_W-1:0] next_reg;
 
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
-        wire signed [LEVEL_W+2:0] midpoint_head = midpoint_eighths(
-            tap_format_head, pair[INDEX_W-1:0]
-        );
-        wire signed [LEVEL_W+2:0] midpoint_next = midpoint_eighths(
-            tap_format_next, pair[INDEX_W-1:0]
-        );
+        wire signed [MID_W-1:0] midpoint_head = midpoints_head[pair*MID_W+:MID_W];
+        wire signed [MID_W-1:0] midpoint_next = midpoints_next[pair*MID_W+:MID_W];
 
         // Both products fit in MK_W bits, so the top bit is a copy of the sign.
         /* verilator lint_off UNUSEDSIGNAL */
