@@ -284,21 +284,33 @@ module pkd_em_iter #(
   wire signed [CROSS_W-13:0] re_scaled = cross_re[CROSS_W-1:12];
   wire signed [CROSS_W-13:0] im_scaled = cross_im[CROSS_W-1:12];
 
-  function signed [U_W-1:0] sat16;
-    input signed [CROSS_W-13:0] value;
-    begin
-      if (value > $signed({{(CROSS_W - 12 - U_W) {1'b0}}, 1'b0, {(U_W - 1) {1'b1}}})) begin
-        sat16 = {1'b0, {(U_W - 1) {1'b1}}};
-      end else if (value < $signed({{(CROSS_W - 12 - U_W) {1'b1}}, 1'b1, {(U_W - 1) {1'b0}}})) begin
-        sat16 = {1'b1, {(U_W - 1) {1'b0}}};
-      end else begin
-        sat16 = value[U_W-1:0];
-      end
-    end
-  endfunction
+  localparam signed [CROSS_W-13:0] SAT_HIGH = {
+    {(CROSS_W - 12 - U_W) {1'b0}}, 1'b0, {(U_W - 1) {1'b1}}
+  };
+  localparam signed [CROSS_W-13:0] SAT_LOW = {
+    {(CROSS_W - 12 - U_W) {1'b1}}, 1'b1, {(U_W - 1) {1'b0}}
+  };
 
-  wire signed [U_W-1:0] real_part = sat16(re_scaled);
-  wire signed [U_W-1:0] imag_part = sat16(im_scaled);
+  reg signed [U_W-1:0] real_part;
+  reg signed [U_W-1:0] imag_part;
+
+  always @* begin
+    if (re_scaled > SAT_HIGH) begin
+      real_part = {1'b0, {(U_W - 1) {1'b1}}};
+    end else if (re_scaled < SAT_LOW) begin
+      real_part = {1'b1, {(U_W - 1) {1'b0}}};
+    end else begin
+      real_part = re_scaled[U_W-1:0];
+    end
+
+    if (im_scaled > SAT_HIGH) begin
+      imag_part = {1'b0, {(U_W - 1) {1'b1}}};
+    end else if (im_scaled < SAT_LOW) begin
+      imag_part = {1'b1, {(U_W - 1) {1'b0}}};
+    end else begin
+      imag_part = im_scaled[U_W-1:0];
+    end
+  end
 
   reg [U_W-2:0] n2_real_pos_reg;
   reg signed [U_W-1:0] n2_imag_reg;
