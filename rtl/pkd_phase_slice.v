@@ -19,7 +19,9 @@ module pkd_phase_slice (
   localparam TRIG_W = 16;
   localparam LEVEL_W = 11;
   localparam INDEX_W = 4;
+  localparam LEVEL_N = 1 << INDEX_W;
   localparam MIDS = 15;
+  localparam SUM_W = LEVEL_W + 2;
 
   `include "pkd_em_levels.vh"
 
@@ -75,25 +77,59 @@ module pkd_phase_slice (
   // ==========================================================================
   // Decision compares
   // ==========================================================================
-  // 2z is compared with the sum of the two levels, so a tie goes up.
-  function [MIDS-1:0] above_mids;
+  // Sums of adjacent levels of one format
+  function [MIDS*SUM_W-1:0] level_sum_row;
     input [1:0] fmt;
-    input signed [SYM_W-1:0] value;
-    reg signed [LEVEL_W+1:0] twice;
     reg signed [LEVEL_W-1:0] low_level;
     reg signed [LEVEL_W-1:0] high_level;
-    reg signed [LEVEL_W+1:0] level_sum;
     integer j;
     begin
-      twice = {value, 1'b0};
       for (j = 0; j < MIDS; j = j + 1) begin
         low_level = level_value(fmt, j[INDEX_W-1:0]);
         high_level = level_value(fmt, j[INDEX_W-1:0] + 4'd1);
-        level_sum = {{2{low_level[LEVEL_W-1]}}, low_level} + {{2{high_level[LEVEL_W-1]}}, high_level};
-        above_mids[j] = (j < (2 << fmt) - 1) && (twice >= level_sum);
+        level_sum_row[j*SUM_W+:SUM_W] = {{2{low_level[LEVEL_W-1]}}, low_level}
+                                      + {{2{high_level[LEVEL_W-1]}}, high_level};
       end
     end
   endfunction
+
+  function [MIDS-1:0] mid_used_row;
+    input [1:0] fmt;
+    integer j;
+    begin
+      for (j = 0; j < MIDS; j = j + 1) begin
+        mid_used_row[j] = (j < (2 << fmt) - 1);
+      end
+    end
+  endfunction
+
+  // Tables per format, format 0 in the low bits
+  localparam [4*LEVEL_N*LEVEL_W-1:0] LEVEL_TABLE = {
+    level_row(2'd3), level_row(2'd2), level_row(2'd1), level_row(2'd0)
+  };
+  localparam [4*MIDS*SUM_W-1:0] LEVEL_SUM_TABLE = {
+    level_sum_row(2'd3), level_sum_row(2'd2), level_sum_row(2'd1), level_sum_row(2'd0)
+  };
+  localparam [4*MIDS-1:0] MID_USED_TABLE = {
+    mid_used_row(2'd3), mid_used_row(2'd2), mid_used_row(2'd1), mid_used_row(2'd0)
+  };
+
+  // 2z is compared with the sum of the two levels, so a tie goes up.
+  wire [MIDS*SUM_W-1:0] level_sums = LEVEL_SUM_TABLE[format_4_reg*MIDS*SUM_W+:MIDS*SUM_W];
+  wire [MIDS-1:0] mids_used = MID_USED_TABLE[format_4_reg*MIDS+:MIDS];
+  wire signed [SUM_W-1:0] twice_i = {rot_i, 1'b0};
+  wire signed [SUM_W-1:0] twice_q = {rot_q, 1'b0};
+  wire [MIDS-1:0] above_i;
+  wire [MIDS-1:0] above_q;
+
+  genvar mid;
+  generate
+    for (mid = 0; mid < MIDS; mid = mid + 1) begin : g_mid
+      wire signed [SUM_W-1:0] level_sum = level_sums[mid*SUM_W+:SUM_W];
+      assign above_i[mid] = mids_used[mid] && (twice_i >= level_sum);
+      assign above_q[mid] = mids_used[mid] && (twice_q >= level_sum);
+    end
+  endgenerate
 
   reg [MIDS-1:0] above_i_reg;
   reg [MIDS-1:0] above_q_reg;
@@ -101,8 +137,8 @@ module pkd_phase_slice (
   reg [1:0] format_5_reg;
 
   always @(posedge clk) begin
-    above_i_reg  <= above_mids(format_4_reg, rot_i);
-    above_q_reg  <= above_mids(format_4_reg, rot_q);
+    above_i_reg  <= above_i;
+    above_q_reg  <= above_q;
     rotated_reg  <= {rot_q, rot_i};
     format_5_reg <= format_4_reg;
   end
@@ -110,19 +146,22 @@ module pkd_phase_slice (
   // ==========================================================================
   // Decided levels
   // ==========================================================================
-  function [INDEX_W-1:0] count_ones;
-    input [MIDS-1:0] bits;
-    integer j;
-    begin
-      count_ones = {INDEX_W{1'b0}};
-      for (j = 0; j < MIDS; j = j + 1) begin
-        count_ones = count_ones + {{(INDEX_W - 1) {1'b0}}, bits[j]};
-      end
-    end
-  endfunction
+  reg [INDEX_W-1:0] count_i;
+  reg [INDEX_W-1:0] count_q;
+  integer bit_index;
 
-  wire signed [LEVEL_W-1:0] level_i = level_value(format_5_reg, count_ones(above_i_reg));
-  wire signed [LEVEL_W-1:0] level_q = level_value(format_5_reg, count_ones(above_q_reg));
+  always @* begin
+    count_i = {INDEX_W{1'b0}};
+    count_q = {INDEX_W{1'b0}};
+    for (bit_index = 0; bit_index < MIDS; bit_index = bit_index + 1) begin
+      count_i = count_i + {{(INDEX_W - 1) {1'b0}}, above_i_reg[bit_index]};
+      count_q = count_q + {{(INDEX_W - 1) {1'b0}}, above_q_reg[bit_index]};
+    end
+  end
+
+  wire [LEVEL_N*LEVEL_W-1:0] levels = LEVEL_TABLE[format_5_reg*LEVEL_N*LEVEL_W+:LEVEL_N*LEVEL_W];
+  wire signed [LEVEL_W-1:0] level_i = levels[count_i*LEVEL_W+:LEVEL_W];
+  wire signed [LEVEL_W-1:0] level_q = levels[count_q*LEVEL_W+:LEVEL_W];
 
   reg [`PKD_SYM_CPX_W-1:0] decision_reg;
   reg [`PKD_SYM_CPX_W-1:0] derotated_reg;
