@@ -22,6 +22,7 @@ module pkd_demap_llr (
   localparam TWICE_W = MAG_W + 1;
   localparam LEVEL_W = 11;
   localparam INDEX_W = 3;
+  localparam LEVEL_N = 1 << INDEX_W;
   localparam OFFSET_W = 14;
   localparam DIST_W = LEVEL_W + OFFSET_W;
   localparam CLAMP_W = 16;
@@ -123,12 +124,46 @@ module pkd_demap_llr (
     end
   endfunction
 
+  function [LEVEL_N*LEVEL_W-1:0] level_row;
+    input [1:0] fmt;
+    integer index;
+    begin
+      for (index = 0; index < LEVEL_N; index = index + 1) begin
+        level_row[index*LEVEL_W+:LEVEL_W] = level(fmt, index[INDEX_W-1:0]);
+      end
+    end
+  endfunction
+
+  // Entry {bit_index, index} in bits ({bit_index, index})·ENTRY_W and up
+  function [4*LEVEL_N*ENTRY_W-1:0] lower_row;
+    input [1:0] fmt;
+    integer bit_index;
+    integer index;
+    begin
+      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+        for (index = 0; index < LEVEL_N; index = index + 1) begin
+          lower_row[(bit_index*LEVEL_N+index)*ENTRY_W+:ENTRY_W] =
+              lower_entry(fmt, bit_index[1:0], index[INDEX_W-1:0]);
+        end
+      end
+    end
+  endfunction
+
+  // Tables per format, format 0 in the low bits
+  localparam [4*LEVEL_N*LEVEL_W-1:0] LEVEL_TABLE = {
+    level_row(2'd3), level_row(2'd2), level_row(2'd1), level_row(2'd0)
+  };
+  localparam [16*LEVEL_N*ENTRY_W-1:0] LOWER_TABLE = {
+    lower_row(2'd3), lower_row(2'd2), lower_row(2'd1), lower_row(2'd0)
+  };
+
   // --------------------------------------------------------------------------
   // Stage 1: nearest positive level
   // --------------------------------------------------------------------------
   // Each threshold passed moves the nearest level up by one.
-  wire [TWICE_W-1:0] twice = {magnitude, 1'b0};
-  wire [        6:0] above_midpoint;
+  wire [        TWICE_W-1:0] twice = {magnitude, 1'b0};
+  wire [                6:0] above_midpoint;
+  wire [LEVEL_N*LEVEL_W-1:0] levels = LEVEL_TABLE[format*LEVEL_N*LEVEL_W+:LEVEL_N*LEVEL_W];
 
   genvar midpoint;
 
@@ -137,8 +172,8 @@ module pkd_demap_llr (
       localparam [INDEX_W-1:0] LOWER = midpoint;
       localparam [INDEX_W-1:0] UPPER = midpoint + 1;
 
-      wire [LEVEL_W-1:0] lower_level = level(format, LOWER);
-      wire [LEVEL_W-1:0] upper_level = level(format, UPPER);
+      wire [LEVEL_W-1:0] lower_level = levels[LOWER*LEVEL_W+:LEVEL_W];
+      wire [LEVEL_W-1:0] upper_level = levels[UPPER*LEVEL_W+:LEVEL_W];
       wire [  INDEX_W:0] count = level_count(format);
       wire [TWICE_W-1:0] midpoint_sum = {2'b00, lower_level} + {2'b00, upper_level};
 
@@ -176,8 +211,9 @@ module pkd_demap_llr (
   reg [MAG_W-1:0] magnitude_2_reg;
   reg [1:0] format_2_reg;
 
-  wire [LEVEL_W-1:0] nearest_level = level(format_1_reg, nearest_1_reg);
-  wire [LEVEL_W-1:0] smallest_level = level(format_1_reg, {INDEX_W{1'b0}});
+  wire [LEVEL_N*LEVEL_W-1:0] levels_1 = LEVEL_TABLE[format_1_reg*LEVEL_N*LEVEL_W+:LEVEL_N*LEVEL_W];
+  wire [LEVEL_W-1:0] nearest_level = levels_1[nearest_1_reg*LEVEL_W+:LEVEL_W];
+  wire [LEVEL_W-1:0] smallest_level = levels_1[LEVEL_W-1:0];
 
   // The first bit is the sign, and its flipped neighbour is the negative of
   // the smallest level.
@@ -189,9 +225,9 @@ module pkd_demap_llr (
 
   always @(posedge clk) begin
     entry_2_reg <= {
-      lower_entry(format_1_reg, 2'd3, nearest_1_reg),
-      lower_entry(format_1_reg, 2'd2, nearest_1_reg),
-      lower_entry(format_1_reg, 2'd1, nearest_1_reg),
+      LOWER_TABLE[{format_1_reg, 2'd3, nearest_1_reg}*ENTRY_W+:ENTRY_W],
+      LOWER_TABLE[{format_1_reg, 2'd2, nearest_1_reg}*ENTRY_W+:ENTRY_W],
+      LOWER_TABLE[{format_1_reg, 2'd1, nearest_1_reg}*ENTRY_W+:ENTRY_W],
       sign_entry
     };
     magnitude_2_reg <= magnitude_1_reg;
