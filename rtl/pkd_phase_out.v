@@ -73,6 +73,17 @@ module pkd_phase_out #(
     end
   endfunction
 
+  wire [32*16-1:0] recip_table;
+
+  genvar length_index;
+  generate
+    for (length_index = 0; length_index < 32; length_index = length_index + 1) begin : g_recip
+      localparam [4:0] LENGTH = length_index;
+      localparam [15:0] RECIP = window_recip(LENGTH);
+      assign recip_table[length_index*16+:16] = RECIP;
+    end
+  endgenerate
+
   // ==========================================================================
   // Lock generation starts and lane epochs
   // ==========================================================================
@@ -216,8 +227,8 @@ module pkd_phase_out #(
   // Window of each bank
   wire [4:0] length_bank0 = (cfg_bank0[`PKD_CFG_MA_LEN] == 5'd0) ? 5'd1 : cfg_bank0[`PKD_CFG_MA_LEN];
   wire [4:0] length_bank1 = (cfg_bank1[`PKD_CFG_MA_LEN] == 5'd0) ? 5'd1 : cfg_bank1[`PKD_CFG_MA_LEN];
-  wire [15:0] recip_bank0 = window_recip(length_bank0);
-  wire [15:0] recip_bank1 = window_recip(length_bank1);
+  wire [15:0] recip_bank0 = recip_table[length_bank0*16+:16];
+  wire [15:0] recip_bank1 = recip_table[length_bank1*16+:16];
 
   // A window takes the length of its centre symbol, also where it spans an
   // epoch flip.
