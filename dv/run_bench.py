@@ -69,6 +69,10 @@ def build_model(args, sources, includes, parameters, defines, build_dir):
         "--x-assign", "unique", "--x-initial", "unique",
         "-Wno-WIDTHEXPAND", "-Wno-WIDTHTRUNC", "-Wno-UNUSEDSIGNAL", "-Wno-UNUSEDPARAM",
     ]
+    # Dataflow optimization across instances names its temporaries per
+    # instance, which keeps instances of the units in sim.vlt from sharing
+    # their code.
+    command.append("-fno-dfg-scoped")
     if args.coverage:
         command += ["--coverage-line", "--coverage-user"]
     if args.waves:
@@ -76,7 +80,8 @@ def build_model(args, sources, includes, parameters, defines, build_dir):
     command += [f"-D{name}={value}" for name, value in defines.items()]
     command += [f"-I{path}" for path in includes]
     command += [f"-G{name}={value}" for name, value in parameters.items()]
-    command += [str(visible), str(share / "lib" / "verilator" / "verilator.cpp")] + sources
+    command += [str(visible), str(ROOT / "dv" / "sim.vlt")]
+    command += [str(share / "lib" / "verilator" / "verilator.cpp")] + sources
     subprocess.run(command, check=True)
 
     # Code that runs once, at start-up, is compiled without optimization.
