@@ -87,11 +87,14 @@ def main():
         verdict = "meets" if percent >= TARGET else "below"
         print(f"RTL {kind} coverage: {percent:.1f}% ({hit} of {total}), {verdict} the {TARGET:.0f}% target")
         status |= percent < TARGET
-    if missed_covers:
-        status = 1
-    if status and known_miss():
-        print(f"KNOWN ISSUE: {known_miss()}")
-        return 0
+
+    # Only a cover point that the known issue names by its own name is let
+    # through; a line or branch total below target always fails.
+    reason = known_miss()
+    unlisted = [cover for cover in missed_covers if not cover[2] or cover[2] not in reason]
+    if missed_covers and not unlisted:
+        print(f"KNOWN ISSUE: {reason}")
+    status |= bool(unlisted)
     return status
 
 
