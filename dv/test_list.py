@@ -56,13 +56,14 @@ FULL_BENCHES = [
 ]
 
 # A shorter selection of the top-level tests, which the mutants of units that
-# are tested at the top level run against.
+# are tested at the top level run against, one test case at a time in this
+# order until one fails.
 MUTANT_BENCHES = [
     {
         "name": "top_lanes4_quick",
         "top": "pkd_rx",
         "filelists": ["dv/sim_rx.f"],
-        "module": TOP_MODULES,
+        "module": TOP_MODULES + ",test_sync",
         "params": {"LANES": 4},
         "testcases": [
             "RegisterResetValues",
@@ -71,6 +72,8 @@ MUTANT_BENCHES = [
             "TapWindowAccess",
             "DatapathResetMidTraffic",
             "LockSwappedConjugated",
+            "ConfirmFailsOnYPilots",
+            "LockMissOnYTraining",
             "EndToEnd64Qam",
             "ReadyFifteenCycles",
             "LossOfFrameRelock",

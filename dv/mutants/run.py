@@ -4,9 +4,11 @@
 # =============================================================================
 import argparse
 import csv
+import os
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -18,6 +20,8 @@ from test_list import BENCHES, MUTANT_BENCHES  # noqa: E402
 BUILD_FAILED = 3
 TESTS_FAILED = 1
 WALL_LIMIT_SECONDS = 1800
+RESULTS = ROOT / "build" / "mutants" / "results.csv"
+ENVIRONMENT = None
 
 
 def enabled_units():
@@ -33,7 +37,44 @@ def unit_of(row):
     return Path(row["file"]).stem
 
 
+def build_environment():
+    """Compile through ccache where it is installed.
+
+    Paths below build/mutants are hashed relative to each model's own build
+    folder, so a C++ file that a mutant leaves unchanged is found in the cache
+    whichever row built it first.
+    """
+    env = dict(os.environ)
+    if shutil.which("ccache") is None:
+        print("ccache not found, every mutant model is compiled in full", file=sys.stderr)
+        return env
+    env.update({
+        "OBJCACHE": "ccache",
+        "CCACHE_DIR": str(ROOT / "build" / "ccache"),
+        "CCACHE_BASEDIR": str(ROOT / "build" / "mutants"),
+        "CCACHE_NOHASHDIR": "1",
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+        "CCACHE_MAXSIZE": "8G",
+    })
+    return env
+
+
+def locate(lines, row):
+    """Index of the row's line: its own number, or the one line that now holds its text."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    found = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    return found[0] if len(found) == 1 else None
+
+
 def run_row(row):
+    started = time.monotonic()
+    row, verdict = judge_row(row)
+    return row, verdict, time.monotonic() - started
+
+
+def judge_row(row):
     work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
     if work.exists():
         shutil.rmtree(work)
@@ -43,8 +84,8 @@ def run_row(row):
                         ignore=shutil.ignore_patterns("__pycache__", "mutants"))
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return row, "line gone"
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -58,25 +99,34 @@ def run_row(row):
         command += ["--filelist", str(work / filelist)]
     for name, value in bench.get("params", {}).items():
         command += ["--param", f"{name}={value}"]
-    for case in bench.get("testcases", []):
-        command += ["--testcase", case]
     if bench.get("opt"):
         command.append(f"--opt={bench['opt']}")
+
+    # A selection runs one test case at a time on one model, in its listed
+    # order, and stops at the first failure, which is the kill.
+    steps = [["--testcase", case] for case in bench.get("testcases", [])] or [[]]
     log = work / "run.log"
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT,
-                                    cwd=work, timeout=WALL_LIMIT_SECONDS)
-    except subprocess.TimeoutExpired:
-        return row, "wall-clock time-out, no kill"
-    if result.returncode == 0:
-        return row, "survived"
-    if result.returncode == BUILD_FAILED:
-        return row, "does not build"
-    summary = [line for line in log.read_text().splitlines() if " passed, " in line]
-    if result.returncode == TESTS_FAILED and summary and not summary[-1].endswith(" 0 failed"):
-        return row, "killed"
-    return row, f"no verdict, exit {result.returncode}"
+    deadline = time.monotonic() + WALL_LIMIT_SECONDS
+    for number, step in enumerate(steps):
+        step_command = command + step + (["--no-build"] if number else [])
+        name = step[1] if step else bench["name"]
+        try:
+            with open(log, "a") as handle:
+                handle.write(f"=== {name}\n")
+                handle.flush()
+                result = subprocess.run(step_command, stdout=handle, stderr=subprocess.STDOUT, cwd=work,
+                                        timeout=max(1.0, deadline - time.monotonic()), env=ENVIRONMENT)
+        except subprocess.TimeoutExpired:
+            return row, f"wall-clock time-out in {name}, no kill"
+        if result.returncode == 0:
+            continue
+        if result.returncode == BUILD_FAILED and number == 0:
+            return row, "does not build"
+        summary = [line for line in log.read_text().splitlines() if " passed, " in line]
+        if result.returncode == TESTS_FAILED and summary and not summary[-1].endswith(" 0 failed"):
+            return row, f"killed by {name}"
+        return row, f"no verdict in {name}, exit {result.returncode}"
+    return row, "survived"
 
 
 def main():
@@ -101,14 +151,25 @@ def main():
         if line.strip() and not line.startswith("#"):
             waived.add(int(line.split()[0]))
 
+    global ENVIRONMENT
+    ENVIRONMENT = build_environment()
+    RESULTS.parent.mkdir(parents=True, exist_ok=True)
+    fresh = not RESULTS.exists()
+    results = open(RESULTS, "a", newline="")
+    writer = csv.writer(results, lineterminator="\n")
+    if fresh:
+        writer.writerow(["id", "file", "line", "test", "verdict", "seconds"])
+
     killed = unwaived = other = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(run_row, selected):
+        for row, verdict, seconds in pool.map(run_row, selected):
             if verdict == "survived" and int(row["id"]) in waived:
                 verdict = "survived, waived"
-            print(f"m{int(row['id']):03d} {row['file']}:{row['line']:<5} {row['test']:24s} {verdict}",
-                  flush=True)
-            if verdict == "killed":
+            print(f"m{int(row['id']):03d} {row['file']}:{row['line']:<5} {row['test']:24s} "
+                  f"{seconds:6.0f} s  {verdict}", flush=True)
+            writer.writerow([row["id"], row["file"], row["line"], row["test"], verdict, f"{seconds:.0f}"])
+            results.flush()
+            if verdict.startswith("killed"):
                 killed += 1
             elif verdict == "survived":
                 unwaived += 1
@@ -117,6 +178,7 @@ def main():
                 pass
             elif verdict != "survived, waived":
                 other += 1
+    results.close()
     print(f"mutants: {killed} killed, {unwaived} survived without waiver, {other} without a verdict")
     if unwaived:
         # A survivor needs a new test or an equivalence proof. Until it has
