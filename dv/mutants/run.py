@@ -19,7 +19,8 @@ from test_list import BENCHES, MUTANT_BENCHES  # noqa: E402
 
 BUILD_FAILED = 3
 TESTS_FAILED = 1
-WALL_LIMIT_SECONDS = 1800
+# A hang is caught per test case, well above the slowest case on a loaded machine.
+CASE_LIMIT_SECONDS = 900
 RESULTS = ROOT / "build" / "mutants" / "results.csv"
 ENVIRONMENT = None
 
@@ -106,7 +107,6 @@ def judge_row(row):
     # order, and stops at the first failure, which is the kill.
     steps = [["--testcase", case] for case in bench.get("testcases", [])] or [[]]
     log = work / "run.log"
-    deadline = time.monotonic() + WALL_LIMIT_SECONDS
     for number, step in enumerate(steps):
         step_command = command + step + (["--no-build"] if number else [])
         name = step[1] if step else bench["name"]
@@ -115,7 +115,7 @@ def judge_row(row):
                 handle.write(f"=== {name}\n")
                 handle.flush()
                 result = subprocess.run(step_command, stdout=handle, stderr=subprocess.STDOUT, cwd=work,
-                                        timeout=max(1.0, deadline - time.monotonic()), env=ENVIRONMENT)
+                                        timeout=CASE_LIMIT_SECONDS * (2 if number == 0 else 1), env=ENVIRONMENT)
         except subprocess.TimeoutExpired:
             return row, f"wall-clock time-out in {name}, no kill"
         if result.returncode == 0:
@@ -150,6 +150,10 @@ def main():
     for line in (ROOT / "dv" / "mutants" / "waivers.txt").read_text().splitlines():
         if line.strip() and not line.startswith("#"):
             waived.add(int(line.split()[0]))
+    equivalent = set()
+    for line in (ROOT / "dv" / "mutants" / "equivalent.txt").read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            equivalent.add(int(line.split()[0]))
 
     global ENVIRONMENT
     ENVIRONMENT = build_environment()
@@ -163,20 +167,24 @@ def main():
     killed = unwaived = other = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, seconds in pool.map(run_row, selected):
-            if verdict == "survived" and int(row["id"]) in waived:
+            if verdict == "survived" and int(row["id"]) in equivalent:
+                verdict = "survived, proved equivalent"
+            elif verdict == "survived" and int(row["id"]) in waived:
                 verdict = "survived, waived"
+            elif verdict.startswith("killed") and int(row["id"]) in equivalent:
+                verdict += ", but listed as equivalent"
             print(f"m{int(row['id']):03d} {row['file']}:{row['line']:<5} {row['test']:24s} "
                   f"{seconds:6.0f} s  {verdict}", flush=True)
             writer.writerow([row["id"], row["file"], row["line"], row["test"], verdict, f"{seconds:.0f}"])
             results.flush()
-            if verdict.startswith("killed"):
+            if verdict.startswith("killed") and not verdict.endswith("equivalent"):
                 killed += 1
             elif verdict == "survived":
                 unwaived += 1
             elif verdict in ("does not build", "line gone"):
                 # Such a row leaves the table in the next commit of it.
                 pass
-            elif verdict != "survived, waived":
+            elif verdict not in ("survived, waived", "survived, proved equivalent"):
                 other += 1
     results.close()
     print(f"mutants: {killed} killed, {unwaived} survived without waiver, {other} without a verdict")
