@@ -4,7 +4,9 @@
 # =============================================================================
 import argparse
 import csv
+import os
 import shutil
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -31,7 +33,22 @@ def design_script(folder, top, parameters):
             f"prep -top {top}\n")
 
 
-def prove(row, top, parameters):
+def match_section(unmatched):
+    """Registers left out of the matching, so that a proof reasons across them."""
+    if not unmatched:
+        return ""
+    names = " ".join(unmatched)
+    return f"[match *]\ngold-nomatch {names}\ngate-nomatch {names}\n\n"
+
+
+def strategy_section(depth):
+    """A combinational proof per partition, or k-induction where registers are unmatched."""
+    if depth is None:
+        return "[strategy sat]\nuse sat\ndepth 10\n"
+    return f"[strategy sby]\nuse sby\ndepth {depth}\nengine smtbmc yices\n"
+
+
+def prove(row, top, parameters, unmatched=(), depth=None):
     work = WORK / f"m{int(row['id']):03d}"
     if work.exists():
         shutil.rmtree(work)
@@ -56,21 +73,24 @@ def prove(row, top, parameters):
     config = work / "equiv.eqy"
     config.write_text("[gold]\n" + design_script(gold, top, parameters) + "\n"
                       "[gate]\n" + design_script(gate, top, parameters) + "\n"
-                      "[strategy sat]\nuse sat\ndepth 10\n")
+                      + match_section(unmatched) + strategy_section(depth))
     log = work / "eqy.log"
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(["eqy", "-f", "-d", str(work / "run"), str(config)],
-                                    stdout=handle, stderr=subprocess.STDOUT, cwd=work,
-                                    timeout=TIME_LIMIT_SECONDS)
-    except subprocess.TimeoutExpired:
-        return "no verdict, time-out"
+    with open(log, "w") as handle:
+        process = subprocess.Popen(["eqy", "-f", "-d", str(work / "run"), str(config)],
+                                   stdout=handle, stderr=subprocess.STDOUT, cwd=work,
+                                   start_new_session=True)
+        try:
+            returncode = process.wait(timeout=TIME_LIMIT_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            process.wait()
+            return "no verdict, time-out"
     text = log.read_text()
-    if result.returncode == 0 and "Successfully proved designs equivalent" in text:
+    if returncode == 0 and "Successfully proved designs equivalent" in text:
         return "equivalent"
     if "Failed to prove equivalence" in text:
         return "not proved equivalent"
-    return f"no verdict, exit {result.returncode}"
+    return f"no verdict, exit {returncode}"
 
 
 def main():
@@ -78,6 +98,8 @@ def main():
     parser.add_argument("--id", type=int, action="append", required=True)
     parser.add_argument("--top", help="module to compare, the row's own module unless given")
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
+    parser.add_argument("--unmatched", action="append", default=[], help="register left unmatched")
+    parser.add_argument("--depth", type=int, help="induction depth, for a proof across unmatched registers")
     args = parser.parse_args()
     parameters = dict(item.split("=", 1) for item in args.param)
 
@@ -87,7 +109,7 @@ def main():
     for number in args.id:
         row = rows[number]
         top = args.top or Path(row["file"]).stem
-        verdict = prove(row, top, parameters)
+        verdict = prove(row, top, parameters, args.unmatched, args.depth)
         shown = " ".join(f"{name}={value}" for name, value in parameters.items())
         print(f"m{number:03d} {row['file']}:{row['line']} as {top} {shown}: {verdict}", flush=True)
         failed += verdict != "equivalent"
