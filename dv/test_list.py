@@ -53,6 +53,11 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_carrier",
     },
+    {
+        "name": "top_lanes4_sync",
+        "model": "top_lanes4",
+        "module": "test_sync",
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
@@ -91,6 +96,11 @@ BENCHES = [
         ],
         "opt": "-O1",
         "coverage": False,
+    },
+    {
+        "name": "top_lanes16_sync",
+        "model": "top_lanes16",
+        "module": "test_sync",
     },
     {
         "name": "settings_lanes16",
