@@ -240,6 +240,25 @@ class OutputAgent(uvm_component):
             self.held = None
 
 
+def whole_superframes(received):
+    """Superframes received whole and not discarded, each as its output beats.
+
+    A None in received marks a datapath reset, which ends any open superframe.
+    """
+    found = []
+    current = []
+    for item in received:
+        if item is None:
+            current = []
+            continue
+        current.append(item)
+        if item.llr_beat.tlast:
+            if not any(entry.llr_beat.tuser.discard for entry in current):
+                found.append(current)
+            current = []
+    return found
+
+
 # =============================================================================
 # Scoreboard
 # =============================================================================

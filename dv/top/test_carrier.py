@@ -8,7 +8,7 @@ import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from top.rx_env import Marker, TrafficTest, always_ready, burst_ready, default_controls
+from top.rx_env import Marker, TrafficTest, always_ready, burst_ready, default_controls, whole_superframes
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, demap, frame, metrics, regs, twin
 from pkdmodel.beat import Settings
@@ -94,23 +94,15 @@ def tape_superframes(tape, settings):
 def delivered_superframes(received, lanes):
     """Whole superframes seen on m_axis: payload LLRs and the cycle of the first beat."""
     out = []
-    current = []
-    for item in received:
-        if item is None:
-            current = []
-            continue
-        current.append(item)
-        if item.llr_beat.tlast:
-            if not any(entry.llr_beat.tuser.discard for entry in current):
-                llrs = []
-                for entry in current:
-                    valid = entry.llr_beat.tuser.lane_valid
-                    for lane in range(lanes):
-                        if (valid >> lane) & 1:
-                            llrs.append(entry.llr_beat.llr[:, lane, :])
-                out.append({"llr": np.stack(llrs, axis=1), "cycle": current[0].cycle,
-                            "start": current[0].llr_beat.tuser.sf_start})
-            current = []
+    for beats in whole_superframes(received):
+        llrs = []
+        for entry in beats:
+            valid = entry.llr_beat.tuser.lane_valid
+            for lane in range(lanes):
+                if (valid >> lane) & 1:
+                    llrs.append(entry.llr_beat.llr[:, lane, :])
+        out.append({"llr": np.stack(llrs, axis=1), "cycle": beats[0].cycle,
+                    "start": beats[0].llr_beat.tuser.sf_start})
     return out
 
 

@@ -7,7 +7,7 @@ import cocotb
 import numpy as np
 import pyuvm
 
-from top.rx_env import Marker
+from top.rx_env import Marker, whole_superframes
 from top.test_carrier import FRONT_LATENCY, TAPE, CarrierTest, RecordingStore, pn_var_at
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, frame, regs
@@ -58,19 +58,8 @@ class Delivered:
     payload: list = field(default_factory=list)
 
 
-def whole_superframes(received):
-    found = []
-    current = []
-    for item in received:
-        if item is None:
-            current = []
-            continue
-        current.append(item)
-        if item.llr_beat.tlast:
-            if not any(entry.llr_beat.tuser.discard for entry in current):
-                found.append(Delivered(current, current[0].llr_beat.tuser.format))
-            current = []
-    return found
+def delivered(received):
+    return [Delivered(beats, beats[0].llr_beat.tuser.format) for beats in whole_superframes(received)]
 
 
 def payload_lanes(delivered, lanes):
@@ -189,7 +178,7 @@ class SettingsTest(CarrierTest):
     def delivered(self):
         output = self.traffic_output
         found = [match_transmitter(item, output, self.lanes)
-                 for item in whole_superframes(self.env.output.received)]
+                 for item in delivered(self.env.output.received)]
         for item in found:
             if item.start is not None:
                 item.latency = superframe_latency(item, output.config, self.env.input.accepted)
