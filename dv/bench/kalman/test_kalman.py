@@ -600,3 +600,25 @@ class NoiseChange(KalmanTest):
         plan += items[:2 * 70] + [set_n0(n0_at(12.0))] + items[2 * 70:2 * 160]
         plan += [set_n0(n0_at(16.0))] + items[2 * 160:]
         return plan
+
+
+@pyuvm.test()
+class CommitsWhilePilotsWait(KalmanTest):
+    """Waiting pilots keep their gain set through later commits of both banks."""
+
+    minimum_records = 25
+
+    def make_plan(self, rng):
+        first = Settings(p=32, m=64, k=2, pn_var=pn_var_at(1e-4)).with_recip()
+        n0 = n0_at(14.0)
+        plan = [set_n0(n0), commit(0, first), idle(SETTLE_CYCLES)]
+
+        # blocks 8 and 9 wait for pilots 10 and 11 while the commits run
+        pilots = PilotPlan(first, n0, 1e-4, count=30, epoch=0, max_gap=1, seed=11)
+        items, _ = pilots.build()
+        plan += items[:2 * 10]
+        for index, p in enumerate((64, 16, 128, 48, 96, 24)):
+            changed = Settings(p=p, m=64, k=1 + index % 4, pn_var=pn_var_at(3e-4)).with_recip()
+            plan += [commit(1 - index % 2, changed), idle(SETTLE_CYCLES)]
+        plan += items[2 * 10:]
+        return plan
