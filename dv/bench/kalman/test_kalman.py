@@ -75,6 +75,10 @@ def set_lock_gen(gen):
     return KalmanItem(kind="lock_gen", gen=gen)
 
 
+def reset_pulse():
+    return KalmanItem(kind="reset")
+
+
 @dataclass
 class PilotPlan:
     """A run of pilots of one epoch and generation, with its true phases."""
@@ -175,6 +179,11 @@ class KalmanDriver(uvm_driver):
                 dut.n0_default.value = item.value
             elif item.kind == "lock_gen":
                 dut.lock_gen.value = item.gen
+            elif item.kind == "reset":
+                dut.aresetn.value = 0
+                for _ in range(RESET_CYCLES):
+                    await RisingEdge(dut.clk)
+                dut.aresetn.value = 1
             item.cycle = cycle_now()
             if item.kind != "idle":
                 self.ap.write(item)
@@ -237,6 +246,8 @@ class KalmanScoreboard(uvm_component):
         elif item.kind == "lock_gen":
             self.model.set_lock_gen(item.gen)
             self.gen_changes.append((item.cycle, item.gen))
+        elif item.kind == "reset":
+            self.model.reset(self.n0_value, item.cycle)
         elif item.kind == "pilot":
             records = self.model.pilot(
                 item.phase_x, item.phase_y, item.block_seq, item.sf, item.epoch, item.gen,
@@ -621,4 +632,48 @@ class CommitsWhilePilotsWait(KalmanTest):
             changed = Settings(p=p, m=64, k=1 + index % 4, pn_var=pn_var_at(3e-4)).with_recip()
             plan += [commit(1 - index % 2, changed), idle(SETTLE_CYCLES)]
         plan += items[2 * 10:]
+        return plan
+
+
+def epoch_runs(items, runs):
+    """Pilot items with their epochs set run by run, each run a count and an epoch."""
+    pilots = [item for item in items if item.kind == "pilot"]
+    start = 0
+    for count, epoch in runs:
+        for item in pilots[start:start + count]:
+            item.epoch = epoch
+        start += count
+    return items
+
+
+@pyuvm.test()
+class ResetMidTraffic(KalmanTest):
+    """aresetn during a gain job, and with the register full of pilots of four slots."""
+
+    minimum_records = 40
+
+    def make_plan(self, rng):
+        n0 = n0_at(14.0)
+        sets = [Settings(p=p, m=64, k=2, pn_var=pn_var_at(1e-4)).with_recip() for p in (32, 48, 64, 40, 56)]
+        plan = [set_n0(n0), commit(1, sets[0]), idle(SETTLE_CYCLES)]
+
+        # reset while a commit job runs and pilots wait
+        pilots = PilotPlan(sets[0], n0, 1e-4, count=12, epoch=1, max_gap=1, seed=21)
+        items, _ = pilots.build()
+        plan += items + [commit(0, sets[1]), idle(60), reset_pulse(), idle(SETTLE_CYCLES)]
+
+        # sixteen pilots that hold all four slots, then a reset
+        plan += [commit(1, sets[2]), idle(SETTLE_CYCLES)]
+        pilots = PilotPlan(sets[2], n0, 1e-4, count=16, first_block=100, max_gap=1, seed=22)
+        items, _ = pilots.build()
+        items = epoch_runs(items, ((4, 0), (4, 0), (4, 1), (4, 1)))
+        plan += items[:2 * 4] + [commit(0, sets[3]), idle(SETTLE_CYCLES)] + items[2 * 4:2 * 12]
+        plan += [commit(1, sets[4]), idle(SETTLE_CYCLES)] + items[2 * 12:] + [idle(40), reset_pulse(), idle(SETTLE_CYCLES)]
+
+        # commits into every slot before the first pilot, then traffic of both banks
+        for index in range(4):
+            plan += [commit(1 - index % 2, sets[index]), idle(SETTLE_CYCLES)]
+        pilots = PilotPlan(sets[3], n0, 1e-4, count=24, first_block=300, max_gap=1, seed=23)
+        items, _ = pilots.build()
+        plan += epoch_runs(items, ((12, 0), (12, 1)))
         return plan
