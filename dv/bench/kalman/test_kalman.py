@@ -677,3 +677,24 @@ class ResetMidTraffic(KalmanTest):
         items, _ = pilots.build()
         plan += epoch_runs(items, ((12, 0), (12, 1)))
         return plan
+
+
+@pyuvm.test()
+class CommitStopsNoiseJob(KalmanTest):
+    """A commit of the bank stops its N0 job early and late in the job."""
+
+    minimum_records = 40
+
+    def make_plan(self, rng):
+        settings = Settings(p=32, m=64, k=2, pn_var=pn_var_at(1e-4)).with_recip()
+        plan = [set_n0(n0_at(14.0)), commit(1, settings), idle(SETTLE_CYCLES)]
+        pilots = PilotPlan(settings, n0_at(14.0), 1e-4, count=45, epoch=1, max_gap=1, seed=31)
+        items, _ = pilots.build()
+
+        # the pilot after each N0 change starts a job, which the commit stops
+        plan += items[:2 * 10] + [set_n0(n0_at(16.0))] + items[2 * 10:2 * 10 + 1]
+        plan += [commit(1, settings.replace(pn_var=pn_var_at(2e-4))), idle(SETTLE_CYCLES)]
+        plan += items[2 * 11:2 * 25] + [set_n0(n0_at(12.0))] + items[2 * 25:2 * 25 + 1]
+        plan += [idle(40), commit(1, settings.replace(pn_var=pn_var_at(5e-5))), idle(SETTLE_CYCLES)]
+        plan += items[2 * 26:]
+        return plan
