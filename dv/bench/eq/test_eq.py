@@ -569,3 +569,27 @@ class TapCountChange(EqBaseTest):
             self.read_all_taps()
             self.write_random_taps(scale=3000)
             self.beats(6)
+
+
+@pyuvm.test()
+class ReloadSmallEnergies(EqBaseTest):
+    """Reloads whose first-row energies total one, and total zero from taps that are not zero."""
+
+    seed = 101
+
+    def small_row(self, strong_tap):
+        # 32 + 0j has the energy 1024 / 2^10 = 1, and every other tap rounds to 0
+        for tap in range(15):
+            word = 32 if tap == strong_tap else (17 + tap) | (3 << 16)
+            self.plan.append(CycleItem(tap_write=(tap_address(0, 0, tap), word)))
+            self.plan.append(CycleItem(tap_write=(tap_address(0, 1, tap), 0)))
+
+    def build_plan(self):
+        self.idle(4)
+        for strong_tap in (3, 12, None):
+            self.small_row(strong_tap)
+            self.idle(3)
+            self.plan.append(CycleItem(row_reload=True))
+            self.idle(12)
+            self.read_all_taps()
+            self.beats(6)
