@@ -37,8 +37,8 @@ def match_section(unmatched):
     """Registers left out of the matching, so that a proof reasons across them."""
     if not unmatched:
         return ""
-    names = " ".join(unmatched)
-    return f"[match *]\ngold-nomatch {names}\ngate-nomatch {names}\n\n"
+    lines = "".join(f"gold-nomatch {name}\ngate-nomatch {name}\n" for name in unmatched)
+    return f"[match *]\n{lines}\n"
 
 
 def strategy_section(depth):
