@@ -58,7 +58,7 @@ class FaultyKnownSymbols:
         channel.frame_symbols = self.original
 
     def frame_symbols(self, config, rng):
-        positions, kinds, labels, exact, fixed_i, fixed_q = self.original(config, rng)
+        positions, kinds, labels, exact, fixed_i, fixed_q, *segments = self.original(config, rng)
         starts = np.flatnonzero(positions == 0)
         length = config.p * config.m
         first_pilot = -(-frame.TRAIN_LEN // config.p) * config.p
@@ -78,7 +78,7 @@ class FaultyKnownSymbols:
                 code = int(self.rng.integers(0, 4))
                 fixed_i[POL_Y, index], fixed_q[POL_Y, index] = frame.known_point(code)
                 exact[POL_Y, index] = frame.known_point_exact(code)
-        return positions, kinds, labels, exact, fixed_i, fixed_q
+        return (positions, kinds, labels, exact, fixed_i, fixed_q, *segments)
 
 
 # =============================================================================
