@@ -135,6 +135,8 @@ def main():
     parser.add_argument("--all", action="store_true", help="every row, not only enabled units")
     parser.add_argument("--id", type=int, action="append", help="only these rows")
     args = parser.parse_args()
+    # The mutant models build side by side, so they share the cores.
+    os.environ.setdefault("PKD_BUILD_JOBS", str(max(1, (os.cpu_count() or 2) // args.jobs)))
 
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle))
