@@ -28,11 +28,11 @@ def known_failures():
     return known
 
 
-def model_options(bench, coverage):
-    """Options of run_bench.py that say which model a bench needs."""
+def model_options(bench, coverage, root=ROOT):
+    """Options of run_bench.py that say which model a bench needs, from a tree at root."""
     options = ["--top", bench["top"]]
     for filelist in bench["filelists"]:
-        options += ["--filelist", str(ROOT / filelist)]
+        options += ["--filelist", str(root / filelist)]
     for name, value in bench.get("params", {}).items():
         options += ["--param", f"{name}={value}"]
     for name in bench.get("defines", []):

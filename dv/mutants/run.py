@@ -15,6 +15,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import model_options  # noqa: E402
 from test_list import BENCHES, MUTANT_BENCHES  # noqa: E402
 
 BUILD_FAILED = 3
@@ -94,14 +95,9 @@ def judge_row(row):
 
     bench = next(b for b in BENCHES + MUTANT_BENCHES if b["name"] == row["test"])
     command = [sys.executable, str(work / "dv" / "run_bench.py"),
-               "--top", bench["top"], "--module", bench["module"],
+               "--module", bench["module"],
                "--build", str(work / "build"), "--seed", str(bench.get("seed", 1))]
-    for filelist in bench["filelists"]:
-        command += ["--filelist", str(work / filelist)]
-    for name, value in bench.get("params", {}).items():
-        command += ["--param", f"{name}={value}"]
-    if bench.get("opt"):
-        command.append(f"--opt={bench['opt']}")
+    command += model_options(bench, coverage=False, root=work)
 
     # A selection runs one test case at a time on one model, in its listed
     # order, and stops at the first failure, which is the kill.
