@@ -47,6 +47,16 @@ test-full:
 	cd dv && $(PYTHON) run_tests.py --jobs $(JOBS) --full
 
 # =============================================================================
+# Accuracy
+# =============================================================================
+# BER and GMI against the double-precision twin over the whole grid, in the
+# model and at the top level, outside CI because of their run time
+.PHONY: accuracy
+accuracy:
+	PKD_ACCURACY_GRID=full $(PYTHON) -m pytest -q dv/model/tests/test_accuracy.py
+	cd dv && $(PYTHON) run_tests.py --jobs 1 --accuracy
+
+# =============================================================================
 # Coverage
 # =============================================================================
 coverage:

@@ -58,6 +58,12 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_sync",
     },
+    {
+        "name": "top_lanes4_accuracy",
+        "model": "top_lanes4",
+        "module": "test_accuracy",
+        "testcases": ["Qam64Snr14Linewidth1e4Short"],
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
@@ -182,5 +188,32 @@ MUTANT_BENCHES = [
             "LossOfFrameRelock",
         ],
         "opt": "-O1",
+    },
+]
+
+
+# BER and GMI against the double-precision twin over the accuracy grid, run by
+# make accuracy outside CI because of their run time. The LANES = 16 point
+# shares the model of the product build above.
+ACCURACY_CASES = [
+    f"Qam64Snr{snr}Linewidth{linewidth}" for linewidth in ("1e5", "5e5", "1e4") for snr in (12, 14, 16)
+] + ["QpskSnr8Linewidth1e4", "Qam16Snr14Linewidth1e4", "Qam256Snr24Linewidth1e5"]
+
+ACCURACY_BENCHES = [
+    {
+        "name": "accuracy_lanes4",
+        "top": "pkd_rx",
+        "filelists": ["dv/sim_rx.f"],
+        "module": "test_accuracy",
+        "params": {"LANES": 4},
+        "testcases": ACCURACY_CASES,
+        "opt": "-O1",
+        "coverage": False,
+    },
+    {
+        "name": "accuracy_lanes16",
+        "model": "top_lanes16",
+        "module": "test_accuracy",
+        "testcases": ["Qam64Snr14Linewidth1e4"],
     },
 ]
