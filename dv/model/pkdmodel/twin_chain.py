@@ -198,7 +198,8 @@ def equalize(halves, taps):
     """2x2 butterfly on T/2 samples, one output per symbol, tap 1.0 gives gain 4.
 
     Output s uses the samples 2s + 1 - k for taps k = 0 to 14, with samples
-    before the first taken as zero.
+    before the first taken as zero. The taps are fixed, and adaptation will
+    supply a tap set per block here.
     """
     symbols = halves.shape[1] // 2
     out = np.zeros((2, symbols), dtype=complex)
