@@ -101,10 +101,15 @@ class AccuracyTest(TrafficTest):
         delivered = [accuracy.payload_llrs([entry.llr_beat for entry in beats])
                      for beats in whole_superframes(self.env.output.received)]
         assert delivered, "no whole superframe delivered"
-        pairs, covered = accuracy.pair_superframes(delivered, result, self.traffic_output, config,
-                                                   demap.LLR_STEP_NATS)
+        pairs, covered, unpaired = accuracy.pair_superframes(delivered, result, self.traffic_output, config,
+                                                             demap.LLR_STEP_NATS)
         self.logger.info(f"{len(delivered)} superframes delivered, {len(result.superframes())} from the twin, "
-                         f"{len(covered)} paired; twin locked at symbol {result.locks[0].start}")
+                         f"{len(covered)} paired, unpaired (index, channel start) {unpaired}")
+
+        # the twin's frame sync against the model that every LLR of the block matched
+        model_locks = [event.symbol for event in self.env.scoreboard.chain.sync.events if event.kind == "lock"]
+        assert [lock.start for lock in result.locks] == model_locks, (
+            f"twin locks at {[lock.start for lock in result.locks]}, model at {model_locks}")
         assert pairs, "no delivered superframe is covered by the twin"
         return accuracy.paired(pairs)
 

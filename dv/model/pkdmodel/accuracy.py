@@ -224,8 +224,9 @@ def pair_superframes(fixed_payloads, result, output, config, step_nats):
 
     fixed_payloads holds the integer LLR slots [pol, symbol, slot] of each
     delivered superframe, and step_nats is one LLR step in nats. Both
-    polarizations of a superframe form one pair. Returns the pairs and the
-    channel superframe starts that they cover.
+    polarizations of a superframe form one pair. Returns the pairs, the
+    channel superframe starts that they cover and, for each delivered
+    superframe left unpaired, its index and the start it decodes to.
     """
     width = 2 * twin.BITS_PER_DIM[config.fmt]
     layout = FrameLayout(config.p, config.m)
@@ -240,14 +241,15 @@ def pair_superframes(fixed_payloads, result, output, config, step_nats):
         if start is not None:
             twin_by_start[start] = llr
 
-    pairs, covered = [], []
-    for payload in fixed_payloads:
+    pairs, covered, unpaired = [], [], []
+    for index, payload in enumerate(fixed_payloads):
         llr = [payload[pol][data][:, :width] for pol in range(2)]
         start = channel_start([(value < 0).astype(int) for value in llr], labels, starts, data, config.length)
         if start is None or start not in twin_by_start or start in covered:
+            unpaired.append((index, start))
             continue
         covered.append(start)
         truth = [labels[pol][start + TRAIN_LEN:start + config.length][data][:, :width] for pol in range(2)]
         pairs.append((np.concatenate(llr) * step_nats, np.concatenate(twin_by_start[start]),
                       np.concatenate(truth)))
-    return pairs, covered
+    return pairs, covered, unpaired

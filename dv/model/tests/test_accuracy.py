@@ -53,7 +53,7 @@ def run_point(point, symbols=SYMBOLS, seed=SEED):
         taps=twin_chain.taps_from_registers(chain.tap_i, chain.tap_q),
     )
     result = twin_chain.run(twin_chain.samples_from_beats(output.beats), twin_config)
-    pairs, _ = accuracy.pair_superframes(delivered, result, output, twin_config, demap.LLR_STEP_NATS)
+    pairs, _, _ = accuracy.pair_superframes(delivered, result, output, twin_config, demap.LLR_STEP_NATS)
     return accuracy.paired(pairs)
 
 

@@ -108,7 +108,7 @@ def test_clean_channel_reduced_lanes():
     output = channel.generate(channel_config(fmt=2, symbols=16_000, lanes=4))
     result = twin_chain.run(twin_chain.samples_from_beats(output.beats), twin_config(lanes=4, snr_db=30.0))
     assert len(result.locks) == 1 and len(result.superframes()) >= 4
-    pairs, covered = accuracy.pair_superframes(
+    pairs, covered, _ = accuracy.pair_superframes(
         [np.stack([np.where(item["llr"][pol] < 0, -1, 1) for pol in range(2)]) for item in result.superframes()],
         result, output, twin_config(lanes=4), 1.0)
     assert len(covered) == len(result.superframes())
@@ -267,7 +267,7 @@ def test_decisions_agree_with_the_bit_true_chain():
     delivered = [accuracy.payload_llrs(item.beats) for item in chain.finished_superframes() if item.complete]
     config = twin_config(snr_db=point.snr_db, linewidth=point.linewidth)
     result = twin_chain.run(twin_chain.samples_from_beats(output.beats), config)
-    pairs, covered = accuracy.pair_superframes(delivered, result, output, config, demap.LLR_STEP_NATS)
+    pairs, covered, _ = accuracy.pair_superframes(delivered, result, output, config, demap.LLR_STEP_NATS)
     assert len(covered) >= 4
     fixed = np.concatenate([item[0] for item in pairs])
     exact = np.concatenate([item[1] for item in pairs])
@@ -287,7 +287,7 @@ def test_comparison_detects_a_worse_chain():
     worse = twin_chain.run(samples, worse_config)
     payloads = [np.stack([np.round(np.clip(item["llr"][pol] * 2.0, -15, 15)) for pol in range(2)])
                 for item in worse.superframes()]
-    pairs, _ = accuracy.pair_superframes(payloads, reference, output, config, demap.LLR_STEP_NATS)
+    pairs, _, _ = accuracy.pair_superframes(payloads, reference, output, config, demap.LLR_STEP_NATS)
     result = accuracy.paired(pairs)
     failures = result.failures(point, min_superframes=10)
     assert any("BER" in text and "over" in text for text in failures), result.summary()
@@ -296,5 +296,5 @@ def test_comparison_detects_a_worse_chain():
     # the same comparison of the twin with itself passes
     same = [np.stack([np.round(np.clip(item["llr"][pol] * 2.0, -15, 15)) for pol in range(2)])
             for item in reference.superframes()]
-    pairs, _ = accuracy.pair_superframes(same, reference, output, config, demap.LLR_STEP_NATS)
+    pairs, _, _ = accuracy.pair_superframes(same, reference, output, config, demap.LLR_STEP_NATS)
     assert not accuracy.paired(pairs).failures(point, min_superframes=10)
