@@ -7,6 +7,7 @@ SETTINGS_CASES = [
     "PilotSpacingFall", "FormatFall", "FormatRise", "StoreDrainReduced", "CommitNearSuperframe", "CommitWithoutHold",
 ] + LATENCY_CASES
 
+SYNC_CASES = ["ConfirmFailsOnYPilots", "LockMissOnYTraining", "StaleExpectationAfterOutage"]
 BENCHES = [
     {
         "name": "eq_lanes16",
@@ -57,6 +58,14 @@ BENCHES = [
         "name": "top_lanes4_sync",
         "model": "top_lanes4",
         "module": "test_sync",
+        "testcases": SYNC_CASES,
+    },
+    {
+        # relock after the symbol count wraps, with no lock before the outage
+        "name": "sync_wrap_lanes4",
+        "model": "top_lanes4",
+        "module": "test_sync",
+        "testcases": ["LockAfterOutageWithoutEarlierLock"],
     },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
@@ -101,6 +110,7 @@ BENCHES = [
         "name": "top_lanes16_sync",
         "model": "top_lanes16",
         "module": "test_sync",
+        "testcases": SYNC_CASES,
     },
     {
         "name": "settings_lanes16",
@@ -180,6 +190,7 @@ MUTANT_BENCHES = [
             "EndToEnd64Qam",
             "ReadyFifteenCycles",
             "LossOfFrameRelock",
+            "StaleExpectationAfterOutage",
         ],
         "opt": "-O1",
     },

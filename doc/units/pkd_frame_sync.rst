@@ -170,6 +170,11 @@ pulses sync_lof, advances lock_gen by one modulo 8 and returns to hunt, and
 TAG_SYNC goes low from the next beat that the tag path handles. aresetn
 resets lock_gen to 0.
 
+An expected peak belongs to the lock that set it. Once its check is made, or
+lock ends, it is dropped, so no check of an earlier lock is made in a later
+one, even where the symbol count, which wraps at 2^20, returns to the same
+position.
+
 When sync_enable is low the unit goes to hunt and takes no events. Leaving
 lock this way counts as loss of frame. Leaving confirmation this way, or
 through an epoch flip, does not.

@@ -9,7 +9,7 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.simtime import convert, get_sim_time
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 from pyuvm import ConfigDB, uvm_component, uvm_env, uvm_test
@@ -60,6 +60,7 @@ class CycleCounter(uvm_component):
         self.limit = ConfigDB().get(self, "", "MAX_CYCLES")
         self.period = convert(CLOCK_NS, "ns", to="step")
         self.first_edge = None
+        self.skip_cycles = 0
 
     @property
     def count(self):
@@ -72,6 +73,16 @@ class CycleCounter(uvm_component):
             return 0
         return 1 + (get_sim_time("step") - self.first_edge) // self.period
 
+    async def run_unsampled(self, cycles):
+        """Let the simulator run without sampling the streams, which costs no Python per cycle.
+
+        Nothing the block accepts or sends in those cycles reaches the monitors
+        or the model, so a test that uses it checks status registers only.
+        """
+        self.skip_cycles = cycles
+        await Timer(cycles * self.period, "step")
+        await RisingEdge(self.dut.clk)
+
     async def run_phase(self):
         stream_in = ConfigDB().get(self, "", "INPUT")
         stream_out = ConfigDB().get(self, "", "OUTPUT")
@@ -83,6 +94,10 @@ class CycleCounter(uvm_component):
             if self.first_edge is None:
                 self.first_edge = get_sim_time("step")
             count += 1
+            if self.skip_cycles:
+                count += self.skip_cycles
+                await Timer(self.skip_cycles * self.period, "step")
+                self.skip_cycles = 0
             if count > self.limit:
                 raise TimeoutError(f"watchdog: test ran past {self.limit} cycles")
             await read_only

@@ -9,10 +9,11 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from top.rx_env import TrafficTest, default_controls
-from pkdmodel import channel, frame
+from pkdmodel import beat, channel, frame
 from pkdmodel.sync import LOCK, SyncControls
 
 POL_Y = 1
+SYMBOL_COUNT_WRAP = 1 << 20
 HUNT_STATE = 0
 CONFIRM_STATE = 1
 
@@ -108,10 +109,12 @@ class SyncTest(TrafficTest):
             status = sync_status(word)
             if not self.states or self.states[-1] != status["state"]:
                 self.states.append(status["state"])
+                self.state_cycles.append(self.env.counter.count)
 
     async def run_phase(self):
         self.raise_objection()
         self.states = []
+        self.state_cycles = []
         await self.begin(self.controls())
         with FaultyKnownSymbols(self.pilot_superframes, self.training_superframes, self.seed + 7):
             output = channel.generate(self.channel_config())
@@ -194,3 +197,114 @@ class LockMissOnYTraining(SyncTest):
         assert self.lof_count == 1, f"LOF_COUNT {self.lof_count}, expected 1"
         assert self.final_status["state"] == LOCK and self.final_status["lock_gen"] == 1, (
             f"SYNC_STATUS {self.final_status}, expected lock in generation 1")
+
+
+# =============================================================================
+# Expected peak left over from an earlier lock
+# =============================================================================
+@pyuvm.test()
+class StaleExpectationAfterOutage(SyncTest):
+    """A long outage, then relock just before the symbol count wraps.
+
+    The lock check of the first superframe of the outage misses, which is the
+    one loss of frame. The outage lasts until the 20-bit symbol count is about
+    to return to that check's expected peak, and the signal comes back so that
+    relock completes half a superframe before it does. The expectation of the
+    check that failed must be gone by then, so the wrapped position passes
+    unchecked, and the check of the next superframe finds its peak. The
+    outage beats bypass the monitors and the model, so the test reads status
+    only.
+    """
+
+    seed = 71
+    frame = beat.Settings(p=128, m=256, k=1)
+    snr_db = 24.0
+    ready_fraction = 1.0
+    backpressure = False
+    compare_output = False
+    max_cycles = 400_000
+    lead_symbols = 10_000
+    first_span = 2
+    resume_ahead = 3
+    second_span = 2
+    outage_wrap = SYMBOL_COUNT_WRAP
+    resume_lead_symbols = 4000
+
+    def segment(self, lead, symbols, seed):
+        config = super().channel_config()
+        config.frame_offset = self.frame.length - lead
+        config.symbols = symbols
+        config.seed = seed
+        return channel.generate(config)
+
+    async def run_phase(self):
+        self.raise_objection()
+        length = self.frame.length
+        symbols_per_beat = 2 * self.lanes * 15 / 32
+        await self.begin(self.controls())
+
+        # lock on the first superframe, then the outage starts before the second
+        first = self.segment(self.lead_symbols, self.lead_symbols + self.first_span * length - 300, self.seed)
+        self.states = []
+        self.state_cycles = []
+        self.sampling = True
+        sampler = cocotb.start_soon(self.sample_status())
+        await self.stream(first.beats, drain=False)
+        self.sampling = False
+        await sampler
+        self.logger.info(f"states in the first segment {self.states}")
+        locked = sync_status(await self.read("SYNC_STATUS"))
+
+        missed_peak = self.lead_symbols + self.first_span * length + frame.TRAIN_LEN
+        resume_start = missed_peak + self.outage_wrap - self.resume_ahead * length // 2
+        outage_beats = round((resume_start - self.resume_lead_symbols) / symbols_per_beat - len(first.beats))
+        self.dut.s_axis_tdata.value = 0
+        self.dut.s_axis_tvalid.value = 1
+        await self.env.counter.run_unsampled(outage_beats)
+        self.dut.s_axis_tvalid.value = 0
+        outage = sync_status(await self.read("SYNC_STATUS"))
+        lof_in_outage = await self.read("LOF_COUNT")
+
+        second = self.segment(self.resume_lead_symbols, self.resume_lead_symbols + self.second_span * length + 3000, self.seed + 1)
+        self.states = []
+        self.state_cycles = []
+        self.sampling = True
+        sampler = cocotb.start_soon(self.sample_status())
+        await self.stream(second.beats)
+        self.sampling = False
+        await sampler
+        self.logger.info(f"states after the outage {self.states} at cycles {self.state_cycles}")
+        self.final_status = sync_status(await self.read("SYNC_STATUS"))
+        self.lof_count = await self.read("LOF_COUNT")
+        self.logger.info(f"{outage_beats} outage beats; status locked {locked}, outage {outage}, "
+                         f"final {self.final_status}; LOF_COUNT {lof_in_outage} then {self.lof_count}")
+        self.check_segments(locked, outage, lof_in_outage)
+        self.drop_objection()
+
+    def check_segments(self, locked, outage, lof_in_outage):
+        assert locked["state"] == LOCK and locked["lock_gen"] == 0, f"no lock before the outage: {locked}"
+        assert outage["state"] != LOCK and lof_in_outage == 1, (
+            f"after the outage SYNC_STATUS {outage}, LOF_COUNT {lof_in_outage}; expected one loss of frame")
+        assert self.lof_count == 1, f"LOF_COUNT {self.lof_count} after relock, expected 1"
+        assert self.final_status["state"] == LOCK and self.final_status["lock_gen"] == 1, (
+            f"SYNC_STATUS {self.final_status}, expected lock in generation 1")
+
+
+@pyuvm.test()
+class LockAfterOutageWithoutEarlierLock(StaleExpectationAfterOutage):
+    """The first superframe start comes inside the settings hold-off, so the
+    block has never locked when the outage starts. The signal returns about
+    2^20 symbols later, and the block must lock and keep lock.
+    """
+
+    lead_symbols = 2000
+    first_span = 1
+    resume_ahead = 1
+    second_span = 1
+
+    def check_segments(self, locked, outage, lof_in_outage):
+        assert locked["state"] != LOCK and locked["lock_gen"] == 0, f"lock before the outage: {locked}"
+        assert lof_in_outage == 0, f"LOF_COUNT {lof_in_outage} before any lock"
+        assert self.lof_count == 0, f"LOF_COUNT {self.lof_count} after the lock, expected 0"
+        assert self.final_status["state"] == LOCK and self.final_status["lock_gen"] == 0, (
+            f"SYNC_STATUS {self.final_status}, expected lock in generation 0")
