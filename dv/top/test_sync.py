@@ -207,13 +207,12 @@ class StaleExpectationAfterOutage(SyncTest):
     """A long outage, then relock just before the symbol count wraps.
 
     The lock check of the first superframe of the outage misses, which is the
-    one loss of frame. The outage lasts until the 20-bit symbol count is about
-    to return to that check's expected peak, and the signal comes back so that
-    relock completes half a superframe before it does. The expectation of the
-    check that failed must be gone by then, so the wrapped position passes
-    unchecked, and the check of the next superframe finds its peak. The
-    outage beats bypass the monitors and the model, so the test reads status
-    only.
+    one loss of frame. The signal comes back half a superframe before the
+    20-bit symbol count returns to that check's expected peak, so relock is
+    declared before the count gets there and the first check of the new lock
+    comes after it. The expectation of the check that failed must be gone by
+    then, so the wrapped position passes unchecked. The outage beats bypass
+    the monitors and the model, so the test reads status only.
     """
 
     seed = 71
@@ -225,7 +224,7 @@ class StaleExpectationAfterOutage(SyncTest):
     max_cycles = 400_000
     lead_symbols = 10_000
     first_span = 2
-    resume_ahead = 3
+    resume_ahead = 1
     second_span = 2
     outage_wrap = SYMBOL_COUNT_WRAP
     resume_lead_symbols = 4000
