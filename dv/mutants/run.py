@@ -76,14 +76,30 @@ def run_row(row):
     return row, verdict, time.monotonic() - started
 
 
-def judge_row(row):
-    work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
+def copy_sources(work):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     for folder in ("rtl", "dv"):
         shutil.copytree(ROOT / folder, work / folder,
                         ignore=shutil.ignore_patterns("__pycache__", "mutants"))
+
+
+def run_baseline(bench_name):
+    """The bench on an unchanged copy, which must pass for any verdict of its rows to stand.
+
+    It also fills the compiler cache that the mutant models of the bench share.
+    """
+    started = time.monotonic()
+    work = ROOT / "build" / "mutants" / f"base_{bench_name}"
+    copy_sources(work)
+    verdict = run_steps(work, bench_name)
+    return bench_name, verdict, time.monotonic() - started
+
+
+def judge_row(row):
+    work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
+    copy_sources(work)
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = locate(lines, row)
@@ -92,8 +108,11 @@ def judge_row(row):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+    return row, run_steps(work, row["test"])
 
-    bench = next(b for b in BENCHES + MUTANT_BENCHES if b["name"] == row["test"])
+
+def run_steps(work, bench_name):
+    bench = next(b for b in BENCHES + MUTANT_BENCHES if b["name"] == bench_name)
     command = [sys.executable, str(work / "dv" / "run_bench.py"),
                "--module", bench["module"],
                "--build", str(work / "build"), "--seed", str(bench.get("seed", 1))]
@@ -113,16 +132,16 @@ def judge_row(row):
                 result = subprocess.run(step_command, stdout=handle, stderr=subprocess.STDOUT, cwd=work,
                                         timeout=CASE_LIMIT_SECONDS * (2 if number == 0 else 1), env=ENVIRONMENT)
         except subprocess.TimeoutExpired:
-            return row, f"wall-clock time-out in {name}, no kill"
+            return f"wall-clock time-out in {name}, no kill"
         if result.returncode == 0:
             continue
         if result.returncode == BUILD_FAILED and number == 0:
-            return row, "does not build"
+            return "does not build"
         summary = [line for line in log.read_text().splitlines() if " passed, " in line]
         if result.returncode == TESTS_FAILED and summary and not summary[-1].endswith(" 0 failed"):
-            return row, f"killed by {name}"
-        return row, f"no verdict in {name}, exit {result.returncode}"
-    return row, "survived"
+            return f"killed by {name}"
+        return f"no verdict in {name}, exit {result.returncode}"
+    return "survived"
 
 
 def main():
@@ -163,7 +182,9 @@ def main():
         writer.writerow(["id", "file", "line", "test", "verdict", "seconds"])
 
     killed = unwaived = other = 0
+    benches = sorted({row["test"] for row in selected})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        baselines = [pool.submit(run_baseline, name) for name in benches]
         for row, verdict, seconds in pool.map(run_row, selected):
             if verdict == "survived" and int(row["id"]) in equivalent:
                 verdict = "survived, proved equivalent"
@@ -184,8 +205,20 @@ def main():
                 pass
             elif verdict not in ("survived, waived", "survived, proved equivalent"):
                 other += 1
+        broken = []
+        for future in baselines:
+            name, verdict, seconds = future.result()
+            shown = "passes" if verdict == "survived" else verdict.replace("killed by", "fails")
+            print(f"unchanged RTL, {name:24s} {seconds:6.0f} s  {shown}", flush=True)
+            if verdict != "survived":
+                broken.append(name)
     results.close()
     print(f"mutants: {killed} killed, {unwaived} survived without waiver, {other} without a verdict")
+    if broken:
+        # A test that fails on the unchanged RTL would count every row of its
+        # bench as killed, so none of those verdicts stands.
+        print(f"the unchanged RTL fails {', '.join(broken)}, so no verdict of those rows stands")
+        return 1
     if unwaived:
         # A survivor needs a new test or an equivalence proof. Until it has
         # one it is a listed known issue, so it is reported here and does not
