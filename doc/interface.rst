@@ -144,6 +144,10 @@ Offset  Name                  Type    Contents
 0x0CC   SEQ_TIMEOUT_CMA       RSV     CMA timeout
 0x0D0   SEQ_TIMEOUT_RDE       RSV     RDE timeout
 0x0D4   SEQ_TIMEOUT_FINE      RSV     FINE timeout
+0x0F0   FREQ_CTRL             RW      frequency acquisition controls
+0x0F4   FREQ_LOOP             RW      fine loop gains
+0x0F8   FREQ_STATUS           RO      NCO step and acquisition state
+0x0FC   ALIAS_STATUS          RO      last alias check verdict
 ======  ====================  ======  ==============================================
 
 Build
@@ -282,6 +286,53 @@ Bits    Field           Reset   Meaning
 18:16   LOCK_GEN        0       current lock generation
 ======  ==============  ======  ==================================================
 
+Frequency recovery
+------------------
+
+FREQ_CTRL and FREQ_LOOP are live controls of frequency recovery and the
+alias check. Their fields are listed below. The ACQUIRE, LOOP and ALIAS bits
+act only while the sequencer state is MANUAL, which it always is in this
+release.
+
+===========  ======  ===============  ======  ==============================================
+Register     Bits    Field            Reset   Meaning
+===========  ======  ===============  ======  ==============================================
+FREQ_CTRL    0       ACQUIRE          0       apply a training estimate in each new lock
+FREQ_CTRL    1       LOOP             0       run the fine loop
+FREQ_CTRL    2       ALIAS            0       run the alias check
+FREQ_CTRL    4       STEP_ALIAS       0       write 1 to step the NCO by one alias, reads 0
+FREQ_CTRL    5       STEP_DOWN        0       direction of STEP_ALIAS, 1 for −1/(P·Ts)
+FREQ_CTRL    11:8    ALIAS_LENGTH     10      log2 of the rows per alias average
+FREQ_CTRL    15:12   ALIAS_THRESHOLD  2       false-lock threshold in sixteenths
+FREQ_LOOP    3:0     KP               0       proportional gain 2^-KP, 0 turns it off
+FREQ_LOOP    11:8    KI               6       integral gain 2^-KI, 0 turns it off
+===========  ======  ===============  ======  ==============================================
+
+A write of 1 to STEP_ALIAS pulses alias_step in the next cycle with
+alias_step_down taken from the STEP_DOWN bit of the same write. The NCO step
+moves by one alias, 2^24/P in step units, at the clock edge after that.
+
+FREQ_STATUS and ALIAS_STATUS show the state of frequency recovery and the
+alias check, as in the table below. Both read as zero while aresetn is low,
+and their counts are reset by aresetn.
+
+=============  ======  ===============  ======  ==============================================
+Register       Bits    Field            Reset   Meaning
+=============  ======  ===============  ======  ==============================================
+FREQ_STATUS    23:0    STEP             0       NCO step, signed, 2^-8 phase units per symbol
+FREQ_STATUS    24      ACQ_PENDING      0       a training estimate is pending
+FREQ_STATUS    25      LOOP_ACTIVE      0       the fine loop runs
+FREQ_STATUS    31:28   ACQ_COUNT        0       training estimates applied, modulo 16
+ALIAS_STATUS   0       FALSE            0       the last average said false lock
+ALIAS_STATUS   1       DOWN             0       the last average said step down
+ALIAS_STATUS   15:8    COUNT            0       averages completed, modulo 256
+ALIAS_STATUS   31:16   METRIC           0       mean fourth-power metric of the last average
+=============  ======  ===============  ======  ==============================================
+
+STEP counts 2^-24 of a turn per symbol, so an offset of Δf gives
+STEP = Δf·Ts·2^24 (1,677,722 at +500 MHz and 5.0 GBd). The frequency
+recovery chapter of the specification gives the arithmetic.
+
 Tap window
 ----------
 
@@ -419,6 +470,7 @@ Counter at 0xFFFFFFFF when its event arrives           the counter stays at 0xFF
 epoch_flip in the cycle an accepted commit writes      cannot occur, a commit is written only while no flip is awaited
 Tap window access while the tap bank is being changed  wait states until 12 cycles after the previous request, then the changed bank
 Output tready low in the cycle a superframe is cut     the cut beat takes the kept FIFO entry and waits there, so it is never lost
+FREQ_STEP change, alias step and NCO update at once    the first of freq_step change, training estimate, alias step and loop update wins, and the others are lost
 =====================================================  =========================================================================
 
 The rules for resets are these. A transfer whose setup phase falls in the

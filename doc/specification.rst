@@ -46,9 +46,10 @@ taps of unit 3. Unit 12 holds the settings.
 The shared modules are pkd_ram_sp (one-port RAM wrapper), pkd_sincos
 (quarter-wave table), pkd_cordic (pipelined vectoring CORDIC), pkd_recip
 (table reciprocal), pkd_seq_div (sequential divider) and pkd_cmul (pipelined
-complex multiplier). Widths, layouts and constants come from the include file
-pkd_defines.vh, and the names used below are its macros without the PKD\_
-prefix.
+complex multiplier). pkd_alias_check sits at the top level beside the store
+output and tells a true frequency lock from a false one. Widths, layouts and
+constants come from the include file pkd_defines.vh, and the names used below
+are its macros without the PKD\_ prefix.
 
 Clock and resets
 ================
@@ -313,6 +314,13 @@ sync_threshold      16      frame sync, normalized peak threshold
 sync_confirm        5       frame sync, grid points used for confirmation
 sync_miss_limit     4       frame sync, missed peaks before loss of frame
 freq_step           16      frequency NCO step, phase units per symbol
+freq_acquire        1       frequency recovery, training estimate in MANUAL
+freq_loop           1       frequency recovery, fine loop in MANUAL
+freq_alias          1       frequency recovery, alias check in MANUAL
+freq_kp             4       frequency recovery, proportional gain shift
+freq_ki             4       frequency recovery, integral gain shift
+alias_length        4       alias check, log2 of the rows per average
+alias_threshold     4       alias check, threshold in sixteenths
 n0_default          24      N0 before the first estimate, amplitude squared
 ==================  ======  ====================================================
 
@@ -476,7 +484,18 @@ Port                Dir  Width           Meaning
 s_valid             in   1               symbol beat valid
 s_data              in   48·LANES        symbol beat
 s_tag               in   TAG_W           frame tag
+cfg_bank0           in   CFG_W           settings bank 0
+cfg_bank1           in   CFG_W           settings bank 1
 freq_step           in   16              live control
+freq_acquire        in   1               live control
+freq_loop           in   1               live control
+freq_alias          in   1               live control
+freq_kp             in   4               live control
+freq_ki             in   4               live control
+seq_state           in   3               sequencer state, 7 MANUAL
+seq_restart         in   1               acquisition restart, one-cycle pulse
+alias_step          in   1               step by one alias, one-cycle request
+alias_step_down     in   1               with alias_step, step down
 m_valid             out  1               symbol beat valid
 m_data              out  48·LANES        derotated symbol beat
 m_tag               out  TAG_W           frame tag
@@ -487,7 +506,16 @@ pilot_block_seq     out  10              block that the pilot starts
 pilot_sf            out  1               the pilot is a superframe's first symbol
 pilot_epoch         out  1               epoch of the pilot's beat
 pilot_gen           out  3               lock generation of the pilot's beat
+nco_step            out  24              NCO step, 2^-8 phase units per symbol
+freq_acq_done       out  1               training estimate applied, pulse
+freq_acq_pending    out  1               a training estimate is pending
+freq_loop_active    out  1               the fine loop runs
+alias_run           out  1               the alias check runs
+alias_restart       out  1               restart the alias average, pulse
 ==================  ===  ==============  ========================================
+
+The ports of pkd_alias_check are given in its own chapter. It reads the rows
+and records at the output of the lookahead store.
 
 Kalman smoother
 ---------------
@@ -674,8 +702,8 @@ Acquisition functions
 =====================
 
 The functions below complete acquisition. Their rules are fixed here so that
-the units built so far leave room for them. None of them is built in this
-release.
+the units built so far leave room for them. Only frequency acquisition is
+built in this release.
 
 * The Gardner detector sums over both polarizations and every symbol of a
   beat, and a PI loop filter updates tim_step once per beat within the range
@@ -689,17 +717,10 @@ release.
   the equalizer's span, or when both outputs match the same training sequence
   in frame sync. A zero-lag test alone misses two outputs that carry one
   polarization at different delays.
-* The coarse frequency estimate is the angle of the lag-1 training correlation
-  at the confirmed peak, taken after the conjugation fix and negated for the
-  conjugated hypotheses. A refinement fits the phase slope of the 64 training
-  symbols of both polarizations, and a PI loop then tracks the wrapped phase
-  difference of consecutive pilots.
-* The alias check runs in FINE and LOCKED. It averages the fourth power of the
-  data symbols derotated by the pilot-interpolated phase over FINE. That mean
-  is clearly nonzero at true lock and cancels at a false lock on a multiple of
-  1/(P·Ts), where data rotate against the pilots, whereas an EVM comparison of
-  data and pilots cannot tell the two apart at 64-QAM and 10 dB. On a false
-  lock the sequencer steps the NCO by ±1/(P·Ts) and repeats FINE.
+* Frequency acquisition is built. The training estimate, the fine loop and
+  the alias step are given in the frequency recovery chapter and the alias
+  check in its own chapter. The sequencer is not built, so they run in
+  MANUAL under the controls of FREQ_CTRL.
 * The acquisition sequencer in pkd_ctrl moves through SETTLE, CMA, RDE, FRAME,
   FINE and LOCKED with programmed timeouts, and enables the output from the
   next superframe start in LOCKED. Until it exists, the output is enabled by
@@ -715,6 +736,7 @@ Units
 .. include:: units/pkd_mimo_eq.rst
 .. include:: units/pkd_frame_sync.rst
 .. include:: units/pkd_freq_rec.rst
+.. include:: units/pkd_alias_check.rst
 .. include:: units/pkd_kalman.rst
 .. include:: units/pkd_sym_store.rst
 .. include:: units/pkd_em.rst

@@ -36,8 +36,22 @@ sync_threshold      SYNC_THRESHOLD.THRESHOLD     frame sync
 sync_confirm        SYNC_CTRL.CONFIRM            frame sync
 sync_miss_limit     SYNC_CTRL.MISS_LIMIT         frame sync
 freq_step           FREQ_STEP.STEP               frequency recovery
+freq_acquire        FREQ_CTRL.ACQUIRE            frequency recovery
+freq_loop           FREQ_CTRL.LOOP               frequency recovery
+freq_alias          FREQ_CTRL.ALIAS              frequency recovery
+freq_kp             FREQ_LOOP.KP                 frequency recovery
+freq_ki             FREQ_LOOP.KI                 frequency recovery
+alias_length        FREQ_CTRL.ALIAS_LENGTH       alias check
+alias_threshold     FREQ_CTRL.ALIAS_THRESHOLD    alias check
 n0_default          N0_DEFAULT.N0                Kalman smoother
 ==================  ===========================  ===============================
+
+A write of 1 to FREQ_CTRL.STEP_ALIAS pulses alias_step in the next cycle,
+with alias_step_down registered from STEP_DOWN of the same write. FREQ_STATUS
+shows nco_step, freq_acq_pending and freq_loop_active with a count of
+freq_acq_done pulses, and ALIAS_STATUS latches alias_false, alias_down and
+alias_metric at each alias_valid and counts them. Both counts are reset by
+aresetn.
 
 tap_addr is {2'b00, TAP_INDEX}. A write to TAP_DATA registers pwdata as
 tap_wdata and pulses tap_write in the next cycle. A write to TAP_CTRL pulses
