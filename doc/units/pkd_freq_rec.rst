@@ -182,7 +182,7 @@ The refined residual is at the Cramér-Rao bound of a 64-symbol fit on two
 polarizations, 11.2 units, and the fine loop has a pull-in range of
 ±1/(2·P·Ts), twice the requirement.
 
-When the estimate is applied, freq_acq_done is high for one cycle.
+freq_acq_done is high for one cycle after the estimate is written.
 
 Fine loop
 ~~~~~~~~~
@@ -190,7 +190,8 @@ Fine loop
 The loop takes each pilot j from pilot_valid together with the pilot before
 it, j − 1, and uses the pair only if every condition below holds:
 
-* the loop runs (section Modes) in the cycle that pilot j is at pilot_valid,
+* the loop runs (section Modes) in the cycle that pilot j is at pilot_valid
+  and in the cycle of the update,
 * both have the same pilot_gen and pilot_epoch,
 * pilot_block_seq of j is that of j − 1 plus 1 modulo 1024,
 * the step did not change from the cycle before the beat of pilot j − 1 was
@@ -259,5 +260,7 @@ t + 20. The valid pipeline is reset by aresetn and the data path is not.
 
 A fine-loop update for a pilot at pilot_valid in cycle t writes the step in
 cycle t + 4, so it applies from the beat at s_valid in cycle t + 6. A
-training estimate is applied in cycle t_e + 186, where t_e is the cycle in
-which the beat holding the last training symbol is at m_valid.
+training estimate is written in cycle t_e + 175, where t_e is the cycle in
+which the beat holding the last training symbol is at m_valid, and
+freq_acq_done is high in cycle t_e + 176. An alias_step request in cycle t
+writes the step in cycle t.
