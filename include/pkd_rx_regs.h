@@ -42,6 +42,10 @@
 #define PKD_SEQ_TIMEOUT_CMA           0x0CCu
 #define PKD_SEQ_TIMEOUT_RDE           0x0D0u
 #define PKD_SEQ_TIMEOUT_FINE          0x0D4u
+#define PKD_FREQ_CTRL                 0x0F0u
+#define PKD_FREQ_LOOP                 0x0F4u
+#define PKD_FREQ_STATUS               0x0F8u
+#define PKD_ALIAS_STATUS              0x0FCu
 
 // ----------------------------------------------------------------------------
 // BUILD
@@ -152,6 +156,41 @@
 
 #define PKD_N0_DEFAULT_MASK           0x00FFFFFFu
 #define PKD_N0_DEFAULT_RESET          0x000028C4u
+
+// ----------------------------------------------------------------------------
+// FREQ_CTRL, FREQ_LOOP, FREQ_STATUS and ALIAS_STATUS
+// ----------------------------------------------------------------------------
+#define PKD_FREQ_ACQUIRE              0x00000001u
+#define PKD_FREQ_LOOP_ENABLE          0x00000002u
+#define PKD_FREQ_ALIAS                0x00000004u
+#define PKD_FREQ_STEP_ALIAS           0x00000010u
+#define PKD_FREQ_STEP_DOWN            0x00000020u
+#define PKD_FREQ_ALIAS_LENGTH_SHIFT   8u
+#define PKD_FREQ_ALIAS_LENGTH_MASK    0x00000F00u
+#define PKD_FREQ_ALIAS_THRESHOLD_SHIFT 12u
+#define PKD_FREQ_ALIAS_THRESHOLD_MASK 0x0000F000u
+#define PKD_FREQ_CTRL_MASK            0x0000FF27u
+#define PKD_FREQ_CTRL_RESET           0x00002A00u
+
+#define PKD_FREQ_KP_SHIFT             0u
+#define PKD_FREQ_KP_MASK              0x0000000Fu
+#define PKD_FREQ_KI_SHIFT             8u
+#define PKD_FREQ_KI_MASK              0x00000F00u
+#define PKD_FREQ_LOOP_MASK            0x00000F0Fu
+#define PKD_FREQ_LOOP_RESET           0x00000600u
+
+#define PKD_FREQ_STATUS_STEP_MASK     0x00FFFFFFu
+#define PKD_FREQ_STATUS_ACQ_PENDING   0x01000000u
+#define PKD_FREQ_STATUS_LOOP_ACTIVE   0x02000000u
+#define PKD_FREQ_STATUS_ACQ_COUNT_SHIFT 28u
+#define PKD_FREQ_STATUS_ACQ_COUNT_MASK 0xF0000000u
+
+#define PKD_ALIAS_STATUS_FALSE        0x00000001u
+#define PKD_ALIAS_STATUS_DOWN         0x00000002u
+#define PKD_ALIAS_STATUS_COUNT_SHIFT  8u
+#define PKD_ALIAS_STATUS_COUNT_MASK   0x0000FF00u
+#define PKD_ALIAS_STATUS_METRIC_SHIFT 16u
+#define PKD_ALIAS_STATUS_METRIC_MASK  0xFFFF0000u
 
 // ----------------------------------------------------------------------------
 // SYNC_STATUS

@@ -58,6 +58,25 @@ module pkd_ctrl_regs #(
     output wire [15:0] freq_step,
     output wire [23:0] n0_default,
 
+    // Frequency acquisition
+    output wire        freq_acquire,
+    output wire        freq_loop,
+    output wire        freq_alias,
+    output wire [ 3:0] freq_kp,
+    output wire [ 3:0] freq_ki,
+    output wire [ 3:0] alias_length,
+    output wire [ 3:0] alias_threshold,
+    output wire        alias_step,
+    output wire        alias_step_down,
+    input  wire [23:0] nco_step,
+    input  wire        freq_acq_pending,
+    input  wire        freq_loop_active,
+    input  wire        freq_acq_done,
+    input  wire        alias_valid,
+    input  wire        alias_false,
+    input  wire        alias_down,
+    input  wire [15:0] alias_metric,
+
     // Tap window
     output wire [ 7:0] tap_addr,
     output wire [31:0] tap_wdata,
@@ -114,6 +133,10 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_LOSS_COUNT = 10'h029;
   localparam [ADDR_W-1:0] ADDR_SEQ_FIRST = 10'h030;
   localparam [ADDR_W-1:0] ADDR_SEQ_LAST = 10'h035;
+  localparam [ADDR_W-1:0] ADDR_FREQ_CTRL = 10'h03C;
+  localparam [ADDR_W-1:0] ADDR_FREQ_LOOP = 10'h03D;
+  localparam [ADDR_W-1:0] ADDR_FREQ_STATUS = 10'h03E;
+  localparam [ADDR_W-1:0] ADDR_ALIAS_STATUS = 10'h03F;
 
   // ==========================================================================
   // Reset values and field sizes
@@ -127,6 +150,8 @@ module pkd_ctrl_regs #(
   localparam [31:0] RESET_SYNC_THRESHOLD = 32'h0000_4000;
   localparam [31:0] RESET_FREQ_STEP = 32'h0000_0000;
   localparam [31:0] RESET_N0_DEFAULT = 32'h0000_28C4;
+  localparam [31:0] RESET_FREQ_CTRL = 32'h0000_2A00;
+  localparam [31:0] RESET_FREQ_LOOP = 32'h0000_0600;
 
   localparam [31:0] MASK_CFG_FRAME = 32'h0FFF_01FF;
   localparam [31:0] MASK_CFG_MODE = 32'h0F1F_3373;
@@ -134,6 +159,9 @@ module pkd_ctrl_regs #(
   localparam [31:0] MASK_16 = 32'h0000_FFFF;
   localparam [31:0] MASK_COND_CTRL = 32'h03FF_FFF7;
   localparam [31:0] MASK_SYNC_CTRL = 32'h000F_1F01;
+  localparam [31:0] MASK_FREQ_CTRL = 32'h0000_FF27;
+  localparam [31:0] MASK_FREQ_LOOP = 32'h0000_0F0F;
+  localparam FREQ_STEP_ALIAS = 4;
 
   localparam IRQ_W = 8;
   localparam IRQ_COMMIT_REFUSED = 0;
@@ -236,6 +264,48 @@ module pkd_ctrl_regs #(
   reg                        mapped;
   reg                        read_only;
   reg  [               31:0] read_value;
+
+  // ==========================================================================
+  // Frequency acquisition
+  // ==========================================================================
+  reg  [               31:0] freq_ctrl_reg;
+  reg  [               31:0] freq_ctrl_next;
+  reg  [               31:0] freq_loop_reg;
+  reg  [               31:0] freq_loop_next;
+  reg                        alias_step_reg;
+  reg                        alias_step_next;
+
+  // Counts and the last verdict follow the datapath reset.
+  reg  [                3:0] acq_count_reg;
+  reg  [                7:0] alias_count_reg;
+  reg                        alias_false_reg;
+  reg                        alias_down_reg;
+  reg  [               15:0] alias_metric_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      acq_count_reg    <= 4'd0;
+      alias_count_reg  <= 8'd0;
+      alias_false_reg  <= 1'b0;
+      alias_down_reg   <= 1'b0;
+      alias_metric_reg <= 16'd0;
+    end else begin
+      if (freq_acq_done) begin
+        acq_count_reg <= acq_count_reg + 1'b1;
+      end
+      if (alias_valid) begin
+        alias_count_reg  <= alias_count_reg + 1'b1;
+        alias_false_reg  <= alias_false;
+        alias_down_reg   <= alias_down;
+        alias_metric_reg <= alias_metric;
+      end
+    end
+  end
+
+  wire [31:0] status_freq = aresetn ?
+      {acq_count_reg, 2'd0, freq_loop_active, freq_acq_pending, nco_step} : 32'd0;
+  wire [31:0] status_alias = aresetn ?
+      {alias_metric_reg, alias_count_reg, 6'd0, alias_down_reg, alias_false_reg} : 32'd0;
 
   // Datapath status reads as zero while the datapath is in reset
   wire [                1:0] status_sync_state = aresetn ? sync_state : 2'd0;
@@ -341,6 +411,16 @@ module pkd_ctrl_regs #(
         read_value = loss_count_reg;
       end
       ADDR_COUNTER_CLEAR:  read_value = 32'd0;
+      ADDR_FREQ_CTRL:      read_value = freq_ctrl_reg;
+      ADDR_FREQ_LOOP:      read_value = freq_loop_reg;
+      ADDR_FREQ_STATUS: begin
+        read_only  = 1'b1;
+        read_value = status_freq;
+      end
+      ADDR_ALIAS_STATUS: begin
+        read_only  = 1'b1;
+        read_value = status_alias;
+      end
       default: begin
         // Sequencer registers are reserved and read as zero
         mapped = (word >= ADDR_SEQ_FIRST) && (word <= ADDR_SEQ_LAST);
@@ -423,6 +503,9 @@ module pkd_ctrl_regs #(
     sync_threshold_next = sync_threshold_reg;
     freq_step_next      = freq_step_reg;
     n0_default_next     = n0_default_reg;
+    freq_ctrl_next      = freq_ctrl_reg;
+    freq_loop_next      = freq_loop_reg;
+    alias_step_next     = 1'b0;
     tap_index_next      = tap_index_reg;
     tap_wdata_next      = tap_wdata_reg;
     tap_write_next      = 1'b0;
@@ -446,6 +529,11 @@ module pkd_ctrl_regs #(
         ADDR_SYNC_THRESHOLD: sync_threshold_next = pwdata & MASK_16;
         ADDR_FREQ_STEP:      freq_step_next = pwdata & MASK_16;
         ADDR_N0_DEFAULT:     n0_default_next = pwdata & MASK_24;
+        ADDR_FREQ_CTRL: begin
+          freq_ctrl_next  = pwdata & MASK_FREQ_CTRL;
+          alias_step_next = pwdata[FREQ_STEP_ALIAS];
+        end
+        ADDR_FREQ_LOOP:      freq_loop_next = pwdata & MASK_FREQ_LOOP;
         ADDR_TAP_INDEX:      tap_index_next = pwdata[5:0];
         ADDR_TAP_DATA: begin
           tap_wdata_next = pwdata;
@@ -499,6 +587,9 @@ module pkd_ctrl_regs #(
       sync_threshold_reg <= RESET_SYNC_THRESHOLD;
       freq_step_reg      <= RESET_FREQ_STEP;
       n0_default_reg     <= RESET_N0_DEFAULT;
+      freq_ctrl_reg      <= RESET_FREQ_CTRL;
+      freq_loop_reg      <= RESET_FREQ_LOOP;
+      alias_step_reg     <= 1'b0;
       tap_index_reg      <= 6'd0;
       tap_wdata_reg      <= 32'd0;
       tap_write_reg      <= 1'b0;
@@ -529,6 +620,9 @@ module pkd_ctrl_regs #(
       sync_threshold_reg <= sync_threshold_next;
       freq_step_reg      <= freq_step_next;
       n0_default_reg     <= n0_default_next;
+      freq_ctrl_reg      <= freq_ctrl_next;
+      freq_loop_reg      <= freq_loop_next;
+      alias_step_reg     <= alias_step_next;
       tap_index_reg      <= tap_index_next;
       tap_wdata_reg      <= tap_wdata_next;
       tap_write_reg      <= tap_write_next;
@@ -580,6 +674,16 @@ module pkd_ctrl_regs #(
   assign sync_threshold    = sync_threshold_reg[15:0];
   assign freq_step         = freq_step_reg[15:0];
   assign n0_default        = n0_default_reg[23:0];
+
+  assign freq_acquire      = freq_ctrl_reg[0];
+  assign freq_loop         = freq_ctrl_reg[1];
+  assign freq_alias        = freq_ctrl_reg[2];
+  assign alias_step        = alias_step_reg;
+  assign alias_step_down   = freq_ctrl_reg[5];
+  assign alias_length      = freq_ctrl_reg[11:8];
+  assign alias_threshold   = freq_ctrl_reg[15:12];
+  assign freq_kp           = freq_loop_reg[3:0];
+  assign freq_ki           = freq_loop_reg[11:8];
 
   assign tap_addr          = {2'b00, tap_index_reg};
   assign tap_wdata         = tap_wdata_reg;

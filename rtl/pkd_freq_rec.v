@@ -11,7 +11,18 @@ module pkd_freq_rec #(
     input  wire                                      s_valid,
     input  wire [`PKD_POLS*LANES*`PKD_SYM_CPX_W-1:0] s_data,
     input  wire [                    `PKD_TAG_W-1:0] s_tag,
-    input  wire [                  `PKD_PHASE_W-1:0] freq_step,
+    input  wire [                        `PKD_CFG_W-1:0] cfg_bank0,
+    input  wire [                        `PKD_CFG_W-1:0] cfg_bank1,
+    input  wire [                                  15:0] freq_step,
+    input  wire                                          freq_acquire,
+    input  wire                                          freq_loop,
+    input  wire                                          freq_alias,
+    input  wire [                                   3:0] freq_kp,
+    input  wire [                                   3:0] freq_ki,
+    input  wire [                                   2:0] seq_state,
+    input  wire                                          seq_restart,
+    input  wire                                          alias_step,
+    input  wire                                          alias_step_down,
     output wire                                      m_valid,
     output wire [`PKD_POLS*LANES*`PKD_SYM_CPX_W-1:0] m_data,
     output wire [                    `PKD_TAG_W-1:0] m_tag,
@@ -21,7 +32,13 @@ module pkd_freq_rec #(
     output wire [                   `PKD_BSEQ_W-1:0] pilot_block_seq,
     output wire                                      pilot_sf,
     output wire                                      pilot_epoch,
-    output wire [                    `PKD_GEN_W-1:0] pilot_gen
+    output wire [                    `PKD_GEN_W-1:0] pilot_gen,
+    output wire [                                  23:0] nco_step,
+    output wire                                          freq_acq_done,
+    output wire                                          freq_acq_pending,
+    output wire                                          freq_loop_active,
+    output wire                                          alias_run,
+    output wire                                          alias_restart
 );
 
   // ==========================================================================
@@ -30,6 +47,8 @@ module pkd_freq_rec #(
   localparam SYM_W = `PKD_SYM_W;
   localparam CPX_W = `PKD_SYM_CPX_W;
   localparam PHASE_W = `PKD_PHASE_W;
+  localparam STEP_W = 24;
+  localparam VERSION_W = 8;
   localparam LANE_W = `PKD_LANE_W;
   localparam BEAT_W = `PKD_POLS * LANES * CPX_W;
   localparam POS_W = $clog2(LANES);
@@ -39,7 +58,7 @@ module pkd_freq_rec #(
   localparam PRODUCT_W = SYM_W + 1;
   localparam BEAT_DELAY = 7;
   localparam CORDIC_LATENCY = 16;
-  localparam PILOT_INFO_W = PHASE_W + `PKD_BSEQ_W + 1 + 1 + `PKD_GEN_W;
+  localparam PILOT_INFO_W = PHASE_W + `PKD_BSEQ_W + 1 + 1 + `PKD_GEN_W + VERSION_W;
 
   function [COUNT_W-1:0] count_lanes;
     input [LANES-1:0] mask;
@@ -63,12 +82,12 @@ module pkd_freq_rec #(
   reg [    BEAT_W-1:0] data_1_reg;
   reg [`PKD_TAG_W-1:0] tag_1_reg;
   reg [   COUNT_W-1:0] count_1_reg;
-  reg [   PHASE_W-1:0] step_reg;
+  reg [   STEP_W-1:0] step_reg;
 
   // Negated multiples m * step for m = 0 to LANES, so the derotation phase
   // comes from one add per lane. A full beat takes the last one.
-  reg [   PHASE_W-1:0] multiple_reg      [0:LANES-1];
-  reg [   PHASE_W-1:0] full_multiple_reg;
+  reg [   STEP_W-1:0] multiple_reg      [0:LANES-1];
+  reg [   STEP_W-1:0] full_multiple_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -78,31 +97,47 @@ module pkd_freq_rec #(
     end
   end
 
+  // Step in the cycle before the beat, with its version
+  wire [   STEP_W-1:0] step_now;
+  wire [VERSION_W-1:0] version_now;
+  reg  [VERSION_W-1:0] version_delay_reg;
+  reg  [VERSION_W-1:0] version_reg       [1:BEAT_DELAY];
+
   always @(posedge clk) begin
-    data_1_reg  <= s_data;
-    tag_1_reg   <= s_tag;
-    count_1_reg <= count_lanes(s_tag[LANES-1:0]);
-    step_reg    <= freq_step;
+    data_1_reg        <= s_data;
+    tag_1_reg         <= s_tag;
+    count_1_reg       <= count_lanes(s_tag[LANES-1:0]);
+    step_reg          <= step_now;
+    version_delay_reg <= version_now;
+    version_reg[1]    <= version_delay_reg;
   end
 
   generate
-    for (step = 0; step < LANES; step = step + 1) begin : g_multiple
-      localparam [PHASE_W-1:0] FACTOR = step;
+    for (step = 2; step <= BEAT_DELAY; step = step + 1) begin : g_version_delay
       always @(posedge clk) begin
-        multiple_reg[step] <= {PHASE_W{1'b0}} - FACTOR * step_reg;
+        version_reg[step] <= version_reg[step-1];
+      end
+    end
+  endgenerate
+
+  generate
+    for (step = 0; step < LANES; step = step + 1) begin : g_multiple
+      localparam [STEP_W-1:0] FACTOR = step;
+      always @(posedge clk) begin
+        multiple_reg[step] <= {STEP_W{1'b0}} - FACTOR * step_reg;
       end
     end
   endgenerate
 
   localparam integer FULL_COUNT = LANES;
-  localparam [PHASE_W-1:0] FULL_FACTOR = FULL_COUNT[PHASE_W-1:0];
+  localparam [STEP_W-1:0] FULL_FACTOR = FULL_COUNT[STEP_W-1:0];
 
   always @(posedge clk) begin
-    full_multiple_reg <= {PHASE_W{1'b0}} - FULL_FACTOR * step_reg;
+    full_multiple_reg <= {STEP_W{1'b0}} - FULL_FACTOR * step_reg;
   end
 
   // A count of LANES has its low bits clear.
-  wire [PHASE_W-1:0] increment_1 = count_1_reg[POS_W] ? full_multiple_reg
+  wire [STEP_W-1:0] increment_1 = count_1_reg[POS_W] ? full_multiple_reg
                                                       : multiple_reg[count_1_reg[POS_W-1:0]];
 
   // Lane fields are LANE_W bits, and only their low POS_W bits name a lane.
@@ -122,9 +157,9 @@ module pkd_freq_rec #(
   reg valid_2_reg;
   reg [BEAT_W-1:0] data_2_reg;
   reg [`PKD_TAG_W-1:0] tag_2_reg;
-  reg [PHASE_W-1:0] increment_2_reg;
-  reg [PHASE_W-1:0] offset_2_reg[0:LANES-1];
-  reg [PHASE_W-1:0] grid_offset_2_reg;
+  reg [STEP_W-1:0] increment_2_reg;
+  reg [STEP_W-1:0] offset_2_reg[0:LANES-1];
+  reg [STEP_W-1:0] grid_offset_2_reg;
   reg [CPX_W-1:0] grid_symbol_2_reg[0:`PKD_POLS-1];
   reg [1:0] grid_code_2_reg[0:`PKD_POLS-1];
 
@@ -173,12 +208,12 @@ module pkd_freq_rec #(
   // Stage 3: NCO accumulator, lane phases and pilot products
   // ==========================================================================
   // The accumulator holds minus the phase of the next beat's head symbol.
-  reg  [PHASE_W-1:0] nco_reg;
-  wire [PHASE_W-1:0] nco_next = valid_2_reg ? nco_reg + increment_2_reg : nco_reg;
+  reg  [STEP_W-1:0] nco_reg;
+  wire [STEP_W-1:0] nco_next = valid_2_reg ? nco_reg + increment_2_reg : nco_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      nco_reg <= {PHASE_W{1'b0}};
+      nco_reg <= {STEP_W{1'b0}};
     end else begin
       nco_reg <= nco_next;
     end
@@ -203,16 +238,24 @@ module pkd_freq_rec #(
     end
   end
 
+  // The derotation angle is the high part of minus the phase.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [STEP_W-1:0] grid_angle_wide = nco_reg + grid_offset_2_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk) begin
     data_3_reg       <= data_2_reg;
     tag_3_reg        <= tag_2_reg;
-    grid_angle_3_reg <= nco_reg + grid_offset_2_reg;
+    grid_angle_3_reg <= grid_angle_wide[STEP_W-1-:PHASE_W];
   end
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_angle
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [STEP_W-1:0] angle_wide = nco_reg + offset_2_reg[lane];
+      /* verilator lint_on UNUSEDSIGNAL */
       always @(posedge clk) begin
-        angle_3_reg[lane] <= nco_reg + offset_2_reg[lane];
+        angle_3_reg[lane] <= angle_wide[STEP_W-1-:PHASE_W];
       end
     end
 
@@ -350,7 +393,8 @@ module pkd_freq_rec #(
     pilot_block_3,
     tag_3_reg[`PKD_TAG_SF_START],
     tag_3_reg[`PKD_TAG_EPOCH],
-    tag_3_reg[`PKD_TAG_GEN]
+    tag_3_reg[`PKD_TAG_GEN],
+    version_reg[3]
   };
 
   reg [PILOT_INFO_W-1:0] pilot_info_reg[1:CORDIC_LATENCY];
@@ -376,6 +420,7 @@ module pkd_freq_rec #(
   reg pilot_sf_reg;
   reg pilot_epoch_reg;
   reg [`PKD_GEN_W-1:0] pilot_gen_reg;
+  reg [VERSION_W-1:0] pilot_version_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -389,7 +434,7 @@ module pkd_freq_rec #(
   always @(posedge clk) begin
     pilot_phase_reg[0] <= cordic_phase[0] + grid_angle_last;
     pilot_phase_reg[1] <= cordic_phase[1] + grid_angle_last;
-    {pilot_block_reg, pilot_sf_reg, pilot_epoch_reg, pilot_gen_reg} <=
+    {pilot_block_reg, pilot_sf_reg, pilot_epoch_reg, pilot_gen_reg, pilot_version_reg} <=
         pilot_info_last[PILOT_INFO_W-PHASE_W-1:0];
   end
 
@@ -400,5 +445,75 @@ module pkd_freq_rec #(
   assign pilot_sf        = pilot_sf_reg;
   assign pilot_epoch     = pilot_epoch_reg;
   assign pilot_gen       = pilot_gen_reg;
+
+  // ==========================================================================
+  // Step register and fine loop
+  // ==========================================================================
+  wire              estimate_valid;
+  wire [STEP_W-1:0] estimate;
+  wire [VERSION_W-1:0] estimate_version;
+  wire [`PKD_GEN_W-1:0] estimate_gen;
+  wire              acq_pending;
+
+  pkd_freq_loop u_loop (
+      .clk             (clk),
+      .aresetn         (aresetn),
+      .freq_step       (freq_step),
+      .freq_acquire    (freq_acquire),
+      .freq_loop       (freq_loop),
+      .freq_alias      (freq_alias),
+      .freq_kp         (freq_kp),
+      .freq_ki         (freq_ki),
+      .seq_state       (seq_state),
+      .seq_restart     (seq_restart),
+      .alias_step      (alias_step),
+      .alias_step_down (alias_step_down),
+      .cfg_bank0       (cfg_bank0),
+      .cfg_bank1       (cfg_bank1),
+      .pilot_valid     (pilot_valid_reg),
+      .pilot_phase_x   (pilot_phase_reg[0]),
+      .pilot_phase_y   (pilot_phase_reg[1]),
+      .pilot_block_seq (pilot_block_reg),
+      .pilot_epoch     (pilot_epoch_reg),
+      .pilot_gen       (pilot_gen_reg),
+      .pilot_version   (pilot_version_reg),
+      .tap_valid       (m_valid),
+      .tap_sync        (m_tag[`PKD_TAG_SYNC]),
+      .tap_gen         (m_tag[`PKD_TAG_GEN]),
+      .estimate_valid  (estimate_valid),
+      .estimate        (estimate),
+      .estimate_version(estimate_version),
+      .estimate_gen    (estimate_gen),
+      .step            (step_now),
+      .step_version    (version_now),
+      .acq_pending     (acq_pending),
+      .acq_done        (freq_acq_done),
+      .loop_active     (freq_loop_active),
+      .alias_run       (alias_run),
+      .alias_restart   (alias_restart)
+  );
+
+  // ==========================================================================
+  // Training estimate on the derotated beats
+  // ==========================================================================
+  pkd_freq_train #(
+      .LANES(LANES)
+  ) u_train (
+      .clk             (clk),
+      .aresetn         (aresetn),
+      .enable          (acq_pending),
+      .abort           (seq_restart),
+      .s_valid         (m_valid),
+      .s_data          (m_data),
+      .s_tag           (m_tag),
+      .s_version       (version_reg[BEAT_DELAY]),
+      .estimate_valid  (estimate_valid),
+      .estimate        (estimate),
+      .estimate_version(estimate_version),
+      .estimate_gen    (estimate_gen)
+  );
+
+  assign nco_step         = step_now;
+  assign freq_acq_pending = acq_pending;
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+.
+pkd_alias_check.v
 pkd_cmul.v
 pkd_cordic.v
 pkd_ctrl.v
@@ -16,7 +17,9 @@ pkd_eq_adapt.v
 pkd_farrow.v
 pkd_farrow_horner.v
 pkd_frame_sync.v
+pkd_freq_loop.v
 pkd_freq_rec.v
+pkd_freq_train.v
 pkd_gearbox.v
 pkd_input_cond.v
 pkd_input_cond_pol.v

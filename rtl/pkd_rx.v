@@ -106,6 +106,31 @@ module pkd_rx #(
   wire                   sf_discard;
   wire [1:0]             store_loss;
 
+  // Frequency acquisition
+  wire                   freq_acquire;
+  wire                   freq_loop;
+  wire                   freq_alias;
+  wire [3:0]             freq_kp;
+  wire [3:0]             freq_ki;
+  wire [3:0]             alias_length;
+  wire [3:0]             alias_threshold;
+  wire                   alias_step;
+  wire                   alias_step_down;
+  wire [23:0]            nco_step;
+  wire                   freq_acq_pending;
+  wire                   freq_loop_active;
+  wire                   freq_acq_done;
+  wire                   alias_run;
+  wire                   alias_restart;
+  wire                   alias_valid;
+  wire                   alias_false;
+  wire                   alias_down;
+  wire [15:0]            alias_metric;
+
+  // The acquisition sequencer is not built, so its state stays MANUAL.
+  wire [2:0]             seq_state = 3'd7;
+  wire                   seq_restart = 1'b0;
+
   wire [`PKD_CFG_W-1:0]  cfg_active = active_epoch ? cfg_bank1 : cfg_bank0;
 
   pkd_ctrl #(
@@ -160,7 +185,24 @@ module pkd_rx #(
       .sync_lof         (sync_lof),
       .lock_gen         (lock_gen),
       .sf_discard       (sf_discard),
-      .store_loss       (store_loss)
+      .store_loss       (store_loss),
+      .freq_acquire     (freq_acquire),
+      .freq_loop        (freq_loop),
+      .freq_alias       (freq_alias),
+      .freq_kp          (freq_kp),
+      .freq_ki          (freq_ki),
+      .alias_length     (alias_length),
+      .alias_threshold  (alias_threshold),
+      .alias_step       (alias_step),
+      .alias_step_down  (alias_step_down),
+      .nco_step         (nco_step),
+      .freq_acq_pending (freq_acq_pending),
+      .freq_loop_active (freq_loop_active),
+      .freq_acq_done    (freq_acq_done),
+      .alias_valid      (alias_valid),
+      .alias_false      (alias_false),
+      .alias_down       (alias_down),
+      .alias_metric     (alias_metric)
   );
 
   // ==========================================================================
@@ -309,7 +351,18 @@ module pkd_rx #(
       .s_valid        (sync_valid),
       .s_data         (sync_data),
       .s_tag          (sync_tag),
+      .cfg_bank0      (cfg_bank0),
+      .cfg_bank1      (cfg_bank1),
       .freq_step      (freq_step),
+      .freq_acquire   (freq_acquire),
+      .freq_loop      (freq_loop),
+      .freq_alias     (freq_alias),
+      .freq_kp        (freq_kp),
+      .freq_ki        (freq_ki),
+      .seq_state      (seq_state),
+      .seq_restart    (seq_restart),
+      .alias_step     (alias_step),
+      .alias_step_down(alias_step_down),
       .m_valid        (derot_valid),
       .m_data         (derot_data),
       .m_tag          (derot_tag),
@@ -319,7 +372,13 @@ module pkd_rx #(
       .pilot_block_seq(pilot_block_seq),
       .pilot_sf       (pilot_sf),
       .pilot_epoch    (pilot_epoch),
-      .pilot_gen      (pilot_gen)
+      .pilot_gen      (pilot_gen),
+      .nco_step       (nco_step),
+      .freq_acq_done  (freq_acq_done),
+      .freq_acq_pending(freq_acq_pending),
+      .freq_loop_active(freq_loop_active),
+      .alias_run      (alias_run),
+      .alias_restart  (alias_restart)
   );
 
   // ==========================================================================
@@ -375,6 +434,31 @@ module pkd_rx #(
       .m_rec_head(store_rec_head),
       .m_rec_next(store_rec_next),
       .loss_rows (store_loss)
+  );
+
+  // ==========================================================================
+  // Alias check on the rows leaving the store
+  // ==========================================================================
+  pkd_alias_check #(
+      .LANES(LANES)
+  ) u_alias_check (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .s_valid        (store_valid),
+      .s_data         (store_data),
+      .s_tag          (store_tag),
+      .s_rec_head     (store_rec_head),
+      .s_rec_next     (store_rec_next),
+      .cfg_bank0      (cfg_bank0),
+      .cfg_bank1      (cfg_bank1),
+      .alias_run      (alias_run),
+      .alias_restart  (alias_restart),
+      .alias_length   (alias_length),
+      .alias_threshold(alias_threshold),
+      .alias_valid    (alias_valid),
+      .alias_false    (alias_false),
+      .alias_down     (alias_down),
+      .alias_metric   (alias_metric)
   );
 
   // ==========================================================================

@@ -34,6 +34,8 @@ CFG_MODE_RESET = 2 | (2 << 4) | (2 << 8) | (1 << 12) | (7 << 16) | (15 << 24)
 PN_VAR_RESET = 2698608
 COND_CTRL_RESET = 7 | (8 << 4) | (8 << 8) | (6 << 12) | (91 << 16)
 SYNC_CTRL_RESET = 1 | (8 << 8) | (3 << 16)
+FREQ_CTRL_RESET = (10 << 8) | (2 << 12)
+FREQ_LOOP_RESET = 6 << 8
 
 
 def register_map(lanes=16):
@@ -73,6 +75,10 @@ def register_map(lanes=16):
         Register("SEQ_TIMEOUT_CMA", 0x0CC, RSV, 0, 0),
         Register("SEQ_TIMEOUT_RDE", 0x0D0, RSV, 0, 0),
         Register("SEQ_TIMEOUT_FINE", 0x0D4, RSV, 0, 0),
+        Register("FREQ_CTRL", 0x0F0, RW, 0x0000FF27, FREQ_CTRL_RESET),
+        Register("FREQ_LOOP", 0x0F4, RW, 0x00000F0F, FREQ_LOOP_RESET),
+        Register("FREQ_STATUS", 0x0F8, RO, 0xF3FFFFFF, 0),
+        Register("ALIAS_STATUS", 0x0FC, RO, 0xFFFFFF03, 0),
     ]
     return {register.name: register for register in table}
 

@@ -1,0 +1,43 @@
+// ============================================================================
+// pkd_alias_check_chk.sv : alias check assertions
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_alias_check_chk (
+    input wire        clk,
+    input wire        aresetn,
+    input wire        alias_run,
+    input wire        alias_restart,
+    input wire        alias_valid,
+    input wire [ 8:0] skip_reg,
+    input wire        valid_1_reg
+);
+
+  // ==========================================================================
+  // Average
+  // ==========================================================================
+  a_no_verdict_when_stopped :
+  assert property (@(posedge clk) disable iff (!aresetn) !alias_run |=> !alias_valid);
+
+  a_no_verdict_after_restart :
+  assert property (@(posedge clk) disable iff (!aresetn) alias_restart |=> !alias_valid);
+
+  a_verdict_latency :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      alias_valid |-> $past(valid_1_reg, 15));
+
+  a_no_sample_while_skipping :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      valid_1_reg |-> $past(skip_reg == 9'd0));
+
+endmodule
+
+bind pkd_alias_check pkd_alias_check_chk u_alias_check_chk (
+    .clk          (clk),
+    .aresetn      (aresetn),
+    .alias_run    (alias_run),
+    .alias_restart(alias_restart),
+    .alias_valid  (alias_valid),
+    .skip_reg     (skip_reg),
+    .valid_1_reg  (valid_1_reg)
+);
