@@ -167,20 +167,25 @@ to 64 points. 49,164/2^24 is 4/1,365 = 256/87,360 to within 10^-7.
 
 The residual of the estimate must stay within ±1/(4·P·Ts), which is
 ±4.88 MHz or ±64 phase units per symbol at P = 256. The table below gives the
-residual of this arithmetic in double precision over 20,000 trials at 10 dB,
-with offsets uniform in ±500 MHz, random start phases and independent noise
-on the two polarizations.
+residual of this arithmetic in double precision over 20,000 trials, with
+offsets uniform in ±500 MHz, random start phases, independent noise on the
+two polarizations and laser phase noise common to both.
 
-==============  ===============  ===============  ==============================
-Estimate        RMS              Largest          Margin against ±64 units
-==============  ===============  ===============  ==============================
-Coarse θ_c      75 units         352 units        none, 1.2 σ
-Refined E/2^8   11.6 units       50 units         5.5 σ
-==============  ===============  ===============  ==============================
+=====  ======  ==========  ===========  ===========  ================
+SNR    Δν·Ts   Estimate    RMS          Largest      Beyond ±64 units
+=====  ======  ==========  ===========  ===========  ================
+10 dB  0       coarse θ_c  75 units     352 units    not counted
+10 dB  0       refined     11.5 units   49 units     none
+10 dB  1e-4    refined     38 units     158 units    9.3 %
+24 dB  1e-5    refined     11.5 units   46 units     none
+=====  ======  ==========  ===========  ===========  ================
 
-The refined residual is at the Cramér-Rao bound of a 64-symbol fit on two
-polarizations, 11.2 units, and the fine loop has a pull-in range of
-±1/(2·P·Ts), twice the requirement.
+Without phase noise the refined residual is at the Cramér-Rao bound of a
+64-symbol fit on two polarizations, 11.2 units, a margin of 5.5 σ. Laser phase
+noise adds a random walk that a 64-symbol fit cannot tell from a frequency,
+so at Δν·Ts = 1e-4 the requirement is missed in 9.3 % of acquisitions at
+P = 256. Only 0.09 % fall outside ±128 units, the pull-in range ±1/(2·P·Ts)
+of the fine loop, and the alias check and its step recover those.
 
 freq_acq_done is high for one cycle after the estimate is written.
 
