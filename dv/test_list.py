@@ -58,6 +58,11 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_sync",
     },
+    {
+        "name": "top_lanes4_frequency",
+        "model": "top_lanes4",
+        "module": "test_frequency",
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
