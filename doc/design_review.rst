@@ -25,8 +25,8 @@ those of make test.
    * - R1
      - P = 256, 64-QAM at 10 dB and 1e-4. The lag-1 training estimate has about 8.5 MHz rms error against a pilot loop range of ±9.8 MHz, so about a quarter of acquisitions lock to an alias that pilots cannot see.
      - High
-     - A phase-slope refinement over the training after the coarse step, and an alias check in FINE and LOCKED that steps the NCO by ±1/(P·Ts).
-     - Not built. Acquisition at P = 256 and 128 over ±500 MHz, and a forced alias start, are in the test plan.
+     - A phase-slope refinement over the training after the coarse step, and an alias check in FINE that steps the NCO by ±1/(P·Ts).
+     - test_frequency AcquireMinus500 to AcquirePlus500 pass at LANES = 4 and P = 64 with the estimate within ±1/(4·256·Ts) of the offset. AliasStartHigh and AliasStartLow start one alias off, are flagged with the right direction, and lock after one alias step. The residual at 10 dB is the specification's double-precision figure, which meets ±1/(4·P·Ts) at P = 256 without phase noise and misses it in 9.3 % of cases at Δν·Ts = 1e-4. Acquisition at P = 256 and 128 has not been run at the top level.
    * - R2
      - L = 65,536 was legal and its acquisition schedule took 246,608 symbols.
      - High
@@ -55,8 +55,8 @@ those of make test.
    * - R7
      - Spectral inversion with +300 MHz offset gave a coarse estimate of the wrong sign.
      - High
-     - The coarse estimate is taken after the conjugation fix and negated for conjugated hypotheses.
-     - Not built. Spectral inversion at ±500 MHz is in the test plan.
+     - The coarse estimate is taken on the output of frame sync, after the conjugation fix, so its sign holds for conjugated hypotheses.
+     - test_frequency InvertedPlus500 and InvertedMinus500 pass at LANES = 4, with the conjugated hypothesis locked and the step within ±1/(4·256·Ts) of the offset.
    * - R8
      - A moving average of 31 after a 14-symbol beat lacked its 15th look-ahead symbol.
      - Medium
@@ -102,7 +102,7 @@ and the table below gives the outcome for this design.
      - The EVM alias check cannot tell a false lock at 64-QAM and 10 dB.
      - High
      - The alias check uses the mean fourth power of data symbols derotated by the pilot phase, which cancels at an alias.
-     - Not built. The rule is in the specification's acquisition section and the case in the test plan.
+     - test_frequency AliasStartHigh and AliasStartLow pass at 16-QAM and 24 dB, and the check flags no true lock in the other test_frequency tests. The case at 64-QAM and 10 dB has not been run at the top level.
    * - S4
      - aresetn loaded a refused or half-written set from the programmed registers.
      - High
