@@ -102,7 +102,7 @@ and the table below gives the outcome for this design.
      - The EVM alias check cannot tell a false lock at 64-QAM and 10 dB.
      - High
      - The alias check uses the mean fourth power of data symbols derotated by the pilot phase, which cancels at an alias.
-     - test_frequency AliasStartHigh and AliasStartLow pass at 16-QAM and 24 dB, and the check flags no true lock in the other test_frequency tests. The case at 64-QAM and 10 dB has not been run at the top level.
+     - test_frequency AliasStartHigh and AliasStartLow pass at 16-QAM and 24 dB, and AliasStart64Qam10dB at 64-QAM and 10 dB, all at P = 64. The check flags no true lock in the other test_frequency tests.
    * - S4
      - aresetn loaded a refused or half-written set from the programmed registers.
      - High

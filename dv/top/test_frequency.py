@@ -380,9 +380,10 @@ class AliasStart(FrequencyTest):
         error = wrapped_error(step, step_of(self.offset_hz))
         self.logger.info(f"alias start {self.alias_sign:+d}: STEP {step} after the step, error {error:.0f}")
         assert abs(error) <= RESIDUAL_LIMIT, f"STEP {step} is {error:.0f} from the true step"
-        ber, count = self.decision_ber(self.settled_cycle(self.fixed_cycle))
-        self.logger.info(f"hard decisions of {count} superframes after the alias step: BER {ber:.3g}")
-        assert ber <= HIGH_SNR_BER, f"BER {ber:.3g} over {HIGH_SNR_BER} after the alias step"
+        if self.check_decisions:
+            ber, count = self.decision_ber(self.settled_cycle(self.fixed_cycle))
+            self.logger.info(f"hard decisions of {count} superframes after the alias step: BER {ber:.3g}")
+            assert ber <= HIGH_SNR_BER, f"BER {ber:.3g} over {HIGH_SNR_BER} after the alias step"
 
 
 @pyuvm.test()
@@ -396,3 +397,18 @@ class AliasStartLow(AliasStart):
     seed = 410
     alias_sign = -1
 
+
+
+@pyuvm.test()
+class AliasStart64Qam10dB(AliasStart):
+    """The second review's case: 64-QAM at 10 dB, where pilots and data EVM agree.
+
+    Decisions at 10 dB carry errors at any step, so only the verdicts and the
+    step are checked.
+    """
+
+    seed = 411
+    frame = Settings(format=2, p=64, m=32, k=2, pn_var=pn_var_at(1e-5))
+    snr_db = 10.0
+    alias_sign = 1
+    check_decisions = False
