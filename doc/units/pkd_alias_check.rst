@@ -124,12 +124,14 @@ MANUAL software does the same through FREQ_CTRL.STEP_ALIAS.
 Restart
 ~~~~~~~
 
-The sums and the row count are cleared, and the next 256 rows at s_valid are
-not used, when alias_run rises and when alias_restart is high. The 256 rows
+The sums and the row count are cleared when alias_run rises and when
+alias_restart is high. A row at s_valid in that cycle and the 256 rows after
+it are not used. The 256 rows
 cover the store and the Kalman windows, so that no row derotated or
 interpolated with the old step enters the new average. While alias_run is low
 the sums are held at 0 and no verdict is made. aresetn acts as a restart and
-loads the LFSR with 1.
+loads the LFSR with 1. Loss of frame does not restart the average, and rows
+with TAG_SYNC low hold no sample.
 
 Latency
 ~~~~~~~
