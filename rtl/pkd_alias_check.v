@@ -182,13 +182,13 @@ module pkd_alias_check #(
       wire [PHASE_W-1:0] offset_phase = offset_4_reg[pol][J_IN_W+:PHASE_W];
 
       always @(posedge clk) begin
-        mean_2_reg[pol]   <= mean_1_reg[pol];
-        mean_3_reg[pol]   <= mean_2_reg[pol];
-        mean_4_reg[pol]   <= mean_3_reg[pol];
-        delta_2_reg[pol]  <= delta_1_reg[pol];
-        delta_3_reg[pol]  <= delta_2_reg[pol];
+        mean_2_reg[pol] <= mean_1_reg[pol];
+        mean_3_reg[pol] <= mean_2_reg[pol];
+        mean_4_reg[pol] <= mean_3_reg[pol];
+        delta_2_reg[pol] <= delta_1_reg[pol];
+        delta_3_reg[pol] <= delta_2_reg[pol];
         offset_4_reg[pol] <= offset;
-        mean_5_reg[pol]   <= mean_4_reg[pol] + offset_phase;
+        mean_5_reg[pol] <= mean_4_reg[pol] + offset_phase;
         symbol_reg[2][pol] <= symbol_1_reg[pol];
         symbol_reg[3][pol] <= symbol_reg[2][pol];
         symbol_reg[4][pol] <= symbol_reg[3][pol];
@@ -303,19 +303,19 @@ module pkd_alias_check #(
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
-        square_re_reg[pol]   <= square_re[W_W-1:0];
-        square_im_reg[pol]   <= square_im[W_W-1:0];
-        fourth_re_reg[pol]   <= fourth_re[Q_W-1:0];
-        fourth_im_reg[pol]   <= fourth_im[Q_W-1:0];
-        power_reg[pol]       <= power[Q_W-2:0];
-        real_cos_reg[pol]    <= fourth_re_reg[pol] * cos_reg[11];
-        imag_sin_reg[pol]    <= fourth_im_reg[pol] * sin_reg[11];
-        fourth_12_reg[pol]   <= fourth_re_reg[pol];
-        power_12_reg[pol]    <= power_reg[pol];
+        square_re_reg[pol] <= square_re[W_W-1:0];
+        square_im_reg[pol] <= square_im[W_W-1:0];
+        fourth_re_reg[pol] <= fourth_re[Q_W-1:0];
+        fourth_im_reg[pol] <= fourth_im[Q_W-1:0];
+        power_reg[pol] <= power[Q_W-2:0];
+        real_cos_reg[pol] <= fourth_re_reg[pol] * cos_reg[11];
+        imag_sin_reg[pol] <= fourth_im_reg[pol] * sin_reg[11];
+        fourth_12_reg[pol] <= fourth_re_reg[pol];
+        power_12_reg[pol] <= power_reg[pol];
         metric_true_reg[pol] <= -{{(METRIC_W - Q_W) {fourth_12_reg[pol][Q_W-1]}}, fourth_12_reg[pol]};
         metric_down_reg[pol] <= -down_rotated[METRIC_W-1:0];
-        metric_up_reg[pol]   <= -up_rotated[METRIC_W-1:0];
-        power_13_reg[pol]    <= power_12_reg[pol];
+        metric_up_reg[pol] <= -up_rotated[METRIC_W-1:0];
+        power_13_reg[pol] <= power_12_reg[pol];
       end
     end
   endgenerate
@@ -421,7 +421,11 @@ module pkd_alias_check #(
   localparam SCALED_W = ACC_W + 4;
 
   wire signed [SCALED_W-1:0] true_scaled = {final_true_reg, 4'd0};
-  wire signed [SCALED_W-1:0] power_scaled = $signed({4'd0, final_power_reg}) * $signed({1'b0, alias_threshold});
+  wire signed [SCALED_W-1:0] power_scaled = $signed(
+      {4'd0, final_power_reg}
+  ) * $signed(
+      {1'b0, alias_threshold}
+  );
   wire [4:0] metric_shift = {1'b0, alias_length} + 5'd1;
   wire signed [ACC_W-1:0] metric_wide = final_true_reg >>> metric_shift;
   wire metric_high = (metric_wide > $signed({{(ACC_W - 16) {1'b0}}, 16'h7FFF}));

@@ -308,11 +308,11 @@ module pkd_ctrl_regs #(
       {alias_metric_reg, alias_count_reg, 6'd0, alias_down_reg, alias_false_reg} : 32'd0;
 
   // Datapath status reads as zero while the datapath is in reset
-  wire [                1:0] status_sync_state = aresetn ? sync_state : 2'd0;
-  wire [                1:0] status_hypothesis = aresetn ? sync_hypothesis : 2'd0;
-  wire [                3:0] status_xy_offset = aresetn ? sync_xy_offset : 4'd0;
-  wire [     `PKD_GEN_W-1:0] status_lock_gen = aresetn ? lock_gen : {`PKD_GEN_W{1'b0}};
-  wire                       status_gains_busy = aresetn && gains_busy;
+  wire [1:0] status_sync_state = aresetn ? sync_state : 2'd0;
+  wire [1:0] status_hypothesis = aresetn ? sync_hypothesis : 2'd0;
+  wire [3:0] status_xy_offset = aresetn ? sync_xy_offset : 4'd0;
+  wire [`PKD_GEN_W-1:0] status_lock_gen = aresetn ? lock_gen : {`PKD_GEN_W{1'b0}};
+  wire status_gains_busy = aresetn && gains_busy;
 
   always @* begin
     mapped     = 1'b1;

@@ -166,11 +166,11 @@ module pkd_freq_loop (
   // ==========================================================================
   // Stage 1: pilot pair and phase differences
   // ==========================================================================
-  reg                 previous_valid_reg;
-  reg [  PHASE_W-1:0] previous_x_reg;
-  reg [  PHASE_W-1:0] previous_y_reg;
+  reg previous_valid_reg;
+  reg [PHASE_W-1:0] previous_x_reg;
+  reg [PHASE_W-1:0] previous_y_reg;
   reg [`PKD_BSEQ_W-1:0] previous_block_reg;
-  reg                 previous_epoch_reg;
+  reg previous_epoch_reg;
   reg [`PKD_GEN_W-1:0] previous_gen_reg;
   reg [VERSION_W-1:0] previous_version_reg;
 
@@ -199,11 +199,11 @@ module pkd_freq_loop (
     end
   end
 
-  reg                   pair_1_reg;
-  reg signed [PHASE_W-1:0] diff_x_1_reg;
-  reg signed [PHASE_W-1:0] diff_y_1_reg;
-  reg        [RECIP_W-1:0] recip_1_reg;
-  reg      [VERSION_W-1:0] version_1_reg;
+  reg                        pair_1_reg;
+  reg signed [  PHASE_W-1:0] diff_x_1_reg;
+  reg signed [  PHASE_W-1:0] diff_y_1_reg;
+  reg        [  RECIP_W-1:0] recip_1_reg;
+  reg        [VERSION_W-1:0] version_1_reg;
 
   always @(posedge clk) begin
     if (!aresetn || seq_restart) begin
@@ -223,10 +223,10 @@ module pkd_freq_loop (
   // ==========================================================================
   // Stage 2: sum of both polarizations
   // ==========================================================================
-  reg                     pair_2_reg;
-  reg signed [ DIFF_W-1:0] diff_2_reg;
-  reg        [RECIP_W-1:0] recip_2_reg;
-  reg      [VERSION_W-1:0] version_2_reg;
+  reg                        pair_2_reg;
+  reg signed [   DIFF_W-1:0] diff_2_reg;
+  reg        [  RECIP_W-1:0] recip_2_reg;
+  reg        [VERSION_W-1:0] version_2_reg;
 
   always @(posedge clk) begin
     if (!aresetn || seq_restart) begin
@@ -237,17 +237,17 @@ module pkd_freq_loop (
   end
 
   always @(posedge clk) begin
-    diff_2_reg    <= {diff_x_1_reg[PHASE_W-1], diff_x_1_reg} + {diff_y_1_reg[PHASE_W-1], diff_y_1_reg};
-    recip_2_reg   <= recip_1_reg;
+    diff_2_reg <= {diff_x_1_reg[PHASE_W-1], diff_x_1_reg} + {diff_y_1_reg[PHASE_W-1], diff_y_1_reg};
+    recip_2_reg <= recip_1_reg;
     version_2_reg <= version_1_reg;
   end
 
   // ==========================================================================
   // Stage 3: frequency error in step units
   // ==========================================================================
-  reg                     pair_3_reg;
-  reg signed [ERROR_W-1:0] error_3_reg;
-  reg      [VERSION_W-1:0] version_3_reg;
+  reg                         pair_3_reg;
+  reg signed  [  ERROR_W-1:0] error_3_reg;
+  reg         [VERSION_W-1:0] version_3_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PRODUCT_W-1:0] error_product = diff_2_reg * $signed({1'b0, recip_2_reg});
@@ -269,13 +269,13 @@ module pkd_freq_loop (
   // ==========================================================================
   // Stage 4: PI terms
   // ==========================================================================
-  reg signed [ERROR_W-1:0] last_error_reg;
+  reg signed [  ERROR_W-1:0] last_error_reg;
 
-  reg                     pair_4_reg;
-  reg signed [ERROR_W-1:0] error_4_reg;
-  reg signed [ERROR_W+1:0] integral_4_reg;
-  reg signed [ERROR_W+1:0] proportional_4_reg;
-  reg      [VERSION_W-1:0] version_4_reg;
+  reg                        pair_4_reg;
+  reg signed [  ERROR_W-1:0] error_4_reg;
+  reg signed [  ERROR_W+1:0] integral_4_reg;
+  reg signed [  ERROR_W+1:0] proportional_4_reg;
+  reg        [VERSION_W-1:0] version_4_reg;
 
   function signed [ERROR_W+1:0] round_shift;
     input signed [ERROR_W+1:0] value;

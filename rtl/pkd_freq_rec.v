@@ -11,18 +11,18 @@ module pkd_freq_rec #(
     input  wire                                      s_valid,
     input  wire [`PKD_POLS*LANES*`PKD_SYM_CPX_W-1:0] s_data,
     input  wire [                    `PKD_TAG_W-1:0] s_tag,
-    input  wire [                        `PKD_CFG_W-1:0] cfg_bank0,
-    input  wire [                        `PKD_CFG_W-1:0] cfg_bank1,
-    input  wire [                                  15:0] freq_step,
-    input  wire                                          freq_acquire,
-    input  wire                                          freq_loop,
-    input  wire                                          freq_alias,
-    input  wire [                                   3:0] freq_kp,
-    input  wire [                                   3:0] freq_ki,
-    input  wire [                                   2:0] seq_state,
-    input  wire                                          seq_restart,
-    input  wire                                          alias_step,
-    input  wire                                          alias_step_down,
+    input  wire [                    `PKD_CFG_W-1:0] cfg_bank0,
+    input  wire [                    `PKD_CFG_W-1:0] cfg_bank1,
+    input  wire [                              15:0] freq_step,
+    input  wire                                      freq_acquire,
+    input  wire                                      freq_loop,
+    input  wire                                      freq_alias,
+    input  wire [                               3:0] freq_kp,
+    input  wire [                               3:0] freq_ki,
+    input  wire [                               2:0] seq_state,
+    input  wire                                      seq_restart,
+    input  wire                                      alias_step,
+    input  wire                                      alias_step_down,
     output wire                                      m_valid,
     output wire [`PKD_POLS*LANES*`PKD_SYM_CPX_W-1:0] m_data,
     output wire [                    `PKD_TAG_W-1:0] m_tag,
@@ -33,12 +33,12 @@ module pkd_freq_rec #(
     output wire                                      pilot_sf,
     output wire                                      pilot_epoch,
     output wire [                    `PKD_GEN_W-1:0] pilot_gen,
-    output wire [                                  23:0] nco_step,
-    output wire                                          freq_acq_done,
-    output wire                                          freq_acq_pending,
-    output wire                                          freq_loop_active,
-    output wire                                          alias_run,
-    output wire                                          alias_restart
+    output wire [                              23:0] nco_step,
+    output wire                                      freq_acq_done,
+    output wire                                      freq_acq_pending,
+    output wire                                      freq_loop_active,
+    output wire                                      alias_run,
+    output wire                                      alias_restart
 );
 
   // ==========================================================================
@@ -82,12 +82,12 @@ module pkd_freq_rec #(
   reg [    BEAT_W-1:0] data_1_reg;
   reg [`PKD_TAG_W-1:0] tag_1_reg;
   reg [   COUNT_W-1:0] count_1_reg;
-  reg [   STEP_W-1:0] step_reg;
+  reg [    STEP_W-1:0] step_reg;
 
   // Negated multiples m * step for m = 0 to LANES, so the derotation phase
   // comes from one add per lane. A full beat takes the last one.
-  reg [   STEP_W-1:0] multiple_reg      [0:LANES-1];
-  reg [   STEP_W-1:0] full_multiple_reg;
+  reg [    STEP_W-1:0] multiple_reg      [0:LANES-1];
+  reg [    STEP_W-1:0] full_multiple_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -449,11 +449,11 @@ module pkd_freq_rec #(
   // ==========================================================================
   // Step register and fine loop
   // ==========================================================================
-  wire              estimate_valid;
-  wire [STEP_W-1:0] estimate;
-  wire [VERSION_W-1:0] estimate_version;
+  wire                  estimate_valid;
+  wire [    STEP_W-1:0] estimate;
+  wire [ VERSION_W-1:0] estimate_version;
   wire [`PKD_GEN_W-1:0] estimate_gen;
-  wire              acq_pending;
+  wire                  acq_pending;
 
   pkd_freq_loop u_loop (
       .clk             (clk),

@@ -428,7 +428,7 @@ module pkd_freq_train #(
   end
 
   always @(posedge clk) begin
-    shift_reg   <= (spread_length > fit_length) ? spread_length - fit_length : {(SHIFT_W + 2) {1'b0}};
+    shift_reg <= (spread_length > fit_length) ? spread_length - fit_length : {(SHIFT_W + 2) {1'b0}};
     hold_re_reg <= z_re_reg;
     hold_im_reg <= z_im_reg;
   end

@@ -4,13 +4,13 @@
 `include "pkd_defines.vh"
 
 module pkd_alias_check_chk (
-    input wire        clk,
-    input wire        aresetn,
-    input wire        alias_run,
-    input wire        alias_restart,
-    input wire        alias_valid,
-    input wire [ 8:0] skip_reg,
-    input wire        valid_1_reg
+    input wire       clk,
+    input wire       aresetn,
+    input wire       alias_run,
+    input wire       alias_restart,
+    input wire       alias_valid,
+    input wire [8:0] skip_reg,
+    input wire       valid_1_reg
 );
 
   // ==========================================================================
@@ -23,12 +23,10 @@ module pkd_alias_check_chk (
   assert property (@(posedge clk) disable iff (!aresetn) alias_restart |=> !alias_valid);
 
   a_verdict_latency :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      alias_valid |-> $past(valid_1_reg, 15));
+  assert property (@(posedge clk) disable iff (!aresetn) alias_valid |-> $past(valid_1_reg, 15));
 
   a_no_sample_while_skipping :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      valid_1_reg |-> $past(skip_reg == 9'd0));
+  assert property (@(posedge clk) disable iff (!aresetn) valid_1_reg |-> $past(skip_reg == 9'd0));
 
 endmodule
 

@@ -24,16 +24,21 @@ module pkd_freq_loop_chk (
   // ==========================================================================
   // Every change of the step is seen by the loop's pair check.
   a_step_has_version :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      (step != $past(step)) |-> (step_version != $past(step_version)));
+  assert property (@(posedge clk) disable iff (!aresetn) (step != $past(
+      step
+  )) |-> (step_version != $past(
+      step_version
+  )));
 
   a_one_writer :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      $onehot0({write_loop, write_estimate, write_alias, write_programmed}));
+  assert property (@(posedge clk) disable iff (!aresetn) $onehot0(
+      {write_loop, write_estimate, write_alias, write_programmed}
+  ));
 
   a_loop_latency :
-  assert property (@(posedge clk) disable iff (!aresetn || seq_restart)
-      write_loop |-> $past(pilot_valid, 4));
+  assert property (@(posedge clk) disable iff (!aresetn || seq_restart) write_loop |-> $past(
+      pilot_valid, 4
+  ));
 
   a_loop_only_when_active :
   assert property (@(posedge clk) disable iff (!aresetn) write_loop |-> loop_active);
@@ -45,8 +50,9 @@ module pkd_freq_loop_chk (
   assert property (@(posedge clk) disable iff (!aresetn) acq_pending |-> !loop_active);
 
   a_done_follows_estimate :
-  assert property (@(posedge clk) disable iff (!aresetn || seq_restart)
-      acq_done |-> $past(write_estimate));
+  assert property (@(posedge clk) disable iff (!aresetn || seq_restart) acq_done |-> $past(
+      write_estimate
+  ));
 
 endmodule
 

@@ -37,8 +37,9 @@ module pkd_freq_train_chk #(
   // The estimate leaves a fixed number of cycles after the training's last beat.
   /* verilator lint_off TICKCOUNT */
   a_estimate_latency :
-  assert property (@(posedge clk) disable iff (!aresetn)
-      estimate_valid |-> $past(capture_last, ESTIMATE_LATENCY));
+  assert property (@(posedge clk) disable iff (!aresetn) estimate_valid |-> $past(
+      capture_last, ESTIMATE_LATENCY
+  ));
   /* verilator lint_on TICKCOUNT */
 
   a_estimate_pulse :
