@@ -642,7 +642,8 @@ pkd_ctrl has the APB4 slave ports of the block, clk, aresetn and presetn. It
 drives cfg_bank0, cfg_bank1, active_epoch, commit_pending, commit_start,
 commit_bank, every live control, the tap window, the row requests and irq. It
 reads epoch_flip, out_epoch, gains_busy, the frame sync status, sf_discard,
-the store's loss_rows (as store_loss) and tap_rdata. The register map is given in the interface document, section
+the store's loss_rows (as store_loss), tap_rdata and the status of frequency
+recovery and the alias check, and drives alias_step and alias_step_down. The register map is given in the interface document, section
 Registers.
 
 Latency budget

@@ -19,7 +19,8 @@ STEP_ALIAS = 1 << 4
 STEP_DOWN = 1 << 5
 ALIAS_LENGTH_SHIFT = 8
 ALIAS_THRESHOLD_SHIFT = 12
-ALIAS_LENGTH = 10
+# An alias average of 4,096 symbols, 1,024 rows at LANES = 4
+ALIAS_SYMBOLS_LOG2 = 12
 ALIAS_THRESHOLD = 2
 
 # A step of 2^24 is one turn per symbol.
@@ -80,7 +81,8 @@ class FrequencyTest(CarrierTest):
         return config
 
     def ctrl_word(self, extra=0):
-        return self.freq_ctrl | extra | (ALIAS_LENGTH << ALIAS_LENGTH_SHIFT) | (ALIAS_THRESHOLD << ALIAS_THRESHOLD_SHIFT)
+        length = ALIAS_SYMBOLS_LOG2 - int(np.log2(self.lanes))
+        return self.freq_ctrl | extra | (length << ALIAS_LENGTH_SHIFT) | (ALIAS_THRESHOLD << ALIAS_THRESHOLD_SHIFT)
 
     def true_step_at(self, symbol):
         return step_of(self.offset_hz)
@@ -337,7 +339,7 @@ class AliasStart(FrequencyTest):
 
     offset_hz = 1310 * channel.BAUD / 65536
     freq_ctrl = LOOP | ALIAS
-    symbols = 30_000
+    symbols = 36_000
     alias_sign = 1
 
     @property
