@@ -22,8 +22,11 @@ module pkd_alias_check_chk (
   a_no_verdict_after_restart :
   assert property (@(posedge clk) disable iff (!aresetn) alias_restart |=> !alias_valid);
 
+  // A one-bit history of 15 cycles is cheap in simulation.
+  /* verilator lint_off TICKCOUNT */
   a_verdict_latency :
   assert property (@(posedge clk) disable iff (!aresetn) alias_valid |-> $past(valid_1_reg, 15));
+  /* verilator lint_on TICKCOUNT */
 
   a_no_sample_while_skipping :
   assert property (@(posedge clk) disable iff (!aresetn) valid_1_reg |-> $past(skip_reg == 9'd0));
