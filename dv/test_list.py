@@ -73,6 +73,11 @@ BENCHES = [
         "module": "test_accuracy",
         "testcases": ["Qam64Snr14Linewidth1e4Short"],
     },
+    {
+        "name": "top_lanes4_frequency",
+        "model": "top_lanes4",
+        "module": "test_frequency",
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
