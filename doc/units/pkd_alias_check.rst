@@ -56,7 +56,8 @@ Sample choice
 One lane λ of every row is looked at, in both polarizations. λ is the low
 log2(LANES) bits of a 7-bit LFSR with polynomial x^7 + x^6 + 1, which starts
 at 1 after aresetn and steps at every row at s_valid (b = s[6] ^ s[5] and the
-state becomes {s[5:0], b}). A lane chosen at random, rather than a fixed
+state becomes {s[5:0], b}). A row takes λ from the state before its own
+step, so the first row after aresetn looks at lane 1. A lane chosen at random, rather than a fixed
 lane, keeps the positions n spread over the block when P is a multiple of
 LANES.
 

@@ -144,7 +144,9 @@ whole. The training starts at a beat with TAG_SYNC and TAG_SF_START high at
 lane TAG_SF_LANE and ends 64 symbols later. It is dropped, and the next one
 is taken, if a beat of it has TAG_SYNC low or a different TAG_GEN, or if
 the step changes from the beat that holds its first symbol until the
-estimate is applied.
+estimate is applied. While the estimate of a collected training is being
+formed, no other training is collected, so a training that starts in that
+time is taken only if the estimate in flight is dropped.
 
 For training symbol t (0 to 63) of polarization p, with y its derotated
 symbol and {q, i} its training code, u_p(t) is formed as in section Pilot
