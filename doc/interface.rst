@@ -98,7 +98,6 @@ RW      read and write
 RO      read only, a write gives PSLVERR and changes nothing
 WO      write only, a write of 1 to a bit starts its action, reads return 0
 W1C     read, and a write of 1 to a bit clears it
-RSV     defined for the acquisition sequencer, reads 0 and ignores writes
 ======  ======================================================================
 
 Register map
@@ -138,12 +137,20 @@ Offset  Name                  Type    Contents
 0x09C   COMMIT_REFUSE_COUNT   RO      refused commits
 0x0A0   COUNTER_CLEAR         WO      counter clears
 0x0A4   STORE_LOSS_COUNT      RO      rows lost by the lookahead store
-0x0C0   SEQ_CTRL              RSV     sequencer control
-0x0C4   SEQ_STATUS            RSV     sequencer state
-0x0C8   SEQ_TIMEOUT_SETTLE    RSV     SETTLE timeout
-0x0CC   SEQ_TIMEOUT_CMA       RSV     CMA timeout
-0x0D0   SEQ_TIMEOUT_RDE       RSV     RDE timeout
-0x0D4   SEQ_TIMEOUT_FINE      RSV     FINE timeout
+0x0A8   SF_SENT_COUNT         RO      superframes sent complete
+0x0AC   ACQ_RESTART_COUNT     RO      acquisition restarts
+0x0B0   SING_RESTART_COUNT    RO      singularity restarts
+0x0B4   ALIAS_FIX_COUNT       RO      alias corrections
+0x0B8   PILOT_SLIP_COUNT      RO      pilot quadrant slips
+0x0BC   COUNTER_SNAPSHOT      RW      counter snapshot control
+0x0C0   SEQ_CTRL              RW      sequencer control
+0x0C4   SEQ_STATUS            RO      sequencer state
+0x0C8   SEQ_TIMEOUT_SETTLE    RW      SETTLE timeout
+0x0CC   SEQ_TIMEOUT_CMA       RW      CMA timeout
+0x0D0   SEQ_TIMEOUT_RDE       RW      RDE timeout
+0x0D4   SEQ_TIMEOUT_FINE      RW      FINE timeout
+0x0D8   SEQ_TIMEOUT_FRAME     RO      FRAME timeout derived from L
+0x0DC   SEQ_ALIAS             RW      alias search limit
 ======  ====================  ======  ==============================================
 
 Build
@@ -324,7 +331,8 @@ Interrupts
 IRQ_STATUS records events, and IRQ_ENABLE selects those that drive irq. irq is
 high in the cycle after a status bit and its enable are both set, and stays
 high until the bit is cleared or disabled. A status bit is set by its event
-whatever the enable. The bits of both registers are listed below.
+whatever the enable, in the cycle after the event. The bits of both registers
+are listed below, and bits 31:11 read as zero.
 
 ======  ==================  ======  =====================================================
 Bit     Name                Reset   Event
@@ -333,57 +341,105 @@ Bit     Name                Reset   Event
 1       EPOCH_FLIP          0       frame sync flipped the settings epoch
 2       LOSS_OF_FRAME       0       frame sync declared loss of frame
 3       SF_DISCARD          0       the output stage cut a superframe
-4       SINGULARITY         0       reserved for the polarization singularity detector
-5       SEQ_LOCKED          0       reserved for the sequencer reaching LOCKED
-6       SEQ_TIMEOUT         0       reserved for a sequencer timeout
+4       SINGULARITY         0       equalizer adaptation reloaded the second row (sing_restart)
+5       SEQ_LOCKED          0       the sequencer entered LOCKED
+6       SEQ_TIMEOUT         0       a sequencer timeout restarted acquisition
 7       STORE_LOSS          0       the lookahead store lost a row
+8       LOCK_LOSS           0       the sequencer left LOCKED
+9       COMMIT_ACCEPTED     0       the commit check accepted a set
+10      ALIAS_FIX           0       the sequencer stepped the NCO to correct an alias
 ======  ==================  ======  =====================================================
-
-Bits 4 to 6 read as zero and ignore writes in both registers.
 
 STORE_LOSS reports an error. The lookahead store loses no row in legal
 operation, and the specification gives what counts as a lost row in its
 chapter Lookahead store, section Losses. The symbols of a lost row are
 missing from the output stream.
 
+The events of bits 5, 6, 8 and 10 are those of the acquisition sequencer, and
+the specification gives them in its chapter Acquisition sequencer. LOCK_LOSS
+is set whenever the sequencer leaves LOCKED, which includes a clear of
+SEQ_CTRL.ENABLE and a write of SEQ_CTRL.RESTART in LOCKED, but not a reset.
+
 Counters
 --------
 
-The counters are 32 bits and saturate at 0xFFFFFFFF. A write of 1 to a bit of
-COUNTER_CLEAR clears the counter of that bit, as listed below.
+The counters are 32 bits and saturate at 0xFFFFFFFF. Each counts the events
+listed below, and a write of 1 to a bit of COUNTER_CLEAR clears the counter of
+that bit.
 
-======================  =============  ==========================================
+======================  =============  ===================================================
 Counter                 Clear bit      Counts
-======================  =============  ==========================================
+======================  =============  ===================================================
 LOF_COUNT               0              sync_lof pulses
 DISCARD_COUNT           1              sf_discard pulses
 COMMIT_ACCEPT_COUNT     2              accepted commits
 COMMIT_REFUSE_COUNT     3              refused commits
 STORE_LOSS_COUNT        4              rows lost by the lookahead store
-======================  =============  ==========================================
+SF_SENT_COUNT           5              superframes that left the output complete (sf_sent)
+ACQ_RESTART_COUNT       6              acquisition restarts (seq_restart pulses)
+SING_RESTART_COUNT      7              singularity restarts (sing_restart pulses)
+ALIAS_FIX_COUNT         8              alias corrections of the sequencer
+PILOT_SLIP_COUNT        9              pilot quadrant slips of both polarizations
+======================  =============  ===================================================
 
-STORE_LOSS_COUNT adds the number of rows lost in a cycle, which can be two,
-and saturates in the same way.
+A counter adds one in every cycle with its event. STORE_LOSS_COUNT adds the
+number of rows lost in a cycle and PILOT_SLIP_COUNT the number of bits set in
+pilot_slip, so both can add two in one cycle, and both saturate in the same
+way. A cleared counter is loaded with the count of its own event in the cycle
+of the clear, so no event is lost. An alias correction counts once, whatever
+the number of alias_step pulses it sends.
+
+COUNTER_SNAPSHOT gives software a consistent set of counts. Its fields are
+listed below.
+
+======  ======  ======  ====  ===========================================================
+Bits    Field   Reset   Type  Meaning
+======  ======  ======  ====  ===========================================================
+0       HOLD    0       RW    counter reads return the snapshot instead of the live count
+1       CLEAR   0       WO    clear every counter in the cycle of the snapshot
+======  ======  ======  ====  ===========================================================
+
+A write with HOLD = 1 takes a snapshot of all ten counters in the cycle of the
+write, including a write made while HOLD is already 1. A snapshot holds each
+counter's value before the events of that cycle. While HOLD is 1, a read of
+any counter returns its snapshot, and the live counters keep counting. A write
+with CLEAR = 1 clears every counter in the same way as COUNTER_CLEAR, so a
+write of 3 reads and clears the whole set in one cycle without losing an
+event. A write with HOLD = 0 returns the reads to the live counts.
 
 Acquisition sequencer
 ---------------------
 
-The sequencer registers are reserved in this release. They read as zero and
-ignore writes, without PSLVERR. Their fields are given below so that software
-can be written ahead of the sequencer. Timeouts count in units of 256
-symbols.
+The sequencer is controlled and observed through the registers below. Its
+states, transitions and timers are given in the specification, chapter
+Acquisition sequencer. Timeouts are counted in units of 256 symbols, and a
+timeout of 0 disables the timeout of its state.
 
-===================  ======  ==============  ================================================
-Register             Bits    Field           Meaning
-===================  ======  ==============  ================================================
-SEQ_CTRL             0       ENABLE          run the sequencer
-SEQ_CTRL             1       RESTART         restart acquisition from SETTLE, write only
-SEQ_STATUS           2:0     STATE           0 SETTLE, 1 CMA, 2 RDE, 3 FRAME, 4 FINE, 5 LOCKED
-SEQ_TIMEOUT_SETTLE   15:0    TIMEOUT         SETTLE timeout
-SEQ_TIMEOUT_CMA      15:0    TIMEOUT         CMA timeout
-SEQ_TIMEOUT_RDE      15:0    TIMEOUT         RDE timeout
-SEQ_TIMEOUT_FINE     15:0    TIMEOUT         FINE timeout
-===================  ======  ==============  ================================================
+===================  ======  ============  ========  ======================================================
+Register             Bits    Field         Reset     Meaning
+===================  ======  ============  ========  ======================================================
+SEQ_CTRL             0       ENABLE        0         run the sequencer, MANUAL when 0
+SEQ_CTRL             1       RESTART       0         write 1 to restart acquisition from SETTLE, reads 0
+SEQ_STATUS           2:0     STATE         7         0 SETTLE, 1 CMA, 2 RDE, 3 FRAME, 4 FINE, 5 LOCKED, 7 MANUAL
+SEQ_STATUS           4       FREQ_DONE     0         frequency acquired since frame sync left hunt
+SEQ_STATUS           5       SHIFT_WAIT    0         an X/Y row shift waits for the tap bank
+SEQ_STATUS           11:8    ALIAS_FIXES   0         alias corrections since FINE was entered from FRAME
+SEQ_STATUS           31:16   TIMER         0         units of 256 symbols counted in the current state
+SEQ_TIMEOUT_SETTLE   15:0    TIMEOUT       40        SETTLE timeout (10,240 symbols)
+SEQ_TIMEOUT_CMA      15:0    TIMEOUT       192       CMA timeout (49,152 symbols)
+SEQ_TIMEOUT_RDE      15:0    TIMEOUT       160       RDE timeout (40,960 symbols)
+SEQ_TIMEOUT_FINE     15:0    TIMEOUT       40        FINE timeout (10,240 symbols)
+SEQ_TIMEOUT_FRAME    9:0     TIMEOUT       16        ceil(L / 128) of the active bank
+SEQ_ALIAS            3:0     LIMIT         4         alias corrections allowed before a restart
+===================  ======  ============  ========  ======================================================
+
+ENABLE resets to 0 in this release, so the sequencer is in MANUAL after
+presetn and the output is enabled by frame lock alone. RESTART acts only when
+ENABLE is 1 after the write. The CMA and RDE timeouts include the wait for a
+training, so they must cover one superframe L beyond the adaptation time, and
+their reset values do so for every legal L. SEQ_TIMEOUT_FRAME follows the
+active bank, so it changes with an epoch flip and returns to 16 after
+aresetn.
 
 Errors
 ------
@@ -397,7 +453,7 @@ no register and starts no action.
 * A write to an RO register.
 * A write to TAP_INDEX with TAP = 15.
 
-Reads of WO registers and any access to RSV registers complete without error.
+Reads of WO registers complete without error.
 
 Ordering and collisions
 =======================
@@ -419,6 +475,14 @@ Counter at 0xFFFFFFFF when its event arrives           the counter stays at 0xFF
 epoch_flip in the cycle an accepted commit writes      cannot occur, a commit is written only while no flip is awaited
 Tap window access while the tap bank is being changed  wait states until 12 cycles after the previous request, then the changed bank
 Output tready low in the cycle a superframe is cut     the cut beat takes the kept FIFO entry and waits there, so it is never lost
+Counter snapshot in the cycle an event arrives         the snapshot holds the value before the event, and the live counter takes it
+Snapshot with CLEAR in the cycle an event arrives      the snapshot holds the value before the event, and the counter restarts from the event's count
+COUNTER_CLEAR while COUNTER_SNAPSHOT.HOLD is 1         the live counter is cleared, and reads keep returning the snapshot
+SEQ_CTRL.RESTART in the cycle a timeout falls due      one restart, counted once, and SEQ_TIMEOUT is not set
+SEQ_CTRL.ENABLE cleared in mid-acquisition             MANUAL at once, without seq_restart, dropping a waiting row shift and alias steps
+Loss of frame in the cycle another transition is due   the sequencer goes to RDE, and a timeout of that cycle is not reported
+Sequencer row shift and a TAP_DATA or TAP_CTRL access  the shift goes to the tap bank first, and the access waits 12 cycles
+Alias verdict while alias steps are still being sent   the verdict is ignored
 =====================================================  =========================================================================
 
 The rules for resets are these. A transfer whose setup phase falls in the
@@ -435,6 +499,11 @@ values of the programmed registers. The datapath keeps both banks and the
 epoch through presetn. aresetn clears commit_pending and loads both banks
 from the last accepted set, so a commit that was accepted but not yet flipped
 takes effect through aresetn.
+
+aresetn returns the sequencer to SETTLE when SEQ_CTRL.ENABLE is 1 and to
+MANUAL when it is 0, and acquisition starts after the release. presetn clears
+ENABLE, so the sequencer goes to MANUAL, and the timeouts and SEQ_ALIAS take
+their reset values. Neither reset pulses seq_restart or sets an interrupt.
 
 Rows of a cut superframe that are already in the output FIFO are sent before
 the cut beat, and its later rows are dropped. Frame sync flips the epoch only

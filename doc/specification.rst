@@ -34,14 +34,14 @@ No.     Module                  Function
 9       pkd_em                  Prior interpolation, parallel EM
 10      pkd_phase_out           Moving average, derotation, hard decisions
 11      pkd_demap               Max-log demapper, output stage
-12      pkd_ctrl                APB4 registers, settings banks, commit
+12      pkd_ctrl                APB4 registers, settings banks, commit, sequencer
 ======  ======================  ====================================================
 
 Samples flow through units 1, 2, 3, 5 and 6 into the lookahead store. Unit 6
 also sends the phase of every pilot to the Kalman smoother, which writes one
 record per block. When the records of every block that a stored beat touches
 exist, the store releases the beat to units 9, 10 and 11. Unit 4 writes the
-taps of unit 3. Unit 12 holds the settings.
+taps of unit 3. Unit 12 holds the settings and sequences acquisition.
 
 The shared modules are pkd_ram_sp (one-port RAM wrapper), pkd_sincos
 (quarter-wave table), pkd_cordic (pipelined vectoring CORDIC), pkd_recip
@@ -614,8 +614,32 @@ pkd_ctrl has the APB4 slave ports of the block, clk, aresetn and presetn. It
 drives cfg_bank0, cfg_bank1, active_epoch, commit_pending, commit_start,
 commit_bank, every live control, the tap window, the row requests and irq. It
 reads epoch_flip, out_epoch, gains_busy, the frame sync status, sf_discard,
-the store's loss_rows (as store_loss) and tap_rdata. The register map is given in the interface document, section
-Registers.
+the store's loss_rows (as store_loss) and tap_rdata. The register map is given
+in the pkd_rx Interface Datasheet, section Registers.
+
+The ports of the acquisition sequencer and of the events that pkd_ctrl counts
+are listed below.
+
+==================  ===  ==============  ================================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ================================================
+eq_valid            in   1               symbol beat valid at the pkd_mimo_eq output
+eq_lane_valid       in   16              lanes holding a symbol in that beat
+tim_lock            in   1               timing loop lock indicator, level
+sing_restart        in   1               singularity restart, one-cycle pulse
+freq_acq_done       in   1               coarse and refined frequency applied, pulse
+alias_valid         in   1               alias check average complete, pulse
+alias_false         in   1               with alias_valid, the average shows false lock
+sf_sent             in   1               a superframe left the output complete, pulse
+pilot_slip          in   2               pilot in the wrong quadrant, bit 0 X, pulse
+seq_state           out  3               sequencer state
+seq_restart         out  1               acquisition restarts from SETTLE, pulse
+seq_out_enable      out  1               output may start at a superframe start
+alias_step          out  1               step the NCO by one alias, pulse
+alias_step_down     out  1               with alias_step, step by −1/(P·Ts) when 1
+==================  ===  ==============  ================================================
+
+seq_out_enable drives out_enable of pkd_demap.
 
 Latency budget
 ==============
@@ -700,12 +724,167 @@ release.
   1/(P·Ts), where data rotate against the pilots, whereas an EVM comparison of
   data and pilots cannot tell the two apart at 64-QAM and 10 dB. On a false
   lock the sequencer steps the NCO by ±1/(P·Ts) and repeats FINE.
-* The acquisition sequencer in pkd_ctrl moves through SETTLE, CMA, RDE, FRAME,
-  FINE and LOCKED with programmed timeouts, and enables the output from the
-  next superframe start in LOCKED. Until it exists, the output is enabled by
-  frame lock.
+* The acquisition sequencer in pkd_ctrl is described in chapter Acquisition
+  sequencer. Until SEQ_CTRL.ENABLE is set, the output is enabled by frame
+  lock.
 * The SNR and EVM monitors measure the pilots. A new N0 estimate follows the
   switch rule of the Kalman smoother chapter.
+
+Acquisition sequencer
+=====================
+
+The acquisition sequencer in pkd_ctrl takes the receiver from the release of
+aresetn to an enabled output. It runs while SEQ_CTRL.ENABLE is 1 and
+broadcasts its state on seq_state, which every unit reads to choose what it
+adapts. While ENABLE is 0 the sequencer is in MANUAL. ENABLE resets to 0 in
+this release.
+
+States
+------
+
+The states and the functions that run in each are listed below. Equalizer
+adaptation stays radius-directed from FRAME until LOCKED.
+
+======  ========  ==================================================================
+Code    State     Active
+======  ========  ==================================================================
+0       SETTLE    DC, I/Q and AGC loops, timing loop
+1       CMA       CMA adaptation, frame hunt
+2       RDE       radius-directed adaptation, frame hunt after a loss of frame
+3       FRAME     X/Y alignment, confirmation on pilots, coarse and refined frequency
+4       FINE      fine frequency, alias check, Kalman smoother and EM, output held
+5       LOCKED    decision-directed and pilot LMS, output enabled
+7       MANUAL    every unit follows its own register controls
+======  ========  ==================================================================
+
+In MANUAL nothing adapts or loops unless its register says so, the sequencer
+sends no request, and seq_out_enable equals frame lock (sync_state = 2), so
+the output behaves as it does without a sequencer.
+
+Conditions
+----------
+
+The transitions use the conditions below. Each is evaluated in every cycle
+from the inputs of that cycle.
+
+* A training is found when sync_state is not 0, or when sync_state is 0 and
+  sync_xy_offset is not 0. The second case is an offset event of frame sync,
+  which stays in hunt until the second row is shifted.
+* Frame sync falls to hunt when sync_state is 0 and was not 0 in the previous
+  cycle. A loss of frame in lock, a failed confirmation and a clear of
+  SYNC_CTRL.ENABLE all do so.
+* FREQ_DONE is set by a freq_acq_done pulse. It is cleared in every cycle in
+  which sync_state is 0 and freq_acq_done is low, on every restart, in MANUAL
+  and by aresetn.
+* An alias verdict is an alias_valid pulse. It says true lock when alias_false
+  is 0 and false lock when alias_false is 1.
+
+Transitions
+-----------
+
+The transitions are listed below. A transition takes effect at the end of the
+cycle in which its condition holds, so the new state shows on seq_state in the
+next cycle, together with seq_restart and the sequencer's interrupt events.
+
+==========================  ==================================================  ========  =====================================
+From                        Condition                                           To        Actions
+==========================  ==================================================  ========  =====================================
+MANUAL                      ENABLE = 1                                          SETTLE
+SETTLE                      tim_lock = 1                                        CMA
+CMA                         a training is found                                 FRAME     row shift on an offset event
+RDE                         a training is found                                 FRAME     row shift on an offset event
+FRAME                       sync_state = 2, FREQ_DONE = 1, no shift waiting     FINE      alias fixes set to 0
+FINE                        alias verdict of true lock, no alias step waiting   LOCKED    SEQ_LOCKED
+FINE                        alias verdict of false lock, fixes below LIMIT      FINE      alias fix
+LOCKED                      alias verdict of false lock, fixes below LIMIT      FINE      alias fix, LOCK_LOSS
+FRAME, FINE, LOCKED         frame sync falls to hunt                            RDE       LOCK_LOSS when leaving LOCKED
+SETTLE to FINE              the timer reaches the timeout                       SETTLE    seq_restart, SEQ_TIMEOUT
+FINE, LOCKED                alias verdict of false lock, fixes equal to LIMIT   SETTLE    seq_restart, SEQ_TIMEOUT
+any but MANUAL              SEQ_CTRL.RESTART written                            SETTLE    seq_restart
+any but MANUAL              ENABLE = 0                                          MANUAL
+==========================  ==================================================  ========  =====================================
+
+When more than one condition holds in a cycle, the first that applies in the
+order below is taken, and the others have no effect.
+
+1. ENABLE = 0.
+2. A write of SEQ_CTRL.RESTART.
+3. Frame sync falls to hunt, in FRAME, FINE or LOCKED.
+4. An alias verdict, in FINE or LOCKED.
+5. The progress conditions of the table.
+6. A timeout.
+
+A restart is counted in ACQ_RESTART_COUNT, and LOCK_LOSS is set by every
+transition out of LOCKED. Loss of frame keeps the taps, because the
+equalizer had converged. A restart pulses seq_restart, which returns the taps
+to the centre spike, the frequency NCO to FREQ_STEP and clears the loops.
+RESTART and ENABLE are registered, so with the first access cycle of the
+write to SEQ_CTRL in cycle a, seq_state shows the new state in cycle a + 2.
+
+Timers
+------
+
+Every state from SETTLE to FINE has a timer that counts the symbols of the
+beats at the output of pkd_mimo_eq, one for each lane set in eq_lane_valid
+while eq_valid is high. The timer counts the beats from the first cycle of
+the state and is cleared when the state changes and when an alias fix
+repeats FINE. It counts in units of 256 symbols and saturates at 65,535
+units, which SEQ_STATUS.TIMER shows.
+
+The state times out when the timer reaches its timeout, that is when the
+symbols counted reach 256 times the timeout. Let the beat that brings the
+count there leave the equalizer in cycle c. Then seq_state shows SETTLE and
+seq_restart is high in cycle c + 3, unless a condition of higher order acts
+first. A timeout of 0 never expires. The timeouts of SETTLE, CMA, RDE and
+FINE are programmed in SEQ_TIMEOUT_SETTLE, SEQ_TIMEOUT_CMA, SEQ_TIMEOUT_RDE
+and SEQ_TIMEOUT_FINE. The FRAME timeout is ceil(L / 128) units, where
+L = M·P of the active bank, which lasts at least two superframes. That covers
+an X/Y shift, the next training and the confirmation on its pilots.
+
+X/Y alignment
+-------------
+
+When FRAME is entered on an offset event, the sequencer requests a shift of
+the second equalizer row by sync_xy_offset symbols, as taken in the cycle of
+the event. The request is passed to the tap bank as row_shift, with
+row_shift_symbols set to the offset, in the first cycle in which no earlier
+tap bank request is within its 12-cycle busy time. An access to TAP_DATA or
+TAP_CTRL in that cycle waits 12 cycles. SEQ_STATUS.SHIFT_WAIT is high while
+the request waits. FRAME sends at most one shift, and frame sync then finds
+the training again at the next superframe.
+
+Alias correction
+----------------
+
+An alias fix moves the NCO to the next candidate alias and repeats FINE.
+The j-th fix after FINE is entered from FRAME sends j alias_step pulses, in
+the cycles v + 1, v + 3 and so on up to v + 2j − 1, where v is the cycle of
+the verdict. alias_step_down is 0 for odd j and 1 for even j, so the NCO
+visits +1, −1, +2, −2 aliases and so on from the frequency at which FINE was
+first entered. alias_step_down holds its value from cycle v + 1 until the
+next fix. Each fix sets ALIAS_FIX, counts once in ALIAS_FIX_COUNT and clears
+the FINE timer. SEQ_STATUS.ALIAS_FIXES shows j, and a verdict of false lock
+when j equals SEQ_ALIAS.LIMIT restarts acquisition as a timeout does. A
+verdict while pulses of a fix are still to be sent is ignored, and so are
+verdicts in other states.
+
+Output enable
+-------------
+
+seq_out_enable is high in LOCKED and low in every other state except MANUAL,
+where it equals frame lock. The output stage starts a superframe only at a
+superframe start that reaches it while seq_out_enable is high, so the output
+begins at the first such superframe start after LOCKED is entered. When
+seq_out_enable falls, the superframe being sent is cut as on a loss of frame.
+
+Resets
+------
+
+aresetn returns the state to SETTLE when ENABLE is 1 and to MANUAL when it is
+0, and clears the timers, FREQ_DONE, a waiting shift, the alias fixes and
+the pulses still to be sent. presetn clears ENABLE, so the state becomes
+MANUAL, and the timeouts and SEQ_ALIAS take their reset values. Neither reset
+pulses seq_restart, sets an interrupt or counts.
 
 Units
 =====

@@ -36,12 +36,20 @@
 #define PKD_COMMIT_REFUSE_COUNT       0x09Cu
 #define PKD_COUNTER_CLEAR             0x0A0u
 #define PKD_STORE_LOSS_COUNT          0x0A4u
+#define PKD_SF_SENT_COUNT             0x0A8u
+#define PKD_ACQ_RESTART_COUNT         0x0ACu
+#define PKD_SING_RESTART_COUNT        0x0B0u
+#define PKD_ALIAS_FIX_COUNT           0x0B4u
+#define PKD_PILOT_SLIP_COUNT          0x0B8u
+#define PKD_COUNTER_SNAPSHOT          0x0BCu
 #define PKD_SEQ_CTRL                  0x0C0u
 #define PKD_SEQ_STATUS                0x0C4u
 #define PKD_SEQ_TIMEOUT_SETTLE        0x0C8u
 #define PKD_SEQ_TIMEOUT_CMA           0x0CCu
 #define PKD_SEQ_TIMEOUT_RDE           0x0D0u
 #define PKD_SEQ_TIMEOUT_FINE          0x0D4u
+#define PKD_SEQ_TIMEOUT_FRAME         0x0D8u
+#define PKD_SEQ_ALIAS                 0x0DCu
 
 // ----------------------------------------------------------------------------
 // BUILD
@@ -199,6 +207,9 @@
 #define PKD_IRQ_SEQ_LOCKED            0x00000020u
 #define PKD_IRQ_SEQ_TIMEOUT           0x00000040u
 #define PKD_IRQ_STORE_LOSS            0x00000080u
+#define PKD_IRQ_LOCK_LOSS             0x00000100u
+#define PKD_IRQ_COMMIT_ACCEPTED       0x00000200u
+#define PKD_IRQ_ALIAS_FIX             0x00000400u
 
 // ----------------------------------------------------------------------------
 // Counters
@@ -208,12 +219,23 @@
 #define PKD_CLEAR_COMMIT_ACCEPT       0x00000004u
 #define PKD_CLEAR_COMMIT_REFUSE       0x00000008u
 #define PKD_CLEAR_STORE_LOSS_COUNT    0x00000010u
+#define PKD_CLEAR_SF_SENT_COUNT       0x00000020u
+#define PKD_CLEAR_ACQ_RESTART_COUNT   0x00000040u
+#define PKD_CLEAR_SING_RESTART_COUNT  0x00000080u
+#define PKD_CLEAR_ALIAS_FIX_COUNT     0x00000100u
+#define PKD_CLEAR_PILOT_SLIP_COUNT    0x00000200u
+#define PKD_CLEAR_ALL                 0x000003FFu
+
+#define PKD_SNAPSHOT_HOLD             0x00000001u
+#define PKD_SNAPSHOT_CLEAR            0x00000002u
 
 // ----------------------------------------------------------------------------
-// Acquisition sequencer, reserved
+// Acquisition sequencer
 // ----------------------------------------------------------------------------
 #define PKD_SEQ_CTRL_ENABLE           0x00000001u
 #define PKD_SEQ_CTRL_RESTART          0x00000002u
+
+#define PKD_SEQ_STATE_SHIFT           0u
 #define PKD_SEQ_STATE_MASK            0x00000007u
 #define PKD_SEQ_STATE_SETTLE          0u
 #define PKD_SEQ_STATE_CMA             1u
@@ -221,6 +243,23 @@
 #define PKD_SEQ_STATE_FRAME           3u
 #define PKD_SEQ_STATE_FINE            4u
 #define PKD_SEQ_STATE_LOCKED          5u
+#define PKD_SEQ_STATE_MANUAL          7u
+#define PKD_SEQ_STATUS_FREQ_DONE      0x00000010u
+#define PKD_SEQ_STATUS_SHIFT_WAIT     0x00000020u
+#define PKD_SEQ_ALIAS_FIXES_SHIFT     8u
+#define PKD_SEQ_ALIAS_FIXES_MASK      0x00000F00u
+#define PKD_SEQ_TIMER_SHIFT           16u
+#define PKD_SEQ_TIMER_MASK            0xFFFF0000u
+
 #define PKD_SEQ_TIMEOUT_MASK          0x0000FFFFu
+#define PKD_SEQ_TIMEOUT_FRAME_MASK    0x000003FFu
+#define PKD_SEQ_TIMEOUT_UNIT          256u
+#define PKD_SEQ_TIMEOUT_SETTLE_RESET  40u
+#define PKD_SEQ_TIMEOUT_CMA_RESET     192u
+#define PKD_SEQ_TIMEOUT_RDE_RESET     160u
+#define PKD_SEQ_TIMEOUT_FINE_RESET    40u
+
+#define PKD_SEQ_ALIAS_LIMIT_MASK      0x0000000Fu
+#define PKD_SEQ_ALIAS_LIMIT_RESET     4u
 
 #endif

@@ -34,6 +34,24 @@ CFG_MODE_RESET = 2 | (2 << 4) | (2 << 8) | (1 << 12) | (7 << 16) | (15 << 24)
 PN_VAR_RESET = 2698608
 COND_CTRL_RESET = 7 | (8 << 4) | (8 << 8) | (6 << 12) | (91 << 16)
 SYNC_CTRL_RESET = 1 | (8 << 8) | (3 << 16)
+CFG_FRAME_RESET_L = 32 * 64
+
+# Acquisition sequencer
+SEQ_SETTLE = 0
+SEQ_CMA = 1
+SEQ_RDE = 2
+SEQ_FRAME = 3
+SEQ_FINE = 4
+SEQ_LOCKED = 5
+SEQ_STATE_MANUAL = 7
+SEQ_TIMEOUT_UNIT = 256
+SEQ_TIMEOUT_RESET = {"SETTLE": 40, "CMA": 192, "RDE": 160, "FINE": 40}
+SEQ_ALIAS_LIMIT_RESET = 4
+
+
+def frame_timeout(length):
+    """FRAME timeout in units of 256 symbols, ceil(L / 128)."""
+    return -(-length // 128)
 
 
 def register_map(lanes=16):
@@ -59,20 +77,28 @@ def register_map(lanes=16):
         Register("TAP_INDEX", 0x070, RW, 0x0000003F, 0),
         Register("TAP_DATA", 0x074, RW, 0xFFFFFFFF, None),
         Register("TAP_CTRL", 0x078, WO, 0x00000F07, 0),
-        Register("IRQ_ENABLE", 0x080, RW, 0x0000008F, 0),
-        Register("IRQ_STATUS", 0x084, W1C, 0x0000008F, 0),
+        Register("IRQ_ENABLE", 0x080, RW, 0x000007FF, 0),
+        Register("IRQ_STATUS", 0x084, W1C, 0x000007FF, 0),
         Register("LOF_COUNT", 0x090, RO, 0xFFFFFFFF, 0),
         Register("DISCARD_COUNT", 0x094, RO, 0xFFFFFFFF, 0),
         Register("COMMIT_ACCEPT_COUNT", 0x098, RO, 0xFFFFFFFF, 0),
         Register("COMMIT_REFUSE_COUNT", 0x09C, RO, 0xFFFFFFFF, 0),
-        Register("COUNTER_CLEAR", 0x0A0, WO, 0x0000001F, 0),
+        Register("COUNTER_CLEAR", 0x0A0, WO, 0x000003FF, 0),
         Register("STORE_LOSS_COUNT", 0x0A4, RO, 0xFFFFFFFF, 0),
-        Register("SEQ_CTRL", 0x0C0, RSV, 0, 0),
-        Register("SEQ_STATUS", 0x0C4, RSV, 0, 0),
-        Register("SEQ_TIMEOUT_SETTLE", 0x0C8, RSV, 0, 0),
-        Register("SEQ_TIMEOUT_CMA", 0x0CC, RSV, 0, 0),
-        Register("SEQ_TIMEOUT_RDE", 0x0D0, RSV, 0, 0),
-        Register("SEQ_TIMEOUT_FINE", 0x0D4, RSV, 0, 0),
+        Register("SF_SENT_COUNT", 0x0A8, RO, 0xFFFFFFFF, 0),
+        Register("ACQ_RESTART_COUNT", 0x0AC, RO, 0xFFFFFFFF, 0),
+        Register("SING_RESTART_COUNT", 0x0B0, RO, 0xFFFFFFFF, 0),
+        Register("ALIAS_FIX_COUNT", 0x0B4, RO, 0xFFFFFFFF, 0),
+        Register("PILOT_SLIP_COUNT", 0x0B8, RO, 0xFFFFFFFF, 0),
+        Register("COUNTER_SNAPSHOT", 0x0BC, RW, 0x00000001, 0),
+        Register("SEQ_CTRL", 0x0C0, RW, 0x00000001, 0),
+        Register("SEQ_STATUS", 0x0C4, RO, 0xFFFF0F37, SEQ_STATE_MANUAL),
+        Register("SEQ_TIMEOUT_SETTLE", 0x0C8, RW, 0x0000FFFF, SEQ_TIMEOUT_RESET["SETTLE"]),
+        Register("SEQ_TIMEOUT_CMA", 0x0CC, RW, 0x0000FFFF, SEQ_TIMEOUT_RESET["CMA"]),
+        Register("SEQ_TIMEOUT_RDE", 0x0D0, RW, 0x0000FFFF, SEQ_TIMEOUT_RESET["RDE"]),
+        Register("SEQ_TIMEOUT_FINE", 0x0D4, RW, 0x0000FFFF, SEQ_TIMEOUT_RESET["FINE"]),
+        Register("SEQ_TIMEOUT_FRAME", 0x0D8, RO, 0x000003FF, frame_timeout(CFG_FRAME_RESET_L)),
+        Register("SEQ_ALIAS", 0x0DC, RW, 0x0000000F, SEQ_ALIAS_LIMIT_RESET),
     ]
     return {register.name: register for register in table}
 
@@ -84,8 +110,14 @@ IRQ_COMMIT_REFUSED = 1 << 0
 IRQ_EPOCH_FLIP = 1 << 1
 IRQ_LOSS_OF_FRAME = 1 << 2
 IRQ_SF_DISCARD = 1 << 3
+IRQ_SINGULARITY = 1 << 4
+IRQ_SEQ_LOCKED = 1 << 5
+IRQ_SEQ_TIMEOUT = 1 << 6
 IRQ_STORE_LOSS = 1 << 7
-IRQ_DEFINED = IRQ_COMMIT_REFUSED | IRQ_EPOCH_FLIP | IRQ_LOSS_OF_FRAME | IRQ_SF_DISCARD | IRQ_STORE_LOSS
+IRQ_LOCK_LOSS = 1 << 8
+IRQ_COMMIT_ACCEPTED = 1 << 9
+IRQ_ALIAS_FIX = 1 << 10
+IRQ_DEFINED = 0x7FF
 
 # COUNTER_CLEAR bit of each counter
 COUNTER_CLEAR_BITS = {
@@ -94,8 +126,20 @@ COUNTER_CLEAR_BITS = {
     "COMMIT_ACCEPT_COUNT": 1 << 2,
     "COMMIT_REFUSE_COUNT": 1 << 3,
     "STORE_LOSS_COUNT": 1 << 4,
+    "SF_SENT_COUNT": 1 << 5,
+    "ACQ_RESTART_COUNT": 1 << 6,
+    "SING_RESTART_COUNT": 1 << 7,
+    "ALIAS_FIX_COUNT": 1 << 8,
+    "PILOT_SLIP_COUNT": 1 << 9,
 }
 COUNTER_MAX = 0xFFFFFFFF
+SNAPSHOT_HOLD = 1 << 0
+SNAPSHOT_CLEAR = 1 << 1
+
+SEQ_CTRL_ENABLE = 1 << 0
+SEQ_CTRL_RESTART = 1 << 1
+SEQ_STATUS_FREQ_DONE = 1 << 4
+SEQ_STATUS_SHIFT_WAIT = 1 << 5
 
 STATUS_PENDING = 1 << 0
 STATUS_HELD = 1 << 1
