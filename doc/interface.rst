@@ -438,8 +438,8 @@ presetn and the output is enabled by frame lock alone. RESTART acts only when
 ENABLE is 1 after the write. The CMA and RDE timeouts include the wait for a
 training, so they must cover one superframe L beyond the adaptation time, and
 their reset values do so for every legal L. SEQ_TIMEOUT_FRAME follows the
-active bank, so it changes with an epoch flip and returns to 16 after
-aresetn.
+active bank two cycles after it changes, so it changes with an epoch flip,
+and it reads 16 with the reset settings.
 
 Errors
 ------
@@ -481,7 +481,7 @@ COUNTER_CLEAR while COUNTER_SNAPSHOT.HOLD is 1         the live counter is clear
 SEQ_CTRL.RESTART in the cycle a timeout falls due      one restart, counted once, and SEQ_TIMEOUT is not set
 SEQ_CTRL.ENABLE cleared in mid-acquisition             MANUAL at once, without seq_restart, dropping a waiting row shift and alias steps
 Loss of frame in the cycle another transition is due   the sequencer goes to RDE, and a timeout of that cycle is not reported
-Sequencer row shift and a TAP_DATA or TAP_CTRL access  the shift goes to the tap bank first, and the access waits 12 cycles
+Sequencer row shift and a TAP_DATA or TAP_CTRL access  the access is performed first, and the shift waits until the tap bank is free
 Alias verdict while alias steps are still being sent   the verdict is ignored
 =====================================================  =========================================================================
 

@@ -799,8 +799,8 @@ FINE                        alias verdict of false lock, fixes below LIMIT      
 LOCKED                      alias verdict of false lock, fixes below LIMIT      FINE      alias fix, LOCK_LOSS
 FRAME, FINE, LOCKED         frame sync falls to hunt                            RDE       LOCK_LOSS when leaving LOCKED
 SETTLE to FINE              the timer reaches the timeout                       SETTLE    seq_restart, SEQ_TIMEOUT
-FINE, LOCKED                alias verdict of false lock, fixes equal to LIMIT   SETTLE    seq_restart, SEQ_TIMEOUT
-any but MANUAL              SEQ_CTRL.RESTART written                            SETTLE    seq_restart
+FINE, LOCKED                alias verdict of false lock, fixes not below LIMIT  SETTLE    seq_restart, SEQ_TIMEOUT
+any                         SEQ_CTRL.RESTART written with ENABLE = 1            SETTLE    seq_restart
 any but MANUAL              ENABLE = 0                                          MANUAL
 ==========================  ==================================================  ========  =====================================
 
@@ -848,9 +848,11 @@ When FRAME is entered on an offset event, the sequencer requests a shift of
 the second equalizer row by sync_xy_offset symbols, as taken in the cycle of
 the event. The request is passed to the tap bank as row_shift, with
 row_shift_symbols set to the offset, in the first cycle in which no earlier
-tap bank request is within its 12-cycle busy time. An access to TAP_DATA or
-TAP_CTRL in that cycle waits 12 cycles. SEQ_STATUS.SHIFT_WAIT is high while
-the request waits. FRAME sends at most one shift, and frame sync then finds
+tap bank request is within its 12-cycle busy time and no access to TAP_DATA
+or TAP_CTRL is performed, so the register window keeps its own wait states.
+SEQ_STATUS.SHIFT_WAIT is high while the request waits, and FRAME is not left
+for FINE until the shift has been passed. A waiting shift is dropped when
+the state changes. FRAME sends at most one shift, and frame sync then finds
 the training again at the next superframe.
 
 Alias correction
@@ -863,10 +865,12 @@ the verdict. alias_step_down is 0 for odd j and 1 for even j, so the NCO
 visits +1, −1, +2, −2 aliases and so on from the frequency at which FINE was
 first entered. alias_step_down holds its value from cycle v + 1 until the
 next fix. Each fix sets ALIAS_FIX, counts once in ALIAS_FIX_COUNT and clears
-the FINE timer. SEQ_STATUS.ALIAS_FIXES shows j, and a verdict of false lock
-when j equals SEQ_ALIAS.LIMIT restarts acquisition as a timeout does. A
-verdict while pulses of a fix are still to be sent is ignored, and so are
-verdicts in other states.
+the FINE timer. SEQ_STATUS.ALIAS_FIXES shows the number of fixes made, and a
+verdict of false lock when that number is SEQ_ALIAS.LIMIT or more restarts
+acquisition as a timeout does. ALIAS_FIXES is cleared when FINE is entered
+from FRAME, on a restart and in MANUAL. A verdict while pulses of a fix are
+still to be sent is ignored, and so are verdicts in other states. Pulses
+still to be sent are dropped when the state leaves FINE.
 
 Output enable
 -------------
