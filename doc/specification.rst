@@ -827,9 +827,10 @@ Timers
 Every state from SETTLE to FINE has a timer that counts the symbols of the
 beats at the output of pkd_mimo_eq, one for each lane set in eq_lane_valid
 while eq_valid is high. The timer counts the beats from the first cycle of
-the state and is cleared when the state changes and when an alias fix
-repeats FINE. It counts in units of 256 symbols and saturates at 65,535
-units, which SEQ_STATUS.TIMER shows.
+the state and is cleared when the state changes, on every restart and when
+an alias fix repeats FINE. It counts in units of 256 symbols and saturates
+at 65,535 units, which SEQ_STATUS.TIMER shows. In LOCKED the timer counts
+without a timeout, and in MANUAL it stays at zero.
 
 The state times out when the timer reaches its timeout, that is when the
 symbols counted reach 256 times the timeout. Let the beat that brings the
