@@ -1,5 +1,5 @@
 // ============================================================================
-// pkd_ctrl.v : registers, settings banks and commit
+// pkd_ctrl.v : registers, settings banks, commit and sequencer
 // ============================================================================
 `include "pkd_defines.vh"
 
@@ -65,7 +65,25 @@ module pkd_ctrl #(
     input wire                  sync_lof,
     input wire [`PKD_GEN_W-1:0] lock_gen,
     input wire                  sf_discard,
-    input wire [           1:0] store_loss
+    input wire [           1:0] store_loss,
+
+    // Unit events and status
+    input wire                      eq_valid,
+    input wire [`PKD_MAX_LANES-1:0] eq_lane_valid,
+    input wire                      tim_lock,
+    input wire                      sing_restart,
+    input wire                      freq_acq_done,
+    input wire                      alias_valid,
+    input wire                      alias_false,
+    input wire                      sf_sent,
+    input wire [               1:0] pilot_slip,
+
+    // Acquisition sequencer
+    output wire [2:0] seq_state,
+    output wire       seq_restart,
+    output wire       seq_out_enable,
+    output wire       alias_step,
+    output wire       alias_step_down
 );
 
   // ==========================================================================
@@ -87,6 +105,26 @@ module pkd_ctrl #(
   wire                  commit_accepted;
   wire                  commit_refused;
   wire [`PKD_CFG_W-1:0] active_bank = active_epoch ? cfg_bank1 : cfg_bank0;
+
+  // Register file to sequencer
+  wire                  seq_enable;
+  wire                  seq_restart_write;
+  wire [          15:0] timeout_settle;
+  wire [          15:0] timeout_cma;
+  wire [          15:0] timeout_rde;
+  wire [          15:0] timeout_fine;
+  wire [           3:0] seq_alias_limit;
+  wire                  seq_shift_request;
+  wire [           3:0] seq_shift_symbols;
+  wire                  seq_shift_accept;
+  wire                  seq_freq_done;
+  wire [           3:0] seq_alias_fixes;
+  wire [          15:0] seq_timer;
+  wire [           9:0] seq_frame_timeout;
+  wire                  seq_locked;
+  wire                  seq_timeout;
+  wire                  seq_lock_loss;
+  wire                  seq_alias_fix;
 
   // pprot carries no meaning for this slave
   wire                  unused_pprot = ^pprot;
@@ -156,7 +194,30 @@ module pkd_ctrl #(
       .sync_state       (sync_state),
       .sync_hypothesis  (sync_hypothesis),
       .sync_xy_offset   (sync_xy_offset),
-      .lock_gen         (lock_gen)
+      .lock_gen         (lock_gen),
+      .sing_restart     (sing_restart),
+      .sf_sent          (sf_sent),
+      .pilot_slip       (pilot_slip),
+      .seq_enable       (seq_enable),
+      .seq_restart_write(seq_restart_write),
+      .timeout_settle   (timeout_settle),
+      .timeout_cma      (timeout_cma),
+      .timeout_rde      (timeout_rde),
+      .timeout_fine     (timeout_fine),
+      .seq_alias_limit  (seq_alias_limit),
+      .seq_shift_request(seq_shift_request),
+      .seq_shift_symbols(seq_shift_symbols),
+      .seq_shift_accept (seq_shift_accept),
+      .seq_state        (seq_state),
+      .seq_freq_done    (seq_freq_done),
+      .seq_alias_fixes  (seq_alias_fixes),
+      .seq_timer        (seq_timer),
+      .seq_frame_timeout(seq_frame_timeout),
+      .seq_restart      (seq_restart),
+      .seq_locked       (seq_locked),
+      .seq_timeout      (seq_timeout),
+      .seq_lock_loss    (seq_lock_loss),
+      .seq_alias_fix    (seq_alias_fix)
   );
 
   // ==========================================================================
@@ -193,6 +254,48 @@ module pkd_ctrl #(
       .commit_error   (commit_error),
       .commit_accepted(commit_accepted),
       .commit_refused (commit_refused)
+  );
+
+  // ==========================================================================
+  // Acquisition sequencer
+  // ==========================================================================
+  pkd_ctrl_seq u_seq (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .presetn        (presetn),
+      .seq_enable     (seq_enable),
+      .restart_write  (seq_restart_write),
+      .timeout_settle (timeout_settle),
+      .timeout_cma    (timeout_cma),
+      .timeout_rde    (timeout_rde),
+      .timeout_fine   (timeout_fine),
+      .alias_limit    (seq_alias_limit),
+      .active_p       (active_bank[`PKD_CFG_P]),
+      .active_m       (active_bank[`PKD_CFG_M]),
+      .eq_valid       (eq_valid),
+      .eq_lane_valid  (eq_lane_valid),
+      .tim_lock       (tim_lock),
+      .sync_state     (sync_state),
+      .sync_xy_offset (sync_xy_offset),
+      .freq_acq_done  (freq_acq_done),
+      .alias_valid    (alias_valid),
+      .alias_false    (alias_false),
+      .shift_request  (seq_shift_request),
+      .shift_symbols  (seq_shift_symbols),
+      .shift_accept   (seq_shift_accept),
+      .seq_state      (seq_state),
+      .seq_restart    (seq_restart),
+      .seq_out_enable (seq_out_enable),
+      .alias_step     (alias_step),
+      .alias_step_down(alias_step_down),
+      .freq_done      (seq_freq_done),
+      .alias_fixes    (seq_alias_fixes),
+      .timer_units    (seq_timer),
+      .frame_timeout  (seq_frame_timeout),
+      .event_locked   (seq_locked),
+      .event_timeout  (seq_timeout),
+      .event_lock_loss(seq_lock_loss),
+      .event_alias_fix(seq_alias_fix)
   );
 
 endmodule

@@ -76,7 +76,32 @@ module pkd_ctrl_regs #(
     input wire [           1:0] sync_state,
     input wire [           1:0] sync_hypothesis,
     input wire [           3:0] sync_xy_offset,
-    input wire [`PKD_GEN_W-1:0] lock_gen
+    input wire [`PKD_GEN_W-1:0] lock_gen,
+    input wire                  sing_restart,
+    input wire                  sf_sent,
+    input wire [           1:0] pilot_slip,
+
+    // Acquisition sequencer
+    output wire        seq_enable,
+    output wire        seq_restart_write,
+    output wire [15:0] timeout_settle,
+    output wire [15:0] timeout_cma,
+    output wire [15:0] timeout_rde,
+    output wire [15:0] timeout_fine,
+    output wire [ 3:0] seq_alias_limit,
+    input  wire        seq_shift_request,
+    input  wire [ 3:0] seq_shift_symbols,
+    output wire        seq_shift_accept,
+    input  wire [ 2:0] seq_state,
+    input  wire        seq_freq_done,
+    input  wire [ 3:0] seq_alias_fixes,
+    input  wire [15:0] seq_timer,
+    input  wire [ 9:0] seq_frame_timeout,
+    input  wire        seq_restart,
+    input  wire        seq_locked,
+    input  wire        seq_timeout,
+    input  wire        seq_lock_loss,
+    input  wire        seq_alias_fix
 );
 
   // ==========================================================================
@@ -112,8 +137,20 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_REFUSE_COUNT = 10'h027;
   localparam [ADDR_W-1:0] ADDR_COUNTER_CLEAR = 10'h028;
   localparam [ADDR_W-1:0] ADDR_LOSS_COUNT = 10'h029;
-  localparam [ADDR_W-1:0] ADDR_SEQ_FIRST = 10'h030;
-  localparam [ADDR_W-1:0] ADDR_SEQ_LAST = 10'h035;
+  localparam [ADDR_W-1:0] ADDR_SENT_COUNT = 10'h02A;
+  localparam [ADDR_W-1:0] ADDR_RESTART_COUNT = 10'h02B;
+  localparam [ADDR_W-1:0] ADDR_SING_COUNT = 10'h02C;
+  localparam [ADDR_W-1:0] ADDR_ALIAS_COUNT = 10'h02D;
+  localparam [ADDR_W-1:0] ADDR_SLIP_COUNT = 10'h02E;
+  localparam [ADDR_W-1:0] ADDR_SNAPSHOT = 10'h02F;
+  localparam [ADDR_W-1:0] ADDR_SEQ_CTRL = 10'h030;
+  localparam [ADDR_W-1:0] ADDR_SEQ_STATUS = 10'h031;
+  localparam [ADDR_W-1:0] ADDR_SEQ_SETTLE = 10'h032;
+  localparam [ADDR_W-1:0] ADDR_SEQ_CMA = 10'h033;
+  localparam [ADDR_W-1:0] ADDR_SEQ_RDE = 10'h034;
+  localparam [ADDR_W-1:0] ADDR_SEQ_FINE = 10'h035;
+  localparam [ADDR_W-1:0] ADDR_SEQ_FRAME = 10'h036;
+  localparam [ADDR_W-1:0] ADDR_SEQ_ALIAS = 10'h037;
 
   // ==========================================================================
   // Reset values and field sizes
@@ -135,19 +172,42 @@ module pkd_ctrl_regs #(
   localparam [31:0] MASK_COND_CTRL = 32'h03FF_FFF7;
   localparam [31:0] MASK_SYNC_CTRL = 32'h000F_1F01;
 
-  localparam IRQ_W = 8;
+  localparam IRQ_W = 11;
   localparam IRQ_COMMIT_REFUSED = 0;
   localparam IRQ_EPOCH_FLIP = 1;
   localparam IRQ_LOSS_OF_FRAME = 2;
   localparam IRQ_SF_DISCARD = 3;
+  localparam IRQ_SINGULARITY = 4;
+  localparam IRQ_SEQ_LOCKED = 5;
+  localparam IRQ_SEQ_TIMEOUT = 6;
   localparam IRQ_STORE_LOSS = 7;
-  // Bits 4 to 6 are held for the acquisition functions
-  localparam [IRQ_W-1:0] IRQ_MASK = 8'h8F;
+  localparam IRQ_LOCK_LOSS = 8;
+  localparam IRQ_COMMIT_ACCEPT = 9;
+  localparam IRQ_ALIAS_FIX = 10;
 
   localparam COUNT_W = 32;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
-  localparam CLEAR_W = 5;
+  localparam COUNTERS = 10;
+  localparam CLEAR_W = COUNTERS;
+  localparam SNAPSHOT_W = COUNTERS * COUNT_W;
   localparam LOSS_W = 2;
+  localparam COUNT_LOF = 0;
+  localparam COUNT_DISCARD = 1;
+  localparam COUNT_ACCEPT = 2;
+  localparam COUNT_REFUSE = 3;
+  localparam COUNT_LOSS = 4;
+  localparam COUNT_SENT = 5;
+  localparam COUNT_RESTART = 6;
+  localparam COUNT_SING = 7;
+  localparam COUNT_ALIAS = 8;
+  localparam COUNT_SLIP = 9;
+
+  localparam TIMEOUT_W = 16;
+  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_SETTLE = 16'd40;
+  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_CMA = 16'd192;
+  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_RDE = 16'd160;
+  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_FINE = 16'd40;
+  localparam [3:0] RESET_ALIAS_LIMIT = 4'd4;
   localparam TAP_INVALID = 4'd15;
   localparam TAP_BUSY_W = 4;
   localparam [TAP_BUSY_W-1:0] TAP_BUSY_CYCLES = 4'd12;
@@ -222,6 +282,35 @@ module pkd_ctrl_regs #(
   reg  [        COUNT_W-1:0] refuse_count_next;
   reg  [        COUNT_W-1:0] loss_count_reg;
   reg  [        COUNT_W-1:0] loss_count_next;
+  reg  [        COUNT_W-1:0] sent_count_reg;
+  reg  [        COUNT_W-1:0] sent_count_next;
+  reg  [        COUNT_W-1:0] restart_count_reg;
+  reg  [        COUNT_W-1:0] restart_count_next;
+  reg  [        COUNT_W-1:0] sing_count_reg;
+  reg  [        COUNT_W-1:0] sing_count_next;
+  reg  [        COUNT_W-1:0] alias_count_reg;
+  reg  [        COUNT_W-1:0] alias_count_next;
+  reg  [        COUNT_W-1:0] slip_count_reg;
+  reg  [        COUNT_W-1:0] slip_count_next;
+  reg  [     SNAPSHOT_W-1:0] snapshot_reg;
+  reg  [     SNAPSHOT_W-1:0] snapshot_next;
+  reg                        hold_reg;
+  reg                        hold_next;
+
+  reg                        seq_enable_reg;
+  reg                        seq_enable_next;
+  reg                        restart_write_reg;
+  reg                        restart_write_next;
+  reg  [      TIMEOUT_W-1:0] timeout_settle_reg;
+  reg  [      TIMEOUT_W-1:0] timeout_settle_next;
+  reg  [      TIMEOUT_W-1:0] timeout_cma_reg;
+  reg  [      TIMEOUT_W-1:0] timeout_cma_next;
+  reg  [      TIMEOUT_W-1:0] timeout_rde_reg;
+  reg  [      TIMEOUT_W-1:0] timeout_rde_next;
+  reg  [      TIMEOUT_W-1:0] timeout_fine_reg;
+  reg  [      TIMEOUT_W-1:0] timeout_fine_next;
+  reg  [                3:0] alias_limit_reg;
+  reg  [                3:0] alias_limit_next;
 
   // ==========================================================================
   // Access decode
@@ -233,9 +322,17 @@ module pkd_ctrl_regs #(
   wire                       access = psel && penable && !pready_reg;
   wire                       perform = access && !tap_stall;
 
+  // The sequencer's row shift yields to a tap window access of the same cycle
+  wire                       tap_idle = (tap_busy_reg == {TAP_BUSY_W{1'b0}});
+  wire                       tap_used = perform && is_tap_access;
+  wire                       shift_accept = seq_shift_request && tap_idle && !tap_used;
+
   reg                        mapped;
   reg                        read_only;
   reg  [               31:0] read_value;
+
+  wire [     SNAPSHOT_W-1:0] live_counts;
+  wire [     SNAPSHOT_W-1:0] read_counts;
 
   // Datapath status reads as zero while the datapath is in reset
   wire [                1:0] status_sync_state = aresetn ? sync_state : 2'd0;
@@ -243,6 +340,20 @@ module pkd_ctrl_regs #(
   wire [                3:0] status_xy_offset = aresetn ? sync_xy_offset : 4'd0;
   wire [     `PKD_GEN_W-1:0] status_lock_gen = aresetn ? lock_gen : {`PKD_GEN_W{1'b0}};
   wire                       status_gains_busy = aresetn && gains_busy;
+
+  assign live_counts = {
+    slip_count_reg,
+    alias_count_reg,
+    sing_count_reg,
+    restart_count_reg,
+    sent_count_reg,
+    loss_count_reg,
+    refuse_count_reg,
+    accept_count_reg,
+    discard_count_reg,
+    lof_count_reg
+  };
+  assign read_counts = hold_reg ? snapshot_reg : live_counts;
 
   always @* begin
     mapped     = 1'b1;
@@ -318,33 +429,67 @@ module pkd_ctrl_regs #(
       ADDR_TAP_INDEX:      read_value = {26'd0, tap_index_reg};
       ADDR_TAP_DATA:       read_value = tap_rdata;
       ADDR_TAP_CTRL:       read_value = 32'd0;
-      ADDR_IRQ_ENABLE:     read_value = {24'd0, irq_enable_reg};
-      ADDR_IRQ_STATUS:     read_value = {24'd0, irq_status_reg};
+      ADDR_IRQ_ENABLE:     read_value = {21'd0, irq_enable_reg};
+      ADDR_IRQ_STATUS:     read_value = {21'd0, irq_status_reg};
       ADDR_LOF_COUNT: begin
         read_only  = 1'b1;
-        read_value = lof_count_reg;
+        read_value = read_counts[COUNT_LOF*COUNT_W+:COUNT_W];
       end
       ADDR_DISCARD_COUNT: begin
         read_only  = 1'b1;
-        read_value = discard_count_reg;
+        read_value = read_counts[COUNT_DISCARD*COUNT_W+:COUNT_W];
       end
       ADDR_ACCEPT_COUNT: begin
         read_only  = 1'b1;
-        read_value = accept_count_reg;
+        read_value = read_counts[COUNT_ACCEPT*COUNT_W+:COUNT_W];
       end
       ADDR_REFUSE_COUNT: begin
         read_only  = 1'b1;
-        read_value = refuse_count_reg;
-      end
-      ADDR_LOSS_COUNT: begin
-        read_only  = 1'b1;
-        read_value = loss_count_reg;
+        read_value = read_counts[COUNT_REFUSE*COUNT_W+:COUNT_W];
       end
       ADDR_COUNTER_CLEAR:  read_value = 32'd0;
-      default: begin
-        // Sequencer registers are reserved and read as zero
-        mapped = (word >= ADDR_SEQ_FIRST) && (word <= ADDR_SEQ_LAST);
+      ADDR_LOSS_COUNT: begin
+        read_only  = 1'b1;
+        read_value = read_counts[COUNT_LOSS*COUNT_W+:COUNT_W];
       end
+      ADDR_SENT_COUNT: begin
+        read_only  = 1'b1;
+        read_value = read_counts[COUNT_SENT*COUNT_W+:COUNT_W];
+      end
+      ADDR_RESTART_COUNT: begin
+        read_only  = 1'b1;
+        read_value = read_counts[COUNT_RESTART*COUNT_W+:COUNT_W];
+      end
+      ADDR_SING_COUNT: begin
+        read_only  = 1'b1;
+        read_value = read_counts[COUNT_SING*COUNT_W+:COUNT_W];
+      end
+      ADDR_ALIAS_COUNT: begin
+        read_only  = 1'b1;
+        read_value = read_counts[COUNT_ALIAS*COUNT_W+:COUNT_W];
+      end
+      ADDR_SLIP_COUNT: begin
+        read_only  = 1'b1;
+        read_value = read_counts[COUNT_SLIP*COUNT_W+:COUNT_W];
+      end
+      ADDR_SNAPSHOT:       read_value = {31'd0, hold_reg};
+      ADDR_SEQ_CTRL:       read_value = {31'd0, seq_enable_reg};
+      ADDR_SEQ_STATUS: begin
+        read_only = 1'b1;
+        read_value = {
+          seq_timer, 4'd0, seq_alias_fixes, 2'd0, seq_shift_request, seq_freq_done, 1'b0, seq_state
+        };
+      end
+      ADDR_SEQ_SETTLE:     read_value = {16'd0, timeout_settle_reg};
+      ADDR_SEQ_CMA:        read_value = {16'd0, timeout_cma_reg};
+      ADDR_SEQ_RDE:        read_value = {16'd0, timeout_rde_reg};
+      ADDR_SEQ_FINE:       read_value = {16'd0, timeout_fine_reg};
+      ADDR_SEQ_FRAME: begin
+        read_only  = 1'b1;
+        read_value = {22'd0, seq_frame_timeout};
+      end
+      ADDR_SEQ_ALIAS:      read_value = {28'd0, alias_limit_reg};
+      default:             mapped = 1'b0;
     endcase
   end
 
@@ -356,22 +501,7 @@ module pkd_ctrl_regs #(
   // ==========================================================================
   // Counters
   // ==========================================================================
-  function [COUNT_W-1:0] count_step;
-    input [COUNT_W-1:0] count;
-    input clear;
-    input event_in;
-    begin
-      if (clear) begin
-        count_step = event_in ? {{(COUNT_W - 1) {1'b0}}, 1'b1} : {COUNT_W{1'b0}};
-      end else if (event_in && (count != COUNT_MAX)) begin
-        count_step = count + 1'b1;
-      end else begin
-        count_step = count;
-      end
-    end
-  endfunction
-
-  // Store losses can bring two rows in one cycle
+  // Store losses and pilot slips can bring two events in one cycle
   function [COUNT_W-1:0] count_add;
     input [COUNT_W-1:0] count;
     input clear;
@@ -400,11 +530,22 @@ module pkd_ctrl_regs #(
     irq_events[IRQ_EPOCH_FLIP]     = epoch_flip;
     irq_events[IRQ_LOSS_OF_FRAME]  = sync_lof;
     irq_events[IRQ_SF_DISCARD]     = sf_discard;
+    irq_events[IRQ_SINGULARITY]    = sing_restart;
+    irq_events[IRQ_SEQ_LOCKED]     = seq_locked;
+    irq_events[IRQ_SEQ_TIMEOUT]    = seq_timeout;
     irq_events[IRQ_STORE_LOSS]     = (store_loss != {LOSS_W{1'b0}});
+    irq_events[IRQ_LOCK_LOSS]      = seq_lock_loss;
+    irq_events[IRQ_COMMIT_ACCEPT]  = commit_accepted;
+    irq_events[IRQ_ALIAS_FIX]      = seq_alias_fix;
   end
 
+  // Snapshot and pilot slips
+  wire snapshot_take = write && (word == ADDR_SNAPSHOT) && pwdata[0];
+  wire snapshot_clear = write && (word == ADDR_SNAPSHOT) && pwdata[1];
+  wire [LOSS_W-1:0] slip_amount = {1'b0, pilot_slip[0]} + {1'b0, pilot_slip[1]};
+
   wire [CLEAR_W-1:0] clear_bits = (write && (word == ADDR_COUNTER_CLEAR)) ?
-      pwdata[CLEAR_W-1:0] : {CLEAR_W{1'b0}};
+      pwdata[CLEAR_W-1:0] : {CLEAR_W{snapshot_clear}};
   wire [  IRQ_W-1:0] w1c_bits = (write && (word == ADDR_IRQ_STATUS)) ?
       pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
 
@@ -432,6 +573,21 @@ module pkd_ctrl_regs #(
     shift_symbols_next  = shift_symbols_reg;
     tap_busy_next       = (tap_busy_reg == {TAP_BUSY_W{1'b0}}) ? tap_busy_reg : tap_busy_reg - 1'b1;
     irq_enable_next     = irq_enable_reg;
+    hold_next           = hold_reg;
+    seq_enable_next     = seq_enable_reg;
+    restart_write_next  = 1'b0;
+    timeout_settle_next = timeout_settle_reg;
+    timeout_cma_next    = timeout_cma_reg;
+    timeout_rde_next    = timeout_rde_reg;
+    timeout_fine_next   = timeout_fine_reg;
+    alias_limit_next    = alias_limit_reg;
+
+    // Sequencer row shift
+    if (shift_accept) begin
+      row_shift_next     = 1'b1;
+      shift_symbols_next = seq_shift_symbols;
+      tap_busy_next      = TAP_BUSY_CYCLES;
+    end
 
     // Register writes
     if (write) begin
@@ -465,7 +621,17 @@ module pkd_ctrl_regs #(
             tap_busy_next  = TAP_BUSY_CYCLES;
           end
         end
-        ADDR_IRQ_ENABLE:     irq_enable_next = pwdata[IRQ_W-1:0] & IRQ_MASK;
+        ADDR_IRQ_ENABLE:     irq_enable_next = pwdata[IRQ_W-1:0];
+        ADDR_SNAPSHOT:       hold_next = pwdata[0];
+        ADDR_SEQ_CTRL: begin
+          seq_enable_next    = pwdata[0];
+          restart_write_next = pwdata[0] && pwdata[1];
+        end
+        ADDR_SEQ_SETTLE:     timeout_settle_next = pwdata[TIMEOUT_W-1:0];
+        ADDR_SEQ_CMA:        timeout_cma_next = pwdata[TIMEOUT_W-1:0];
+        ADDR_SEQ_RDE:        timeout_rde_next = pwdata[TIMEOUT_W-1:0];
+        ADDR_SEQ_FINE:       timeout_fine_next = pwdata[TIMEOUT_W-1:0];
+        ADDR_SEQ_ALIAS:      alias_limit_next = pwdata[3:0];
         default:             ;
       endcase
     end
@@ -474,11 +640,17 @@ module pkd_ctrl_regs #(
     irq_status_next    = (irq_status_reg & ~w1c_bits) | irq_events;
     irq_next           = |(irq_status_reg & irq_enable_reg);
 
-    lof_count_next     = count_step(lof_count_reg, clear_bits[0], sync_lof);
-    discard_count_next = count_step(discard_count_reg, clear_bits[1], sf_discard);
-    accept_count_next  = count_step(accept_count_reg, clear_bits[2], commit_accepted);
-    refuse_count_next  = count_step(refuse_count_reg, clear_bits[3], commit_refused);
+    lof_count_next     = count_add(lof_count_reg, clear_bits[0], {1'b0, sync_lof});
+    discard_count_next = count_add(discard_count_reg, clear_bits[1], {1'b0, sf_discard});
+    accept_count_next  = count_add(accept_count_reg, clear_bits[2], {1'b0, commit_accepted});
+    refuse_count_next  = count_add(refuse_count_reg, clear_bits[3], {1'b0, commit_refused});
     loss_count_next    = count_add(loss_count_reg, clear_bits[4], store_loss);
+    sent_count_next    = count_add(sent_count_reg, clear_bits[5], {1'b0, sf_sent});
+    restart_count_next = count_add(restart_count_reg, clear_bits[6], {1'b0, seq_restart});
+    sing_count_next    = count_add(sing_count_reg, clear_bits[7], {1'b0, sing_restart});
+    alias_count_next   = count_add(alias_count_reg, clear_bits[8], {1'b0, seq_alias_fix});
+    slip_count_next    = count_add(slip_count_reg, clear_bits[9], slip_amount);
+    snapshot_next      = snapshot_take ? live_counts : snapshot_reg;
   end
 
   // ==========================================================================
@@ -515,6 +687,20 @@ module pkd_ctrl_regs #(
       accept_count_reg   <= {COUNT_W{1'b0}};
       refuse_count_reg   <= {COUNT_W{1'b0}};
       loss_count_reg     <= {COUNT_W{1'b0}};
+      sent_count_reg     <= {COUNT_W{1'b0}};
+      restart_count_reg  <= {COUNT_W{1'b0}};
+      sing_count_reg     <= {COUNT_W{1'b0}};
+      alias_count_reg    <= {COUNT_W{1'b0}};
+      slip_count_reg     <= {COUNT_W{1'b0}};
+      snapshot_reg       <= {SNAPSHOT_W{1'b0}};
+      hold_reg           <= 1'b0;
+      seq_enable_reg     <= 1'b0;
+      restart_write_reg  <= 1'b0;
+      timeout_settle_reg <= RESET_TIMEOUT_SETTLE;
+      timeout_cma_reg    <= RESET_TIMEOUT_CMA;
+      timeout_rde_reg    <= RESET_TIMEOUT_RDE;
+      timeout_fine_reg   <= RESET_TIMEOUT_FINE;
+      alias_limit_reg    <= RESET_ALIAS_LIMIT;
     end else begin
       pready_reg         <= pready_next;
       prdata_reg         <= prdata_next;
@@ -545,6 +731,20 @@ module pkd_ctrl_regs #(
       accept_count_reg   <= accept_count_next;
       refuse_count_reg   <= refuse_count_next;
       loss_count_reg     <= loss_count_next;
+      sent_count_reg     <= sent_count_next;
+      restart_count_reg  <= restart_count_next;
+      sing_count_reg     <= sing_count_next;
+      alias_count_reg    <= alias_count_next;
+      slip_count_reg     <= slip_count_next;
+      snapshot_reg       <= snapshot_next;
+      hold_reg           <= hold_next;
+      seq_enable_reg     <= seq_enable_next;
+      restart_write_reg  <= restart_write_next;
+      timeout_settle_reg <= timeout_settle_next;
+      timeout_cma_reg    <= timeout_cma_next;
+      timeout_rde_reg    <= timeout_rde_next;
+      timeout_fine_reg   <= timeout_fine_next;
+      alias_limit_reg    <= alias_limit_next;
     end
   end
 
@@ -588,5 +788,14 @@ module pkd_ctrl_regs #(
   assign row_reload        = row_reload_reg;
   assign row_shift         = row_shift_reg;
   assign row_shift_symbols = shift_symbols_reg;
+
+  assign seq_enable        = seq_enable_reg;
+  assign seq_restart_write = restart_write_reg;
+  assign timeout_settle    = timeout_settle_reg;
+  assign timeout_cma       = timeout_cma_reg;
+  assign timeout_rde       = timeout_rde_reg;
+  assign timeout_fine      = timeout_fine_reg;
+  assign seq_alias_limit   = alias_limit_reg;
+  assign seq_shift_accept  = shift_accept;
 
 endmodule

@@ -4,6 +4,7 @@ pkd_cordic.v
 pkd_ctrl.v
 pkd_ctrl_commit.v
 pkd_ctrl_regs.v
+pkd_ctrl_seq.v
 pkd_demap.v
 pkd_demap_llr.v
 pkd_em.v

@@ -106,6 +106,27 @@ module pkd_rx #(
   wire                   sf_discard;
   wire [1:0]             store_loss;
 
+  wire                   eq_valid;
+  wire [`PKD_MAX_LANES-1:0] eq_lane_valid;
+  wire                   seq_out_enable;
+
+  // The sequencer's broadcast and requests reach units that are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0]             seq_state;
+  wire                   seq_restart;
+  wire                   alias_step;
+  wire                   alias_step_down;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Unit events, each tied low until its unit drives it
+  wire                   tim_lock = 1'b0;       // timing recovery drives it once built
+  wire                   sing_restart = 1'b0;   // equalizer adaptation drives it once built
+  wire                   freq_acq_done = 1'b0;  // frequency recovery drives it once built
+  wire                   alias_valid = 1'b0;    // the alias check drives it once built
+  wire                   alias_false = 1'b0;    // the alias check drives it once built
+  wire                   sf_sent = 1'b0;        // the demapper drives it once built
+  wire [1:0]             pilot_slip = 2'b00;    // the demapper drives it once built
+
   wire [`PKD_CFG_W-1:0]  cfg_active = active_epoch ? cfg_bank1 : cfg_bank0;
 
   pkd_ctrl #(
@@ -160,7 +181,21 @@ module pkd_rx #(
       .sync_lof         (sync_lof),
       .lock_gen         (lock_gen),
       .sf_discard       (sf_discard),
-      .store_loss       (store_loss)
+      .store_loss       (store_loss),
+      .eq_valid         (eq_valid),
+      .eq_lane_valid    (eq_lane_valid),
+      .tim_lock         (tim_lock),
+      .sing_restart     (sing_restart),
+      .freq_acq_done    (freq_acq_done),
+      .alias_valid      (alias_valid),
+      .alias_false      (alias_false),
+      .sf_sent          (sf_sent),
+      .pilot_slip       (pilot_slip),
+      .seq_state        (seq_state),
+      .seq_restart      (seq_restart),
+      .seq_out_enable   (seq_out_enable),
+      .alias_step       (alias_step),
+      .alias_step_down  (alias_step_down)
   );
 
   // ==========================================================================
@@ -212,8 +247,6 @@ module pkd_rx #(
   // ==========================================================================
   wire [TAPS_W-1:0]           taps;
   wire                        taps_load;
-  wire                        eq_valid;
-  wire [`PKD_MAX_LANES-1:0]   eq_lane_valid;
   wire [`PKD_LANE_W-1:0]      eq_head_lane;
   wire [SYM_BEAT_W-1:0]       eq_data;
 
@@ -443,8 +476,8 @@ module pkd_rx #(
   // ==========================================================================
   // Demapper and output stage
   // ==========================================================================
-  // Until the acquisition sequencer exists, output is enabled by frame lock.
-  wire out_enable = (sync_state == 2'd2);
+  // In MANUAL the sequencer passes frame lock through
+  wire out_enable = seq_out_enable;
   wire demap_tvalid;
 
   // The output stage resets at the next edge, so its valid is masked in the

@@ -1,14 +1,15 @@
 Control
 -------
 
-pkd_ctrl holds the register file of the block, the two settings banks and the
-commit that fills them. It is built from two modules. pkd_ctrl_regs is the
-APB4 slave with every register of the map, the live controls, the tap window,
-the interrupt and the counters. pkd_ctrl_commit holds a requested set, checks
-it, computes its reciprocal of P, writes it into the free bank and tracks the
-settings epoch. The register map and the outcome of every collision are given
-in the pkd_rx Interface Datasheet, sections Registers and Ordering and
-collisions, and are not repeated here.
+pkd_ctrl holds the register file of the block, the two settings banks, the
+commit that fills them and the acquisition sequencer. It is built from three
+modules. pkd_ctrl_regs is the APB4 slave with every register of the map, the
+live controls, the tap window, the interrupt and the counters.
+pkd_ctrl_commit holds a requested set, checks it, computes its reciprocal of
+P, writes it into the free bank and tracks the settings epoch. pkd_ctrl_seq
+is the sequencer of chapter Acquisition sequencer. The register map and the
+outcome of every collision are given in the pkd_rx Interface Datasheet,
+sections Registers and Ordering and collisions, and are not repeated here.
 
 Register file
 ~~~~~~~~~~~~~
@@ -49,10 +50,50 @@ that the tap bank needs for a row reload.
 
 IRQ_STATUS takes its events in the cycle they arrive, and a W1C write cannot
 clear an event of the same cycle. irq is registered from the status and enable
-registers. Each counter adds one per event cycle, saturates at 2^32 − 1, and
-is loaded with the event bit when it is cleared. STORE_LOSS_COUNT adds the
-value of store_loss, 0 to 2, instead, saturates the same way, and is loaded
-with that value when it is cleared.
+registers. Each counter adds the count of its event in the cycle, 0 or 1, or
+0 to 2 for STORE_LOSS_COUNT and PILOT_SLIP_COUNT, saturates at 2^32 − 1, and
+is loaded with that count when it is cleared. A write to COUNTER_SNAPSHOT with
+HOLD set copies the ten counter registers into a snapshot register at the
+same edge as the counters take the events of that cycle, so the snapshot
+holds the values before them. The counter reads select the snapshot while
+HOLD is set. CLEAR of COUNTER_SNAPSHOT drives all ten clear bits.
+
+The sequencer's events reach pkd_ctrl_regs as registered one-cycle pulses
+(seq_restart, and the SEQ_LOCKED, SEQ_TIMEOUT, LOCK_LOSS and ALIAS_FIX events)
+and are counted and recorded like the other events. SEQ_CTRL.ENABLE is a
+register of pkd_ctrl_regs, and a write of RESTART with ENABLE is registered as
+a one-cycle restart request, so both reach the sequencer in the cycle after
+the write.
+
+The sequencer's row shift request is passed to the tap bank in a cycle in
+which the busy counter is zero and no access to TAP_DATA or TAP_CTRL is
+performed. It then pulses row_shift with its own shift, loads the busy
+counter with 12 and is acknowledged to the sequencer in the same cycle.
+
+Sequencer
+~~~~~~~~~
+
+pkd_ctrl_seq holds the state register, the symbol timer, the FRAME timeout,
+FREQ_DONE, the row shift request and the alias fixes, each with a _next value
+formed in one combinational block and registered at every edge.
+
+The timer is three registers. The first holds the lane count of the beat at
+the equalizer output in the previous cycle, formed by a tree of additions. The
+second is an 8-bit prescaler of symbols, and the third counts its carries,
+saturating at 65,535. All three are cleared at the edge at which the state
+changes or an alias fix repeats FINE, which drops the lane count of the beat
+of that cycle. The beats counted are therefore those from the first cycle of
+the new state. The timeout compare of the current state's limit against the
+unit count feeds the next-state logic directly.
+
+The FRAME timeout is computed in two stages from the active bank, L = M·P
+in the first and ceil(L / 128) in the second. These two registers follow the
+bank without a reset of their own, because the banks are driven while aresetn
+is low.
+
+An alias fix loads the number of pulses still to be sent and sends its first
+pulse in the next cycle. alias_step is a register, set in every other cycle
+while pulses remain.
 
 Commit check
 ~~~~~~~~~~~~
@@ -131,6 +172,7 @@ register file, request copy and flag    presetn
 last accepted set                       presetn, to the programmed reset values
 commit sequence, commit_pending         presetn or aresetn
 banks, active_epoch, commit_start       aresetn
+sequencer state, timer and requests     presetn or aresetn
 ======================================  ==========================================
 
 While aresetn is low both banks load the last accepted set, or the reset
