@@ -1,5 +1,5 @@
 // ============================================================================
-// pkd_ctrl_chk.sv : APB, commit and bank assertions for pkd_ctrl
+// pkd_ctrl_chk.sv : APB, commit, counter and sequencer assertions
 // ============================================================================
 `include "pkd_defines.vh"
 
@@ -21,11 +21,47 @@ module pkd_ctrl_chk (
     input wire                       commit_pending,
     input wire                       commit_start,
     input wire                       commit_bank,
-    input wire                       epoch_flip
+    input wire                       epoch_flip,
+
+    // Interrupts and counters
+    input wire [ 10:0] irq_events,
+    input wire [ 10:0] irq_status,
+    input wire [319:0] counts,
+    input wire [ 19:0] amounts,
+    input wire [  9:0] clears,
+    input wire [319:0] snapshot,
+    input wire         snapshot_take,
+
+    // Sequencer
+    input wire       seq_enable,
+    input wire       seq_restart_write,
+    input wire [1:0] sync_state,
+    input wire [2:0] seq_state,
+    input wire       seq_restart,
+    input wire       seq_out_enable,
+    input wire       alias_step,
+    input wire       seq_locked,
+    input wire       seq_timeout,
+    input wire       seq_lock_loss,
+    input wire       seq_alias_fix,
+    input wire       seq_expired,
+    input wire       seq_fixes_spent,
+    input wire       seq_false_verdict
 );
 
   // Longest wait, the tap window busy time and the normal wait state
   localparam MAX_WAIT = 14;
+
+  localparam COUNT_W = 32;
+  localparam COUNTERS = 10;
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+
+  localparam [2:0] SETTLE = 3'd0;
+  localparam [2:0] RDE = 3'd2;
+  localparam [2:0] FRAME = 3'd3;
+  localparam [2:0] FINE = 3'd4;
+  localparam [2:0] LOCKED = 3'd5;
+  localparam [2:0] MANUAL = 3'd7;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -115,25 +151,187 @@ module pkd_ctrl_chk (
   assert property (disable iff (!aresetn)
       commit_start |-> commit_pending && (commit_bank != active_epoch));
 
+  // ==========================================================================
+  // Interrupts and counters
+  // ==========================================================================
+  // Expected values are registered from the inputs of each cycle, so that
+  // every check compares two values of the same edge.
+  reg                            checked;
+  reg     [                10:0] expected_irq;
+  reg     [COUNTERS*COUNT_W-1:0] expected_counts;
+  reg     [COUNTERS*COUNT_W-1:0] expected_snapshot;
+  reg     [           COUNT_W:0] sum;
+  integer                        counter;
+
+  always @(posedge clk) begin
+    checked      <= presetn && aresetn;
+    expected_irq <= irq_events;
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
+      sum = {1'b0, counts[counter*COUNT_W+:COUNT_W]} + {{(COUNT_W - 1) {1'b0}}, amounts[counter*2+:2]};
+      if (clears[counter]) begin
+        expected_counts[counter*COUNT_W+:COUNT_W] <= {
+          {(COUNT_W - 2) {1'b0}}, amounts[counter*2+:2]
+        };
+      end else if (sum[COUNT_W]) begin
+        expected_counts[counter*COUNT_W+:COUNT_W] <= COUNT_MAX;
+      end else begin
+        expected_counts[counter*COUNT_W+:COUNT_W] <= sum[COUNT_W-1:0];
+      end
+    end
+    expected_snapshot <= snapshot_take ? counts : snapshot;
+  end
+
+  // An event sets its bit whatever the clear of the same cycle
+  irq_event_never_lost :
+  assert property (disable iff (!presetn) checked |-> ((irq_status & expected_irq) == expected_irq));
+
+  // Each counter adds its events, saturates, and a clear keeps the event of its
+  // cycle. Benches that load a counter from the testbench leave this out.
+`ifdef PKD_STORE_LOSS_INJECT
+`define PKD_COUNTER_LOAD
+`endif
+`ifndef PKD_COUNTER_LOAD
+  counters_follow_events :
+  assert property (disable iff (!presetn) checked |-> (counts == expected_counts));
+`endif
+
+  snapshot_takes_counts :
+  assert property (disable iff (!presetn) checked |-> (snapshot == expected_snapshot));
+
+  // ==========================================================================
+  // Acquisition sequencer
+  // ==========================================================================
+  reg       previous_enable;
+  reg [2:0] previous_state;
+  reg       restart_cause;
+
+  always @(posedge clk) begin
+    previous_enable <= seq_enable;
+    previous_state  <= seq_state;
+    restart_cause   <= seq_restart_write || seq_expired || (seq_false_verdict && seq_fixes_spent);
+  end
+
+  state_is_legal :
+  assert property (disable iff (!presetn) (seq_state <= LOCKED) || (seq_state == MANUAL));
+
+  manual_follows_enable :
+  assert property (disable iff (!presetn || !aresetn)
+      checked |-> ((seq_state == MANUAL) == !previous_enable));
+
+  output_only_in_locked :
+  assert property (disable iff (!presetn)
+      (seq_state != MANUAL) && seq_out_enable |-> (seq_state == LOCKED));
+
+  manual_passes_frame_lock :
+  assert property (disable iff (!presetn)
+      (seq_state == MANUAL) |-> (seq_out_enable == (sync_state == 2'd2)));
+
+  // Pulses
+  restart_is_one_cycle :
+  assert property (disable iff (!presetn || !aresetn) seq_restart |=> !seq_restart);
+
+  locked_is_one_cycle :
+  assert property (disable iff (!presetn || !aresetn) seq_locked |=> !seq_locked);
+
+  lock_loss_is_one_cycle :
+  assert property (disable iff (!presetn || !aresetn) seq_lock_loss |=> !seq_lock_loss);
+
+  alias_steps_are_apart :
+  assert property (disable iff (!presetn || !aresetn) alias_step |=> !alias_step);
+
+  locked_and_loss_exclusive :
+  assert property (disable iff (!presetn || !aresetn) !(seq_locked && seq_lock_loss));
+
+  fix_and_restart_exclusive :
+  assert property (disable iff (!presetn || !aresetn) !(seq_alias_fix && seq_restart));
+
+  // Causes
+  restart_has_cause :
+  assert property (disable iff (!presetn || !aresetn) checked && seq_restart |-> restart_cause);
+
+  timeout_restarts :
+  assert property (disable iff (!presetn || !aresetn)
+      seq_timeout |-> seq_restart && (seq_state == SETTLE));
+
+  restart_goes_to_settle :
+  assert property (disable iff (!presetn || !aresetn) seq_restart |-> (seq_state == SETTLE));
+
+  locked_entered_from_fine :
+  assert property (disable iff (!presetn || !aresetn)
+      checked && (seq_state == LOCKED) && (previous_state != LOCKED) |->
+      (previous_state == FINE) && seq_locked);
+
+  lock_loss_leaves_locked :
+  assert property (disable iff (!presetn || !aresetn)
+      checked && seq_lock_loss |-> (previous_state == LOCKED) && (seq_state != LOCKED));
+
+  frame_loss_keeps_taps :
+  assert property (disable iff (!presetn || !aresetn)
+      checked && (seq_state == RDE) && (previous_state >= FRAME) && (previous_state <= LOCKED)
+      |-> !seq_restart);
+
+  alias_step_only_in_fine :
+  assert property (disable iff (!presetn || !aresetn) alias_step |-> (seq_state == FINE));
+
 endmodule
 
 bind pkd_ctrl pkd_ctrl_chk u_pkd_ctrl_chk (
-    .clk           (clk),
-    .aresetn       (aresetn),
-    .presetn       (presetn),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .paddr         (paddr),
-    .pwdata        (pwdata),
-    .prdata        (prdata),
-    .pready        (pready),
-    .pslverr       (pslverr),
-    .cfg_bank0     (cfg_bank0),
-    .cfg_bank1     (cfg_bank1),
-    .active_epoch  (active_epoch),
+    .clk(clk),
+    .aresetn(aresetn),
+    .presetn(presetn),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .cfg_bank0(cfg_bank0),
+    .cfg_bank1(cfg_bank1),
+    .active_epoch(active_epoch),
     .commit_pending(commit_pending),
-    .commit_start  (commit_start),
-    .commit_bank   (commit_bank),
-    .epoch_flip    (epoch_flip)
+    .commit_start(commit_start),
+    .commit_bank(commit_bank),
+    .epoch_flip(epoch_flip),
+    .irq_events(u_regs.irq_events),
+    .irq_status(u_regs.irq_status_reg),
+    .counts(u_regs.live_counts),
+    .amounts({
+      u_regs.slip_amount,
+      1'b0,
+      u_regs.seq_alias_fix,
+      1'b0,
+      u_regs.sing_restart,
+      1'b0,
+      u_regs.seq_restart,
+      1'b0,
+      u_regs.sf_sent,
+      u_regs.store_loss,
+      1'b0,
+      u_regs.commit_refused,
+      1'b0,
+      u_regs.commit_accepted,
+      1'b0,
+      u_regs.sf_discard,
+      1'b0,
+      u_regs.sync_lof
+    }),
+    .clears(u_regs.clear_bits),
+    .snapshot(u_regs.snapshot_reg),
+    .snapshot_take(u_regs.snapshot_take),
+    .seq_enable(seq_enable),
+    .seq_restart_write(seq_restart_write),
+    .sync_state(sync_state),
+    .seq_state(seq_state),
+    .seq_restart(seq_restart),
+    .seq_out_enable(seq_out_enable),
+    .alias_step(alias_step),
+    .seq_locked(seq_locked),
+    .seq_timeout(seq_timeout),
+    .seq_lock_loss(seq_lock_loss),
+    .seq_alias_fix(seq_alias_fix),
+    .seq_expired(u_seq.expired),
+    .seq_fixes_spent(u_seq.fixes_spent),
+    .seq_false_verdict(u_seq.verdict && alias_false)
 );
