@@ -9,8 +9,8 @@ from top.rx_env import RxBaseTest
 from pkdmodel import beat, regs
 
 ENGINE_CYCLES = 300
-UNMAPPED = (0x004, 0x008, 0x00C, 0x028, 0x02C, 0x058, 0x05C, 0x064, 0x07C, 0x088, 0x0A8, 0x0BC,
-            0x0D8, 0x0FC, 0x100, 0x400, 0xFFC)
+UNMAPPED = (0x004, 0x008, 0x00C, 0x028, 0x02C, 0x058, 0x05C, 0x064, 0x07C, 0x088, 0x08C, 0x140,
+            0x200, 0x400, 0xFFC)
 
 
 def tap_index(number):
@@ -146,19 +146,19 @@ class RegisterErrors(RegisterTest):
             await self.write("TAP_INDEX", index, error=True)
             await self.expect("TAP_INDEX", 21)
 
-        # write-only registers read as zero, reserved ones ignore writes without an error
+        # write-only registers and write-only fields read as zero
         for name in ("COMMIT", "TAP_CTRL", "COUNTER_CLEAR"):
             await self.expect(name, 0)
-        for register in table.values():
-            if register.access == regs.RSV:
-                await self.write(register.name, 0xFFFFFFFF)
-                await self.expect(register.name, 0)
+        await self.write("COUNTER_SNAPSHOT", regs.SNAPSHOT_CLEAR)
+        await self.expect("COUNTER_SNAPSHOT", 0)
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_RESTART)
+        await self.expect("SEQ_CTRL", 0)
 
-        # IRQ bits 4 to 6 are reserved in both registers
-        await self.write("IRQ_ENABLE", 0xFF)
+        # IRQ bits 31:11 do not exist in either register
+        await self.write("IRQ_ENABLE", 0xFFFFFFFF)
         await self.expect("IRQ_ENABLE", regs.IRQ_DEFINED)
         await self.write("IRQ_ENABLE", 0)
-        await self.write("IRQ_STATUS", 0xFF)
+        await self.write("IRQ_STATUS", 0xFFFFFFFF)
         await self.expect("IRQ_STATUS", 0)
         self.drop_objection()
 
@@ -440,7 +440,7 @@ class CommitFlipBeforeLock(RegisterTest):
         status = await self.read("COMMIT_STATUS")
         assert status & 0x7 == 0, f"COMMIT_STATUS {status:#x} still pending after the flip"
         assert (status >> 4) & 1 == 1
-        await self.expect("IRQ_STATUS", regs.IRQ_EPOCH_FLIP, regs.IRQ_DEFINED)
+        await self.expect("IRQ_STATUS", regs.IRQ_EPOCH_FLIP | regs.IRQ_COMMIT_ACCEPTED, regs.IRQ_DEFINED)
         for name, value in self.active_words(settings).items():
             await self.expect(name, value)
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
@@ -527,4 +527,141 @@ class AcceptedSetAfterDatapathReset(RegisterTest):
         await self.cycles(ENGINE_CYCLES)
         for name, value in self.active_words(accepted).items():
             await self.expect(name, value)
+        self.drop_objection()
+
+
+# =============================================================================
+# Commit accepted, sequencer registers and the counter snapshot
+# =============================================================================
+# an accepted set: COMMIT_ACCEPT_COUNT and IRQ_STATUS in a + 30, irq in a + 31
+ACCEPT_IRQ_DELAY = 31
+
+
+@pyuvm.test()
+class CommitAcceptedIrq(RegisterTest):
+    """COMMIT_ACCEPTED on irq at its fixed delay, masked, cleared and counted."""
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        watch = PinWatch(self, self.env.registers.offset("COMMIT"))
+        cocotb.start_soon(watch.run())
+        await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_ACCEPTED)
+        assert await self.irq_level() == 0
+        await self.program(beat.Settings(p=32, m=48, k=2).with_recip())
+        await self.write("COMMIT", 1)
+        await self.cycles(80)
+        assert len(watch.writes) == 1 and len(watch.irq_rises) == 1, (watch.writes, watch.irq_rises)
+        delay = watch.irq_rises[0] - watch.writes[0]
+        assert delay == ACCEPT_IRQ_DELAY, f"irq {delay} cycles after the commit write, expected {ACCEPT_IRQ_DELAY}"
+        await self.expect("COMMIT_ACCEPT_COUNT", 1)
+        await self.expect("IRQ_STATUS", regs.IRQ_COMMIT_ACCEPTED | regs.IRQ_EPOCH_FLIP, regs.IRQ_DEFINED)
+
+        await self.write("IRQ_ENABLE", regs.IRQ_DEFINED & ~regs.IRQ_COMMIT_ACCEPTED & ~regs.IRQ_EPOCH_FLIP)
+        assert await self.irq_level() == 0, "irq high with COMMIT_ACCEPTED masked"
+        await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_ACCEPTED)
+        await self.write("IRQ_STATUS", regs.IRQ_EPOCH_FLIP)
+        await self.expect("IRQ_STATUS", regs.IRQ_COMMIT_ACCEPTED, regs.IRQ_DEFINED)
+        assert await self.irq_level() == 1
+        await self.write("IRQ_STATUS", regs.IRQ_COMMIT_ACCEPTED)
+        await self.expect("IRQ_STATUS", 0, regs.IRQ_DEFINED)
+        assert await self.irq_level() == 0
+        self.drop_objection()
+
+
+@pyuvm.test()
+class SequencerRegisters(RegisterTest):
+    """ENABLE, RESTART and the state, and the FRAME timeout following the active L."""
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        await self.expect("SEQ_STATUS", regs.SEQ_STATE_MANUAL)
+
+        # with no input the sequencer waits in SETTLE and its timer stays at zero
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE)
+        await self.expect("SEQ_CTRL", regs.SEQ_CTRL_ENABLE)
+        await self.cycles(200)
+        await self.expect("SEQ_STATUS", regs.SEQ_SETTLE)
+        for count in (1, 2):
+            await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
+            await self.expect("ACQ_RESTART_COUNT", count)
+            await self.expect("SEQ_STATUS", regs.SEQ_SETTLE)
+        await self.expect("IRQ_STATUS", 0, regs.IRQ_SEQ_TIMEOUT | regs.IRQ_LOCK_LOSS)
+
+        # RESTART without ENABLE clears ENABLE and does not restart
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_RESTART)
+        await self.expect("SEQ_CTRL", 0)
+        await self.expect("SEQ_STATUS", regs.SEQ_STATE_MANUAL)
+        await self.expect("ACQ_RESTART_COUNT", 2)
+        await self.write("COUNTER_CLEAR", regs.COUNTER_CLEAR_BITS["ACQ_RESTART_COUNT"])
+        await self.expect("ACQ_RESTART_COUNT", 0)
+
+        # SEQ_TIMEOUT_FRAME is ceil(L / 128) of the active bank
+        for p, m in ((48, 50), (128, 256), (16, 64)):
+            settings = beat.Settings(p=p, m=m, k=1).with_recip()
+            await self.program(settings)
+            await self.write("COMMIT", 1)
+            await self.wait_commit_done()
+            await self.expect("ACTIVE_FRAME", regs.frame_word(settings))
+            await self.expect("SEQ_TIMEOUT_FRAME", regs.frame_timeout(p * m))
+            await self.cycles(ENGINE_CYCLES)
+        self.drop_objection()
+
+
+@pyuvm.test()
+class CounterSnapshotRegisters(RegisterTest):
+    """HOLD freezes every counter read, CLEAR clears with the capture."""
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        active = beat.Settings().with_recip()
+
+        async def refuse():
+            await self.program(active.replace(p=8))
+            await self.write("COMMIT", 1)
+            await self.wait_commit_done()
+
+        async def restart():
+            await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
+
+        await refuse()
+        await restart()
+        await restart()
+        live = {name: 0 for name in regs.COUNTER_CLEAR_BITS}
+        live.update({"COMMIT_REFUSE_COUNT": 1, "ACQ_RESTART_COUNT": 2})
+
+        # held reads stay while the counters move on
+        await self.write("COUNTER_SNAPSHOT", regs.SNAPSHOT_HOLD)
+        await self.expect("COUNTER_SNAPSHOT", regs.SNAPSHOT_HOLD)
+        held = dict(live)
+        await refuse()
+        await restart()
+        live["COMMIT_REFUSE_COUNT"] += 1
+        live["ACQ_RESTART_COUNT"] += 1
+        for name, value in held.items():
+            await self.expect(name, value)
+        await self.write("COUNTER_SNAPSHOT", 0)
+        for name, value in live.items():
+            await self.expect(name, value)
+
+        # a second HOLD write takes a new snapshot
+        await self.write("COUNTER_SNAPSHOT", regs.SNAPSHOT_HOLD)
+        await restart()
+        await self.write("COUNTER_SNAPSHOT", regs.SNAPSHOT_HOLD)
+        live["ACQ_RESTART_COUNT"] += 1
+        await self.expect("ACQ_RESTART_COUNT", live["ACQ_RESTART_COUNT"])
+
+        # capture and clear in one write
+        await self.write("COUNTER_SNAPSHOT", regs.SNAPSHOT_HOLD | regs.SNAPSHOT_CLEAR)
+        for name, value in live.items():
+            await self.expect(name, value)
+        await self.write("COUNTER_SNAPSHOT", 0)
+        for name in live:
+            await self.expect(name, 0)
+        await self.write("SEQ_CTRL", 0)
         self.drop_objection()
