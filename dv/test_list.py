@@ -76,6 +76,16 @@ BENCHES = [
         "params": {"LANES": 4},
         "defines": ["PKD_STORE_LOSS_INJECT"],
     },
+    {
+        # inputs of pkd_ctrl from units not built yet forced from the bench,
+        # with the counter check left out for the counters it loads
+        "name": "ctl_lanes4",
+        "top": "pkd_rx",
+        "filelists": ["dv/top/ctl_force.f"],
+        "module": "test_irq,test_sequencer",
+        "params": {"LANES": 4},
+        "defines": ["PKD_COUNTER_LOAD"],
+    },
     # The product build, without coverage counters to keep the longest build
     # of the list short
     {
@@ -127,6 +137,9 @@ FULL_BENCHES = [
             "CommitFlipBeforeLock",
             "TapWindowAccess",
             "AcceptedSetAfterDatapathReset",
+            "CommitAcceptedIrq",
+            "SequencerRegisters",
+            "CounterSnapshotRegisters",
             "RegisterResetMidTraffic",
             "LaneRuleMinus100ppm",
             "LaneRuleNominal",

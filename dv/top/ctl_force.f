@@ -1,0 +1,2 @@
+-f ../sim_rx.f
+ctl_force.vlt

@@ -1,0 +1,482 @@
+# =============================================================================
+# test_sequencer.py : acquisition sequencer transitions, timers and output
+# =============================================================================
+#
+# Forced at the input ports of pkd_ctrl: tim_lock, freq_acq_done, alias_valid and
+# alias_false, whose units are not built yet, and sync_state and
+# sync_xy_offset, which walk the sequencer through frame events that the
+# channel would take superframes to produce. SequencerOutputStart keeps the
+# real frame sync and forces only the unbuilt units' nets.
+import cocotb
+import pyuvm
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from top.ctrl_forces import ForcedControlTest, STATE_NAMES, SYNC_CONFIRM, SYNC_HUNT, SYNC_LOCK
+from pkdmodel import channel, regs
+
+SETTLE, CMA, RDE, FRAME, FINE, LOCKED, MANUAL = 0, 1, 2, 3, 4, 5, 7
+UNIT = regs.SEQ_TIMEOUT_UNIT
+TIMEOUT_LIMIT = 4000
+
+
+class Recorder:
+    """Stamps state changes, pulses and equalizer beats with their cycle."""
+
+    def __init__(self, test):
+        self.test = test
+        self.states = []
+        self.restarts = []
+        self.steps = []
+        self.shifts = []
+        self.beats = []
+        self.seq_writes = []
+
+    async def run(self):
+        dut = self.test.dut
+        offset = self.test.env.registers.offset("SEQ_CTRL")
+        previous = None
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = self.test.env.counter.count
+            state = int(dut.seq_state.value)
+            if state != previous:
+                self.states.append((cycle, state))
+                previous = state
+            if int(dut.seq_restart.value):
+                self.restarts.append(cycle)
+            if int(dut.alias_step.value):
+                self.steps.append((cycle, int(dut.alias_step_down.value)))
+            if int(dut.row_shift.value):
+                self.shifts.append((cycle, int(dut.row_shift_symbols.value)))
+            if int(dut.eq_valid.value):
+                self.beats.append((cycle, bin(int(dut.eq_lane_valid.value)).count("1")))
+            if (int(dut.psel.value) and int(dut.penable.value) and not int(dut.pready.value)
+                    and int(dut.pwrite.value) and int(dut.paddr.value) == offset):
+                if not self.seq_writes or self.seq_writes[-1] != cycle - 1:
+                    self.seq_writes.append(cycle)
+
+    def entered(self, state, after=0):
+        for cycle, seen in self.states:
+            if seen == state and cycle > after:
+                return cycle
+        return None
+
+    def expiry(self, start, units):
+        """Cycle of the beat that brings the symbols counted from start to units·256."""
+        total = 0
+        for cycle, lanes in self.beats:
+            if cycle < start:
+                continue
+            total += lanes
+            if total >= units * UNIT:
+                return cycle
+        return None
+
+
+class SequencerTest(ForcedControlTest):
+    symbols = 16_000
+
+    async def start_recorder(self):
+        self.recorder = Recorder(self)
+        cocotb.start_soon(self.recorder.run())
+
+    def last_state(self):
+        return self.recorder.states[-1][1]
+
+    async def step_to(self, forces, state, delay=1):
+        """Force a condition in one cycle and check the state delay cycles later."""
+        cycle = await self.pulse(forces) if forces and forces[0][0] in ("freq_acq_done", "alias_valid") \
+            else await self.hold_at(forces)
+        await self.cycles(delay + 2)
+        entered = self.recorder.entered(state, cycle)
+        assert entered == cycle + delay, (
+            f"{STATE_NAMES[state]} entered in cycle {entered}, expected {cycle + delay} "
+            f"after the condition in cycle {cycle}; states {self.recorder.states[-4:]}")
+        return cycle
+
+    async def hold_at(self, forces):
+        cycle = None
+        for name, value in forces:
+            await self.hold(name, value)
+            cycle = self.env.counter.count
+        return cycle
+
+    async def walk_to_fine(self):
+        """SETTLE to FINE on forced inputs, from SETTLE or MANUAL with ENABLE set."""
+        await self.hold("sync_state", SYNC_HUNT)
+        await self.hold("tim_lock", 1)
+        await self.expect_state(CMA)
+        await self.hold("sync_state", SYNC_CONFIRM)
+        await self.expect_state(FRAME)
+        await self.hold("sync_state", SYNC_LOCK)
+        await self.pulse([("freq_acq_done", 1)])
+        await self.expect_state(FINE)
+
+    async def check_steps(self, verdict, count, down):
+        steps = [item for item in self.recorder.steps if item[0] > verdict]
+        expected = [(verdict + 1 + 2 * index, down) for index in range(count)]
+        assert steps == expected, f"alias steps {steps}, expected {expected}"
+
+    async def verdict(self, false_lock):
+        forces = [("alias_valid", 1)] + ([("alias_false", 1)] if false_lock else [])
+        cycle = await self.pulse(forces)
+        await self.cycles(12)
+        return cycle
+
+
+# =============================================================================
+# Transitions
+# =============================================================================
+@pyuvm.test()
+class SequencerTransitions(SequencerTest):
+    """Every transition on forced inputs, with the cycle each state is entered."""
+
+    seed = 501
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.start_recorder()
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+        await self.expect("SEQ_STATUS", MANUAL)
+        await self.hold("sync_state", SYNC_HUNT)
+        await self.hold("sync_xy_offset", 0)
+
+        # ENABLE: SETTLE in the second cycle after the first access cycle
+        await self.enable_sequencer()
+        await self.cycles(4)
+        write = self.recorder.seq_writes[-1]
+        assert self.recorder.entered(SETTLE, write) == write + 2, (self.recorder.seq_writes, self.recorder.states)
+        assert int(self.dut.seq_out_enable.value) == 0
+
+        # SETTLE to CMA on tim_lock, CMA to FRAME on a match
+        await self.step_to([("tim_lock", 1)], CMA)
+        await self.step_to([("sync_state", SYNC_CONFIRM)], FRAME)
+        await self.expect("SEQ_STATUS", FRAME, 0x3F)
+        assert not self.recorder.shifts, f"row shift {self.recorder.shifts} on a match"
+
+        # FRAME waits for FREQ_DONE once in lock
+        await self.hold("sync_state", SYNC_LOCK)
+        await self.cycles(20)
+        await self.expect("SEQ_STATUS", FRAME, 0x3F)
+        await self.step_to([("freq_acq_done", 1)], FINE, delay=2)
+        await self.expect("SEQ_STATUS", FINE | regs.SEQ_STATUS_FREQ_DONE, 0xF3F)
+
+        # two alias fixes, +1 then −1 from the start, FINE repeated
+        verdict = await self.verdict(false_lock=True)
+        await self.check_steps(verdict, 1, 0)
+        await self.expect("SEQ_STATUS", FINE | (1 << 8), 0xF07)
+        verdict = await self.verdict(false_lock=True)
+        await self.check_steps(verdict, 2, 1)
+        await self.expect("SEQ_STATUS", FINE | (2 << 8), 0xF07)
+        await self.expect("ALIAS_FIX_COUNT", 2)
+        await self.expect("IRQ_STATUS", regs.IRQ_ALIAS_FIX, regs.IRQ_DEFINED)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+
+        # a verdict while steps are still to be sent is ignored
+        verdict = await self.pulse([("alias_valid", 1), ("alias_false", 1)])
+        await self.pulse([("alias_valid", 1)])
+        await self.cycles(10)
+        await self.check_steps(verdict, 3, 0)
+        assert self.last_state() == FINE, f"state {STATE_NAMES[self.last_state()]} after an ignored verdict"
+
+        # true lock, the output enable and SEQ_LOCKED
+        await self.step_to([("alias_valid", 1)], LOCKED)
+        assert int(self.dut.seq_out_enable.value) == 1, "seq_out_enable low in LOCKED"
+        await self.expect("IRQ_STATUS", regs.IRQ_SEQ_LOCKED | regs.IRQ_ALIAS_FIX, regs.IRQ_DEFINED)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+
+        # a false verdict in LOCKED steps on and repeats FINE
+        verdict = await self.step_to([("alias_valid", 1), ("alias_false", 1)], FINE)
+        await self.cycles(10)
+        await self.check_steps(verdict, 4, 1)
+        await self.expect("IRQ_STATUS", regs.IRQ_LOCK_LOSS | regs.IRQ_ALIAS_FIX, regs.IRQ_DEFINED)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+        await self.step_to([("alias_valid", 1)], LOCKED)
+
+        # loss of frame in LOCKED goes to RDE without a restart
+        restarts = await self.read("ACQ_RESTART_COUNT")
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+        await self.step_to([("sync_state", SYNC_HUNT)], RDE)
+        await self.expect("IRQ_STATUS", regs.IRQ_LOCK_LOSS, regs.IRQ_DEFINED)
+        await self.expect("SEQ_STATUS", RDE, 0x3F)
+        await self.expect("ACQ_RESTART_COUNT", restarts)
+        assert int(self.dut.seq_out_enable.value) == 0
+
+        # an offset event in RDE: FRAME and one row shift by the offset
+        await self.step_to([("sync_xy_offset", 2)], FRAME)
+        await self.cycles(6)
+        assert len(self.recorder.shifts) == 1 and self.recorder.shifts[0][1] == 2, self.recorder.shifts
+        await self.expect("SEQ_STATUS", FRAME, 0x3F)
+        await self.hold("sync_xy_offset", 0)
+
+        # loss of frame in FRAME, after a match
+        await self.hold("sync_state", SYNC_CONFIRM)
+        await self.cycles(4)
+        await self.step_to([("sync_state", SYNC_HUNT)], RDE)
+
+        # loss of frame in FINE
+        await self.step_to([("sync_state", SYNC_CONFIRM)], FRAME)
+        await self.hold("sync_state", SYNC_LOCK)
+        await self.step_to([("freq_acq_done", 1)], FINE, delay=2)
+        await self.expect("SEQ_STATUS", FINE, 0xF07)
+        await self.step_to([("sync_state", SYNC_HUNT)], RDE)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+
+        # RESTART from RDE, then frame sync falling to hunt in SETTLE changes nothing
+        await self.release("tim_lock")
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
+        await self.cycles(4)
+        await self.expect_state(SETTLE)
+        await self.expect("ACQ_RESTART_COUNT", restarts + 1)
+        await self.hold("sync_state", SYNC_LOCK)
+        await self.hold("sync_state", SYNC_HUNT)
+        await self.cycles(4)
+        await self.expect_state(SETTLE)
+        await self.expect("IRQ_STATUS", 0, regs.IRQ_DEFINED)
+
+        # CMA ignores a frame sync that stays in hunt
+        await self.step_to([("tim_lock", 1)], CMA)
+        await self.cycles(30)
+        await self.expect_state(CMA)
+
+        # RESTART with ENABLE clear is not acted on
+        await self.write("SEQ_CTRL", 0)
+        await self.expect_state(MANUAL)
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_RESTART)
+        await self.cycles(4)
+        await self.expect_state(MANUAL)
+        await self.expect("ACQ_RESTART_COUNT", restarts + 1)
+        await self.expect("IRQ_STATUS", 0, regs.IRQ_DEFINED)
+        self.drop_objection()
+
+
+@pyuvm.test()
+class SequencerEnableCleared(SequencerTest):
+    """ENABLE cleared in LOCKED: MANUAL without a restart, LOCK_LOSS, output by frame lock."""
+
+    seed = 502
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.start_recorder()
+        await self.enable_sequencer()
+        await self.walk_to_fine()
+        await self.step_to([("alias_valid", 1)], LOCKED)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+        restarts = len(self.recorder.restarts)
+        await self.write("SEQ_CTRL", 0)
+        await self.cycles(4)
+        write = self.recorder.seq_writes[-1]
+        assert self.recorder.entered(MANUAL, write) == write + 2, (self.recorder.seq_writes, self.recorder.states)
+        assert len(self.recorder.restarts) == restarts, "seq_restart on leaving for MANUAL"
+        await self.expect("IRQ_STATUS", regs.IRQ_LOCK_LOSS, regs.IRQ_DEFINED)
+        await self.expect("SEQ_STATUS", MANUAL, 0xFFFF0F3F)
+
+        # in MANUAL the output enable is frame lock as pkd_ctrl sees it
+        assert int(self.dut.seq_out_enable.value) == 1
+        await self.hold("sync_state", SYNC_CONFIRM)
+        await self.cycles(2)
+        assert int(self.dut.seq_out_enable.value) == 0
+        self.drop_objection()
+
+
+@pyuvm.test()
+class SequencerAliasLimit(SequencerTest):
+    """A false verdict once SEQ_ALIAS.LIMIT fixes are made restarts as a timeout."""
+
+    seed = 503
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.start_recorder()
+        await self.enable_sequencer(alias_limit=2)
+        await self.walk_to_fine()
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+        for fixes in (1, 2):
+            await self.verdict(false_lock=True)
+            await self.expect("SEQ_STATUS", FINE | (fixes << 8), 0xF07)
+        await self.release("tim_lock")
+        verdict = await self.step_to([("alias_valid", 1), ("alias_false", 1)], SETTLE)
+        assert self.recorder.restarts[-1] == verdict + 1, (self.recorder.restarts, verdict)
+        await self.expect("IRQ_STATUS", regs.IRQ_SEQ_TIMEOUT | regs.IRQ_ALIAS_FIX, regs.IRQ_DEFINED)
+        await self.expect("ALIAS_FIX_COUNT", 2)
+        await self.expect("ACQ_RESTART_COUNT", 1)
+        await self.expect("SEQ_STATUS", SETTLE, 0xF3F)
+
+        # RESTART from FINE is no timeout
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+        await self.walk_to_fine()
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
+        await self.cycles(4)
+        write = self.recorder.seq_writes[-1]
+        assert self.recorder.restarts[-1] == write + 2, (self.recorder.restarts, write)
+
+        # tim_lock and frame lock still hold, so the walk runs on to FRAME, where
+        # the cleared FREQ_DONE stops it
+        await self.expect_state(FRAME)
+        assert self.recorder.entered(CMA, write) == write + 3, self.recorder.states[-4:]
+        assert self.recorder.entered(FRAME, write) == write + 4, self.recorder.states[-4:]
+        await self.expect("ACQ_RESTART_COUNT", 2)
+        await self.expect("IRQ_STATUS", 0, regs.IRQ_SEQ_TIMEOUT)
+        self.drop_objection()
+
+
+# =============================================================================
+# Timers
+# =============================================================================
+@pyuvm.test()
+class SequencerTimeouts(SequencerTest):
+    """A timeout in each state, on the symbols counted at the equalizer output."""
+
+    seed = 504
+
+    async def expect_timeout(self, state, units, start):
+        """The state times out three cycles after the beat that completes units·256."""
+        for _ in range(TIMEOUT_LIMIT):
+            await RisingEdge(self.dut.clk)
+            if self.recorder.restarts and self.recorder.restarts[-1] > start:
+                break
+        await self.cycles(4)
+        restart = [cycle for cycle in self.recorder.restarts if cycle > start]
+        assert restart, f"no timeout in {STATE_NAMES[state]}"
+        beat = self.recorder.expiry(start, units)
+        assert beat is not None and restart[0] == beat + 3, (
+            f"{STATE_NAMES[state]} timeout at cycle {restart[0]}, expected {beat} + 3 from entry {start}")
+        if state != SETTLE:
+            assert self.recorder.entered(SETTLE, start) == restart[0], self.recorder.states[-4:]
+        await self.expect("IRQ_STATUS", regs.IRQ_SEQ_TIMEOUT, regs.IRQ_SEQ_TIMEOUT)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+        return restart[0]
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.start_recorder()
+        await self.hold("sync_state", SYNC_HUNT)
+        await self.hold("sync_xy_offset", 0)
+        self.send(channel.generate(self.channel_config()).beats)
+        await self.cycles(100)
+        await self.expect("SEQ_TIMEOUT_FRAME", regs.frame_timeout(self.frame.length))
+
+        # SETTLE twice in a row, each from its own start
+        await self.enable_sequencer({"SETTLE": 1})
+        await self.cycles(4)
+        entry = self.recorder.entered(SETTLE, self.recorder.seq_writes[-1])
+        restart = await self.expect_timeout(SETTLE, 1, entry)
+        restart = await self.expect_timeout(SETTLE, 1, restart)
+
+        # CMA, with the timer shown in SEQ_STATUS on the way
+        await self.write("SEQ_TIMEOUT_SETTLE", 0)
+        await self.write("SEQ_TIMEOUT_CMA", 3)
+        await self.hold("tim_lock", 1)
+        await self.cycles(4)
+        entry = self.recorder.entered(CMA, restart)
+        await self.cycles(100)
+        timer = (await self.read("SEQ_STATUS")) >> 16
+        assert 1 <= timer <= 2, f"SEQ_STATUS.TIMER {timer} about 100 cycles into CMA"
+        restart = await self.expect_timeout(CMA, 3, entry)
+        await self.write("SEQ_TIMEOUT_CMA", 0)
+        await self.cycles(4)
+
+        # RDE after a loss of frame in FRAME
+        await self.write("SEQ_TIMEOUT_RDE", 2)
+        await self.hold("sync_state", SYNC_CONFIRM)
+        await self.hold("sync_state", SYNC_HUNT)
+        await self.cycles(4)
+        entry = self.recorder.entered(RDE, restart)
+        assert entry is not None, self.recorder.states[-4:]
+        restart = await self.expect_timeout(RDE, 2, entry)
+        await self.write("SEQ_TIMEOUT_RDE", 0)
+
+        # FRAME, whose timeout comes from L
+        await self.hold("sync_state", SYNC_CONFIRM)
+        await self.cycles(4)
+        entry = self.recorder.entered(FRAME, restart)
+        restart = await self.expect_timeout(FRAME, regs.frame_timeout(self.frame.length), entry)
+
+        # FINE, and an alias fix that starts its count again
+        await self.write("SEQ_TIMEOUT_FINE", 2)
+        await self.hold("sync_state", SYNC_LOCK)
+        await self.pulse([("freq_acq_done", 1)])
+        await self.cycles(4)
+        entry = self.recorder.entered(FINE, restart)
+        restart = await self.expect_timeout(FINE, 2, entry)
+        await self.pulse([("freq_acq_done", 1)])
+        await self.cycles(4)
+        entry = self.recorder.entered(FINE, restart)
+        await self.cycles(80)
+        verdict = await self.pulse([("alias_valid", 1), ("alias_false", 1)])
+        await self.expect_timeout(FINE, 2, verdict + 1)
+        await self.write("SEQ_CTRL", 0)
+        self.drop_objection()
+
+
+# =============================================================================
+# Output start
+# =============================================================================
+@pyuvm.test()
+class SequencerOutputStart(SequencerTest):
+    """Real frame sync: no output before LOCKED, then from a superframe start."""
+
+    seed = 505
+    symbols = 24_000
+    max_cycles = 60_000
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.start_recorder()
+        await self.enable_sequencer()
+        await self.hold("tim_lock", 1)
+        self.send(channel.generate(self.channel_config()).beats)
+
+        # frame sync finds and confirms the frame on its own
+        for _ in range(20_000):
+            await RisingEdge(self.dut.clk)
+            if int(self.dut.sync_state.value) == SYNC_LOCK:
+                break
+        assert int(self.dut.sync_state.value) == SYNC_LOCK, "no frame lock"
+        await self.expect_state(FRAME)
+        await self.pulse([("freq_acq_done", 1)])
+        await self.expect_state(FINE)
+
+        # FINE holds the output for about four superframes
+        await self.cycles(1100)
+        assert not self.env.output.received, "output before LOCKED"
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+        locked = await self.step_to([("alias_valid", 1)], LOCKED) + 1
+        for _ in range(20_000):
+            await RisingEdge(self.dut.clk)
+            if len(self.env.output.received) >= 2:
+                break
+        received = self.env.output.received
+        assert received, "no output in LOCKED"
+        first = received[0]
+        assert first.cycle > locked, f"first output beat in cycle {first.cycle}, LOCKED from {locked}"
+        assert first.llr_beat.tuser.sf_start == 1, "the first output beat holds no superframe start"
+
+        # LOCKED left on a loss of frame that only the sequencer sees cuts the superframe
+        await self.wait_sent_superframe()
+        await self.expect("DISCARD_COUNT", 0)
+        await self.hold("sync_state", SYNC_HUNT)
+        await self.cycles(20)
+        await self.expect_state(RDE)
+        await self.expect("DISCARD_COUNT", 1)
+        await self.expect("IRQ_STATUS", regs.IRQ_SF_DISCARD | regs.IRQ_LOCK_LOSS | regs.IRQ_SEQ_LOCKED,
+                          regs.IRQ_DEFINED)
+        self.drop_objection()
+
+    async def wait_sent_superframe(self):
+        """Wait until a whole superframe has left and the next one has begun."""
+        for _ in range(20_000):
+            await RisingEdge(self.dut.clk)
+            beats = [item for item in self.env.output.received if item is not None]
+            ends = [index for index, item in enumerate(beats) if item.llr_beat.tlast]
+            if ends and len(beats) > ends[0] + 2:
+                assert not any(item.llr_beat.tuser.discard for item in beats[:ends[0] + 1])
+                return
+        raise AssertionError("no whole superframe left the output in LOCKED")
