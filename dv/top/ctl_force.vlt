@@ -17,6 +17,8 @@ public_flat_rw -module "pkd_ctrl" -var "pilot_slip"
 public_flat_rw -module "pkd_ctrl" -var "sync_state"
 public_flat_rw -module "pkd_ctrl" -var "sync_xy_offset"
 public_flat_rw -module "pkd_ctrl" -var "store_loss"
+public_flat_rw -module "pkd_ctrl" -var "eq_valid"
+public_flat_rw -module "pkd_ctrl" -var "eq_lane_valid"
 forceable -module "pkd_ctrl" -var "tim_lock"
 forceable -module "pkd_ctrl" -var "sing_restart"
 forceable -module "pkd_ctrl" -var "freq_acq_done"
@@ -27,6 +29,8 @@ forceable -module "pkd_ctrl" -var "pilot_slip"
 forceable -module "pkd_ctrl" -var "sync_state"
 forceable -module "pkd_ctrl" -var "sync_xy_offset"
 forceable -module "pkd_ctrl" -var "store_loss"
+forceable -module "pkd_ctrl" -var "eq_valid"
+forceable -module "pkd_ctrl" -var "eq_lane_valid"
 
 // Counters loaded near the top by the saturation test
 public_flat_rw -module "pkd_ctrl_regs" -var "*_count_reg"

@@ -5,11 +5,14 @@
 # Forced at the input ports of pkd_ctrl: tim_lock, freq_acq_done, alias_valid and
 # alias_false, whose units are not built yet, and sync_state and
 # sync_xy_offset, which walk the sequencer through frame events that the
-# channel would take superframes to produce. SequencerOutputStart keeps the
-# real frame sync and forces only the unbuilt units' nets.
+# channel would take superframes to produce. SequencerCollisions also forces
+# the equalizer beats that the timer counts, so that a timeout falls due in a
+# chosen cycle. SequencerOutputStart keeps the real frame sync and forces
+# only the unbuilt units' inputs.
 import cocotb
 import pyuvm
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.handle import Force, Release
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from top.ctrl_forces import ForcedControlTest, STATE_NAMES, SYNC_CONFIRM, SYNC_HUNT, SYNC_LOCK
 from pkdmodel import channel, regs
@@ -480,3 +483,99 @@ class SequencerOutputStart(SequencerTest):
                 assert not any(item.llr_beat.tuser.discard for item in beats[:ends[0] + 1])
                 return
         raise AssertionError("no whole superframe left the output in LOCKED")
+
+
+# =============================================================================
+# Collisions with a timeout
+# =============================================================================
+@pyuvm.test()
+class SequencerCollisions(SequencerTest):
+    """A timeout meets a RESTART write and a loss of frame in the same cycle."""
+
+    seed = 506
+    full_beat = 0xFFFF
+
+    async def beats(self, count):
+        """Force count beats of 16 symbols and return the cycle of the last."""
+        await FallingEdge(self.dut.clk)
+        self.net("eq_valid").value = Force(1)
+        self.net("eq_lane_valid").value = Force(self.full_beat)
+        last = self.env.counter.count + count - 1
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+        self.net("eq_valid").value = Force(0)
+        return last
+
+    async def last_beat_in_setup(self, register, value):
+        """Write a register with the last beat of a count in the write's setup cycle."""
+        offset = self.env.registers.offset(register)
+        task = cocotb.start_soon(self.write(register, value))
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            dut = self.dut
+            if (int(dut.psel.value) and not int(dut.penable.value) and int(dut.pwrite.value)
+                    and int(dut.paddr.value) == offset):
+                break
+        last = await self.beats(1)
+        await task
+        return last
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.start_recorder()
+        await self.hold("eq_valid", 0)
+        await self.hold("sync_state", SYNC_HUNT)
+        await self.hold("sync_xy_offset", 0)
+        await self.enable_sequencer({"SETTLE": 1})
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+
+        # alone, the 16th beat of 16 symbols times SETTLE out three cycles later
+        await self.beats(15)
+        last = await self.beats(1)
+        await self.cycles(6)
+        assert self.recorder.restarts[-1:] == [last + 3], (self.recorder.restarts, last)
+        await self.expect("IRQ_STATUS", regs.IRQ_SEQ_TIMEOUT, regs.IRQ_DEFINED)
+        await self.expect("ACQ_RESTART_COUNT", 1)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+
+        # RESTART reaching the sequencer in the cycle the timeout falls due
+        await self.beats(15)
+        last = await self.last_beat_in_setup("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
+        await self.cycles(6)
+        write = self.recorder.seq_writes[-1]
+        assert write == last + 1, (write, last)
+        assert [cycle for cycle in self.recorder.restarts if cycle > last] == [last + 3], self.recorder.restarts
+        await self.expect("IRQ_STATUS", 0, regs.IRQ_DEFINED)
+        await self.expect("ACQ_RESTART_COUNT", 2)
+
+        # FRAME alone times out on its 2,048th symbol
+        await self.write("SEQ_TIMEOUT_SETTLE", 0)
+        units = regs.frame_timeout(self.frame.length)
+        await self.hold("tim_lock", 1)
+        await self.hold("sync_state", SYNC_CONFIRM)
+        await self.expect_state(FRAME)
+        await self.beats(units * UNIT // 16 - 1)
+        last = await self.beats(1)
+        await self.cycles(6)
+        assert self.recorder.restarts[-1:] == [last + 3], (self.recorder.restarts, last)
+        await self.expect("IRQ_STATUS", regs.IRQ_SEQ_TIMEOUT, regs.IRQ_DEFINED)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+
+        # frame sync falling to hunt in the cycle the FRAME timeout falls due
+        await self.expect_state(FRAME)
+        entry = self.recorder.states[-1][0]
+        await self.beats(units * UNIT // 16 - 1)
+        last = await self.beats(1)
+        await FallingEdge(self.dut.clk)
+        self.net("sync_state").value = Force(SYNC_HUNT)
+        await self.cycles(6)
+        assert self.recorder.entered(RDE, entry) == last + 3, self.recorder.states[-4:]
+        assert not [cycle for cycle in self.recorder.restarts if cycle > entry], self.recorder.restarts
+        await self.expect("IRQ_STATUS", 0, regs.IRQ_DEFINED)
+        await self.expect("ACQ_RESTART_COUNT", 3)
+        await self.write("SEQ_CTRL", 0)
+        self.net("eq_valid").value = Release()
+        self.net("eq_lane_valid").value = Release()
+        self.drop_objection()
