@@ -127,9 +127,18 @@ module pkd_rx #(
   wire                   alias_down;
   wire [15:0]            alias_metric;
 
-  // The acquisition sequencer is not built, so its state stays MANUAL.
-  wire [2:0]             seq_state = 3'd7;
-  wire                   seq_restart = 1'b0;
+  // Acquisition sequencer
+  wire                   eq_valid;
+  wire [`PKD_MAX_LANES-1:0] eq_lane_valid;
+  wire                   seq_out_enable;
+  wire [2:0]             seq_state;
+  wire                   seq_restart;
+
+  // Unit events, each tied low until its unit drives it
+  wire                   tim_lock = 1'b0;       // timing recovery drives it once built
+  wire                   sing_restart = 1'b0;   // equalizer adaptation drives it once built
+  wire                   sf_sent = 1'b0;        // the demapper drives it once built
+  wire [1:0]             pilot_slip = 2'b00;    // the demapper drives it once built
 
   wire [`PKD_CFG_W-1:0]  cfg_active = active_epoch ? cfg_bank1 : cfg_bank0;
 
@@ -193,16 +202,25 @@ module pkd_rx #(
       .freq_ki          (freq_ki),
       .alias_length     (alias_length),
       .alias_threshold  (alias_threshold),
-      .alias_step       (alias_step),
-      .alias_step_down  (alias_step_down),
       .nco_step         (nco_step),
       .freq_acq_pending (freq_acq_pending),
       .freq_loop_active (freq_loop_active),
+      .alias_down       (alias_down),
+      .alias_metric     (alias_metric),
+      .eq_valid         (eq_valid),
+      .eq_lane_valid    (eq_lane_valid),
+      .tim_lock         (tim_lock),
+      .sing_restart     (sing_restart),
       .freq_acq_done    (freq_acq_done),
       .alias_valid      (alias_valid),
       .alias_false      (alias_false),
-      .alias_down       (alias_down),
-      .alias_metric     (alias_metric)
+      .sf_sent          (sf_sent),
+      .pilot_slip       (pilot_slip),
+      .seq_state        (seq_state),
+      .seq_restart      (seq_restart),
+      .seq_out_enable   (seq_out_enable),
+      .alias_step       (alias_step),
+      .alias_step_down  (alias_step_down)
   );
 
   // ==========================================================================
@@ -254,8 +272,6 @@ module pkd_rx #(
   // ==========================================================================
   wire [TAPS_W-1:0]           taps;
   wire                        taps_load;
-  wire                        eq_valid;
-  wire [`PKD_MAX_LANES-1:0]   eq_lane_valid;
   wire [`PKD_LANE_W-1:0]      eq_head_lane;
   wire [SYM_BEAT_W-1:0]       eq_data;
 
@@ -527,8 +543,8 @@ module pkd_rx #(
   // ==========================================================================
   // Demapper and output stage
   // ==========================================================================
-  // Until the acquisition sequencer exists, output is enabled by frame lock.
-  wire out_enable = (sync_state == 2'd2);
+  // In MANUAL the sequencer passes frame lock through
+  wire out_enable = seq_out_enable;
   wire demap_tvalid;
 
   // The output stage resets at the next edge, so its valid is masked in the
