@@ -326,7 +326,7 @@ bind pkd_ctrl pkd_ctrl_chk u_pkd_ctrl_chk (
     .seq_state(seq_state),
     .seq_restart(seq_restart),
     .seq_out_enable(seq_out_enable),
-    .alias_step(alias_step),
+    .alias_step(seq_alias_step),
     .seq_locked(seq_locked),
     .seq_timeout(seq_timeout),
     .seq_lock_loss(seq_lock_loss),
