@@ -144,6 +144,8 @@ Offset  Name                  Type    Contents
 0x0CC   SEQ_TIMEOUT_CMA       RSV     CMA timeout
 0x0D0   SEQ_TIMEOUT_RDE       RSV     RDE timeout
 0x0D4   SEQ_TIMEOUT_FINE      RSV     FINE timeout
+0x0E0   TIM_LOOP              RW      timing loop enable and gains
+0x0E4   TIM_STATUS            RO      timing loop lock and integrator
 ======  ====================  ======  ==============================================
 
 Build
@@ -258,7 +260,7 @@ COND_CTRL        7:4     DC_SHIFT        8         DC loop gain shift
 COND_CTRL        11:8    IQ_SHIFT        8         I/Q loop gain shift
 COND_CTRL        15:12   AGC_SHIFT       6         AGC loop gain shift
 COND_CTRL        25:16   AGC_TARGET      91        target RMS per component
-TIM_STEP         23:0    STEP            0x444444  timing NCO step, U2.22, 16/15
+TIM_STEP         23:0    STEP            0x444444  nominal timing NCO step, U2.22, 16/15
 SYNC_CTRL        0       ENABLE          1         frame sync enable
 SYNC_CTRL        12:8    CONFIRM         8         grid points used for confirmation
 SYNC_CTRL        19:16   MISS_LIMIT      3         missed peaks before loss of frame
@@ -384,6 +386,29 @@ SEQ_TIMEOUT_CMA      15:0    TIMEOUT         CMA timeout
 SEQ_TIMEOUT_RDE      15:0    TIMEOUT         RDE timeout
 SEQ_TIMEOUT_FINE     15:0    TIMEOUT         FINE timeout
 ===================  ======  ==============  ================================================
+
+Timing loop
+-----------
+
+TIM_LOOP holds the controls of the Gardner timing loop, and TIM_STATUS shows
+its state. Their fields are listed below. The gains take effect in the cycle
+after the write. In MANUAL the loop runs only while ENABLE is set, and with
+the sequencer enabled it runs from SETTLE on, whatever ENABLE.
+
+==========  ======  ==========  ======  ==================================================
+Register    Bits    Field       Reset   Meaning
+==========  ======  ==========  ======  ==================================================
+TIM_LOOP    0       ENABLE      0       run the loop in MANUAL
+TIM_LOOP    12:8    KP_SHIFT    1       proportional gain 2^-KP_SHIFT, after 1/LANES
+TIM_LOOP    20:16   KI_SHIFT    13      integral gain 2^-KI_SHIFT
+TIM_STATUS  0       LOCK        0       timing lock indicator, tim_lock
+TIM_STATUS  31:16   INTEGRAL    0       integrator in step LSBs, signed
+==========  ======  ==========  ======  ==================================================
+
+INTEGRAL is the loop's estimate of the true step less TIM_STEP, so
+TIM_STEP + INTEGRAL is the step that matches the symbol rate of the input,
+for example 0x444444 − 447 at +100 ppm. It reads as zero while the loop does
+not run. TIM_STATUS reads as zero while aresetn is low.
 
 Errors
 ------

@@ -307,7 +307,10 @@ cond_dc_shift       4       input conditioning
 cond_iq_shift       4       input conditioning
 cond_agc_shift      4       input conditioning
 cond_agc_target     10      input conditioning, target RMS per component
-tim_step            24      timing NCO step, U2.22 input samples per T/2 sample
+tim_step            24      nominal timing NCO step, U2.22 input samples per T/2 sample
+tim_enable          1       timing loop enable in MANUAL
+tim_kp_shift        5       timing loop proportional shift
+tim_ki_shift        5       timing loop integral shift
 sync_enable         1       frame sync
 sync_threshold      16      frame sync, normalized peak threshold
 sync_confirm        5       frame sync, grid points used for confirmation
@@ -387,7 +390,14 @@ Port                Dir  Width           Meaning
 ==================  ===  ==============  ========================================
 s_valid             in   1               conditioned beat valid
 s_data              in   80·LANES        conditioned beat
-tim_step            in   24              live control
+tim_step            in   24              live control, nominal step
+tim_enable          in   1               live control
+tim_kp_shift        in   5               live control
+tim_ki_shift        in   5               live control
+seq_state           in   3               sequencer state, 7 for MANUAL
+seq_restart         in   1               acquisition restart, one-cycle pulse
+tim_lock            out  1               timing loop lock indicator
+tim_integral        out  16              integrator I >> 16, signed
 m_valid             out  1               T/2 beat valid
 m_lane_valid        out  16              lanes holding a symbol
 m_head_lane         out  4               lane of the earliest symbol
@@ -614,7 +624,7 @@ pkd_ctrl has the APB4 slave ports of the block, clk, aresetn and presetn. It
 drives cfg_bank0, cfg_bank1, active_epoch, commit_pending, commit_start,
 commit_bank, every live control, the tap window, the row requests and irq. It
 reads epoch_flip, out_epoch, gains_busy, the frame sync status, sf_discard,
-the store's loss_rows (as store_loss) and tap_rdata. The register map is given in the interface document, section
+the store's loss_rows (as store_loss), tim_lock, tim_integral and tap_rdata. The register map is given in the interface document, section
 Registers.
 
 Latency budget
@@ -677,9 +687,6 @@ The functions below complete acquisition. Their rules are fixed here so that
 the units built so far leave room for them. None of them is built in this
 release.
 
-* The Gardner detector sums over both polarizations and every symbol of a
-  beat, and a PI loop filter updates tim_step once per beat within the range
-  that the timing recovery chapter gives.
 * Equalizer adaptation starts with CMA, moves to radius-directed adaptation,
   and after frame and frequency lock uses decision-directed LMS on data and
   known-symbol LMS on pilots. The decision-directed error comes from the hard

@@ -42,6 +42,8 @@
 #define PKD_SEQ_TIMEOUT_CMA           0x0CCu
 #define PKD_SEQ_TIMEOUT_RDE           0x0D0u
 #define PKD_SEQ_TIMEOUT_FINE          0x0D4u
+#define PKD_TIM_LOOP                  0x0E0u
+#define PKD_TIM_STATUS                0x0E4u
 
 // ----------------------------------------------------------------------------
 // BUILD
@@ -222,5 +224,18 @@
 #define PKD_SEQ_STATE_FINE            4u
 #define PKD_SEQ_STATE_LOCKED          5u
 #define PKD_SEQ_TIMEOUT_MASK          0x0000FFFFu
+
+// ----------------------------------------------------------------------------
+// Timing loop
+// ----------------------------------------------------------------------------
+#define PKD_TIM_LOOP_ENABLE           0x00000001u
+#define PKD_TIM_LOOP_KP_SHIFT_SHIFT   8u
+#define PKD_TIM_LOOP_KP_SHIFT_MASK    0x00001F00u
+#define PKD_TIM_LOOP_KI_SHIFT_SHIFT   16u
+#define PKD_TIM_LOOP_KI_SHIFT_MASK    0x001F0000u
+#define PKD_TIM_LOOP_RESET            0x000D0100u
+#define PKD_TIM_STATUS_LOCK           0x00000001u
+#define PKD_TIM_STATUS_INTEGRAL_SHIFT 16u
+#define PKD_TIM_STATUS_INTEGRAL_MASK  0xFFFF0000u
 
 #endif

@@ -34,6 +34,7 @@ CFG_MODE_RESET = 2 | (2 << 4) | (2 << 8) | (1 << 12) | (7 << 16) | (15 << 24)
 PN_VAR_RESET = 2698608
 COND_CTRL_RESET = 7 | (8 << 4) | (8 << 8) | (6 << 12) | (91 << 16)
 SYNC_CTRL_RESET = 1 | (8 << 8) | (3 << 16)
+TIM_LOOP_RESET = (1 << 8) | (13 << 16)
 
 
 def register_map(lanes=16):
@@ -73,6 +74,8 @@ def register_map(lanes=16):
         Register("SEQ_TIMEOUT_CMA", 0x0CC, RSV, 0, 0),
         Register("SEQ_TIMEOUT_RDE", 0x0D0, RSV, 0, 0),
         Register("SEQ_TIMEOUT_FINE", 0x0D4, RSV, 0, 0),
+        Register("TIM_LOOP", 0x0E0, RW, 0x001F1F01, TIM_LOOP_RESET),
+        Register("TIM_STATUS", 0x0E4, RO, 0xFFFF0001, 0),
     ]
     return {register.name: register for register in table}
 
@@ -132,6 +135,16 @@ def settings_from_words(frame, mode, pn_var):
         eq_taps=(mode >> 24) & 0xF,
         pn_var=pn_var & 0xFFFFFF,
     ).with_recip()
+
+
+def tim_loop_word(enable, kp_shift=1, ki_shift=13):
+    return int(enable) | (kp_shift << 8) | (ki_shift << 16)
+
+
+def tim_integral(status):
+    """INTEGRAL of TIM_STATUS as a signed number of step LSBs."""
+    value = (status >> 16) & 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
 
 
 def cond_word(controls):
