@@ -138,12 +138,14 @@ that the equalizer's centre tap passes.
 Loop filter
 ~~~~~~~~~~~
 
-The filter keeps the integrator I, a signed 32-bit number with 16 fraction
-bits in units of the step LSB (2^-22 input samples). For every beat that
-reaches it while the loop runs, it forms
+The filter keeps the smoothed sum F, a signed 30-bit number, and the
+integrator I, a signed 32-bit number with 16 fraction bits in units of the
+step LSB (2^-22 input samples). For every beat that reaches it while the loop
+runs, it forms
 
-#. e_p = (E >> log2(LANES)) >> KP, the proportional term, with log2(LANES)
-   2 at LANES = 4 and 4 at LANES = 16
+#. F = F + E − (F >> 3)
+#. e_p = (F >> (3 + log2(LANES))) >> KP, the proportional term, with
+   log2(LANES) 2 at LANES = 4 and 4 at LANES = 16
 #. I = sat32(I + ((E·2^16) >> KI)), with sat32 limiting to −2^31 to 2^31 − 1
 #. u = sat16(e_p + (I >> 16)), the loop output, limited to −32,768 to 32,767
 #. s = min(max(tim_step + u, 0x43C000), 0x44C000)
@@ -151,13 +153,16 @@ reaches it while the loop runs, it forms
 where KP and KI are the shifts tim_kp_shift and tim_ki_shift, each from 0
 to 31. The proportional path is scaled by 1/LANES and the integral path is
 not, so that the loop has the same natural frequency and damping in symbols
-at every LANES. The step s then drives the NCO in place of tim_step. The
+at every LANES. F averages E over about eight beats before the proportional
+gain. The number of outputs in a beat falls as the step rises, so a step that
+jumps from beat to beat would shift the mean step away from the true one, by
+about 40 LSB at LANES = 4 without the smoothing. The step s then drives the NCO in place of tim_step. The
 integrator part I >> 16 is the loop's estimate of the difference between the
 true step and tim_step, and is read back in TIM_STATUS.
 
 The correction reaches the NCO after a fixed delay. For a beat that enters
-pkd_timing_rec in cycle t, I holds its update from cycle t + 18, u from cycle
-t + 19 and s from cycle t + 20. That step is the NCO step of every beat that
+pkd_timing_rec in cycle t, F holds its update from cycle t + 17, I from cycle
+t + 18, u from cycle t + 19 and s from cycle t + 20. That step is the NCO step of every beat that
 enters in cycle t + 22 or later, until the next beat's result replaces it.
 With a beat in every cycle the loop delay is therefore 22 beats. A write of
 tim_step while the loop runs reaches the NCO three cycles after the write
@@ -168,10 +173,10 @@ Loop control
 
 The loop runs when seq_state is MANUAL and tim_enable is set, and in every
 other state of seq_state, so from SETTLE on while the sequencer is enabled.
-While the loop does not run, I, u, the lock averages and tim_lock are zero,
-and the NCO step is tim_step itself, with the timing of the previous
-sections. A pulse on seq_restart clears I, u, the averages and tim_lock in the
-same way, and the loop continues from there with the next beat.
+While the loop does not run, F, I, u, the lock averages and tim_lock are
+zero, and the NCO step is tim_step itself, with the timing of the previous
+sections. A pulse on seq_restart clears F, I, u, the averages and tim_lock in
+the same way, and the loop continues from there with the next beat.
 
 Lock indicator
 ~~~~~~~~~~~~~~
@@ -202,20 +207,21 @@ integrator lies within 30 LSB (7 ppm) of the true value.
 =====  ===============  ============  ===========  =======  ===================
 LANES  Crossover        Phase margin  Gain margin  Damping  Pull-in
 =====  ===============  ============  ===========  =======  ===================
-4      0.0037 rad/beat  71°           26 dB        0.96     about 7,500 symbols
-16     0.015 rad/beat   57°           14 dB        0.96     about 7,500 symbols
+4      0.0038 rad/beat  69°           24 dB        0.96     about 8,500 symbols
+16     0.015 rad/beat   51°           12 dB        0.96     about 7,000 symbols
 =====  ===============  ============  ===========  =======  ===================
 
-The gain margin covers a detector slope up to five times the one assumed, for
-example a higher AGC target. The loop tracks a drift of the symbol-rate offset
+The gain margin covers a detector slope up to four times the one assumed, for
+example from a higher AGC target. The loop tracks a drift of the symbol-rate offset
 with a constant timing error, which is about 0.03 symbol for a drift of
-200 ppm over 30,000 symbols.
+200 ppm over 34,000 symbols. The proportional path then carries part of the
+correction, and I >> 16 trails the true step by about 100 LSB.
 
 Reset and latency
 ~~~~~~~~~~~~~~~~~
 
 aresetn sets φ, H and c to zero and clears the history samples. It also
-clears the previous symbol of the detector, its pipeline, I, u, the lock
+clears the previous symbol of the detector, its pipeline, F, I, u, the lock
 averages and tim_lock. The first output after reset lies at input sample −2,
 which is interpolated from the zero history. m_valid follows s_valid after
 exactly 10 cycles, and every input beat gives one output beat.
