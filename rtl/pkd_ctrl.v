@@ -48,6 +48,13 @@ module pkd_ctrl #(
     output wire [15:0] freq_step,
     output wire [23:0] n0_default,
 
+    // Timing loop
+    output wire        tim_enable,
+    output wire [ 4:0] tim_kp_shift,
+    output wire [ 4:0] tim_ki_shift,
+    input  wire        tim_lock,
+    input  wire [15:0] tim_integral,
+
     // Tap window and row requests
     output wire [ 7:0] tap_addr,
     output wire [31:0] tap_wdata,
@@ -141,6 +148,11 @@ module pkd_ctrl #(
       .sync_miss_limit  (sync_miss_limit),
       .freq_step        (freq_step),
       .n0_default       (n0_default),
+      .tim_enable       (tim_enable),
+      .tim_kp_shift     (tim_kp_shift),
+      .tim_ki_shift     (tim_ki_shift),
+      .tim_lock         (tim_lock),
+      .tim_integral     (tim_integral),
       .tap_addr         (tap_addr),
       .tap_wdata        (tap_wdata),
       .tap_write        (tap_write),

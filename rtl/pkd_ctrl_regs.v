@@ -58,6 +58,13 @@ module pkd_ctrl_regs #(
     output wire [15:0] freq_step,
     output wire [23:0] n0_default,
 
+    // Timing loop
+    output wire        tim_enable,
+    output wire [ 4:0] tim_kp_shift,
+    output wire [ 4:0] tim_ki_shift,
+    input  wire        tim_lock,
+    input  wire [15:0] tim_integral,
+
     // Tap window
     output wire [ 7:0] tap_addr,
     output wire [31:0] tap_wdata,
@@ -114,6 +121,8 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_LOSS_COUNT = 10'h029;
   localparam [ADDR_W-1:0] ADDR_SEQ_FIRST = 10'h030;
   localparam [ADDR_W-1:0] ADDR_SEQ_LAST = 10'h035;
+  localparam [ADDR_W-1:0] ADDR_TIM_LOOP = 10'h038;
+  localparam [ADDR_W-1:0] ADDR_TIM_STATUS = 10'h039;
 
   // ==========================================================================
   // Reset values and field sizes
@@ -127,6 +136,7 @@ module pkd_ctrl_regs #(
   localparam [31:0] RESET_SYNC_THRESHOLD = 32'h0000_4000;
   localparam [31:0] RESET_FREQ_STEP = 32'h0000_0000;
   localparam [31:0] RESET_N0_DEFAULT = 32'h0000_28C4;
+  localparam [31:0] RESET_TIM_LOOP = 32'h000D_0100;
 
   localparam [31:0] MASK_CFG_FRAME = 32'h0FFF_01FF;
   localparam [31:0] MASK_CFG_MODE = 32'h0F1F_3373;
@@ -134,6 +144,7 @@ module pkd_ctrl_regs #(
   localparam [31:0] MASK_16 = 32'h0000_FFFF;
   localparam [31:0] MASK_COND_CTRL = 32'h03FF_FFF7;
   localparam [31:0] MASK_SYNC_CTRL = 32'h000F_1F01;
+  localparam [31:0] MASK_TIM_LOOP = 32'h001F_1F01;
 
   localparam IRQ_W = 8;
   localparam IRQ_COMMIT_REFUSED = 0;
@@ -187,6 +198,8 @@ module pkd_ctrl_regs #(
   reg  [               31:0] freq_step_next;
   reg  [               31:0] n0_default_reg;
   reg  [               31:0] n0_default_next;
+  reg  [               31:0] tim_loop_reg;
+  reg  [               31:0] tim_loop_next;
 
   reg  [                5:0] tap_index_reg;
   reg  [                5:0] tap_index_next;
@@ -243,6 +256,8 @@ module pkd_ctrl_regs #(
   wire [                3:0] status_xy_offset = aresetn ? sync_xy_offset : 4'd0;
   wire [     `PKD_GEN_W-1:0] status_lock_gen = aresetn ? lock_gen : {`PKD_GEN_W{1'b0}};
   wire                       status_gains_busy = aresetn && gains_busy;
+  wire                       status_tim_lock = aresetn && tim_lock;
+  wire [               15:0] status_tim_integral = aresetn ? tim_integral : 16'd0;
 
   always @* begin
     mapped     = 1'b1;
@@ -341,6 +356,11 @@ module pkd_ctrl_regs #(
         read_value = loss_count_reg;
       end
       ADDR_COUNTER_CLEAR:  read_value = 32'd0;
+      ADDR_TIM_LOOP:       read_value = tim_loop_reg;
+      ADDR_TIM_STATUS: begin
+        read_only  = 1'b1;
+        read_value = {status_tim_integral, 15'd0, status_tim_lock};
+      end
       default: begin
         // Sequencer registers are reserved and read as zero
         mapped = (word >= ADDR_SEQ_FIRST) && (word <= ADDR_SEQ_LAST);
@@ -423,6 +443,7 @@ module pkd_ctrl_regs #(
     sync_threshold_next = sync_threshold_reg;
     freq_step_next      = freq_step_reg;
     n0_default_next     = n0_default_reg;
+    tim_loop_next       = tim_loop_reg;
     tap_index_next      = tap_index_reg;
     tap_wdata_next      = tap_wdata_reg;
     tap_write_next      = 1'b0;
@@ -466,6 +487,7 @@ module pkd_ctrl_regs #(
           end
         end
         ADDR_IRQ_ENABLE:     irq_enable_next = pwdata[IRQ_W-1:0] & IRQ_MASK;
+        ADDR_TIM_LOOP:       tim_loop_next = pwdata & MASK_TIM_LOOP;
         default:             ;
       endcase
     end
@@ -499,6 +521,7 @@ module pkd_ctrl_regs #(
       sync_threshold_reg <= RESET_SYNC_THRESHOLD;
       freq_step_reg      <= RESET_FREQ_STEP;
       n0_default_reg     <= RESET_N0_DEFAULT;
+      tim_loop_reg       <= RESET_TIM_LOOP;
       tap_index_reg      <= 6'd0;
       tap_wdata_reg      <= 32'd0;
       tap_write_reg      <= 1'b0;
@@ -529,6 +552,7 @@ module pkd_ctrl_regs #(
       sync_threshold_reg <= sync_threshold_next;
       freq_step_reg      <= freq_step_next;
       n0_default_reg     <= n0_default_next;
+      tim_loop_reg       <= tim_loop_next;
       tap_index_reg      <= tap_index_next;
       tap_wdata_reg      <= tap_wdata_next;
       tap_write_reg      <= tap_write_next;
@@ -580,6 +604,9 @@ module pkd_ctrl_regs #(
   assign sync_threshold    = sync_threshold_reg[15:0];
   assign freq_step         = freq_step_reg[15:0];
   assign n0_default        = n0_default_reg[23:0];
+  assign tim_enable        = tim_loop_reg[0];
+  assign tim_kp_shift      = tim_loop_reg[12:8];
+  assign tim_ki_shift      = tim_loop_reg[20:16];
 
   assign tap_addr          = {2'b00, tap_index_reg};
   assign tap_wdata         = tap_wdata_reg;

@@ -17,6 +17,9 @@ pkd_farrow.v
 pkd_farrow_horner.v
 pkd_frame_sync.v
 pkd_freq_rec.v
+pkd_gardner.v
+pkd_gardner_loop.v
+pkd_gardner_sum.v
 pkd_gearbox.v
 pkd_input_cond.v
 pkd_input_cond_pol.v

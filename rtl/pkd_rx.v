@@ -89,6 +89,15 @@ module pkd_rx #(
   wire [15:0]            freq_step;
   wire [23:0]            n0_default;
 
+  // Timing loop, with the sequencer held in MANUAL until it is built
+  wire                   tim_enable;
+  wire [4:0]             tim_kp_shift;
+  wire [4:0]             tim_ki_shift;
+  wire                   tim_lock;
+  wire [15:0]            tim_integral;
+  wire [2:0]             seq_state = 3'd7;
+  wire                   seq_restart = 1'b0;
+
   wire [7:0]             tap_addr;
   wire [31:0]            tap_wdata;
   wire                   tap_write;
@@ -146,6 +155,11 @@ module pkd_rx #(
       .sync_miss_limit  (sync_miss_limit),
       .freq_step        (freq_step),
       .n0_default       (n0_default),
+      .tim_enable       (tim_enable),
+      .tim_kp_shift     (tim_kp_shift),
+      .tim_ki_shift     (tim_ki_shift),
+      .tim_lock         (tim_lock),
+      .tim_integral     (tim_integral),
       .tap_addr         (tap_addr),
       .tap_wdata        (tap_wdata),
       .tap_write        (tap_write),
@@ -201,6 +215,13 @@ module pkd_rx #(
       .s_valid     (cond_valid),
       .s_data      (cond_data),
       .tim_step    (tim_step),
+      .tim_enable  (tim_enable),
+      .tim_kp_shift(tim_kp_shift),
+      .tim_ki_shift(tim_ki_shift),
+      .seq_state   (seq_state),
+      .seq_restart (seq_restart),
+      .tim_lock    (tim_lock),
+      .tim_integral(tim_integral),
       .m_valid     (half_valid),
       .m_lane_valid(half_lane_valid),
       .m_head_lane (half_head_lane),
