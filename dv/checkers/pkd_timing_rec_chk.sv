@@ -17,7 +17,11 @@ module pkd_timing_rec_chk #(
     input logic [              22:0] phase,
     input logic                      gear_valid,
     input logic [       COUNT_W-1:0] gear_count,
-    input logic                      gear_carry
+    input logic                      gear_carry,
+    input logic                      loop_run,
+    input logic [              23:0] nco_step,
+    input logic                      tim_lock,
+    input logic [              15:0] tim_integral
 );
 
   // ==========================================================================
@@ -82,6 +86,17 @@ module pkd_timing_rec_chk #(
   assert property (@(posedge clk) disable iff (!aresetn)
       s_valid |-> (tim_step >= STEP_MIN) && (tim_step <= STEP_MAX));
 
+  a_loop_step_range :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      loop_run |-> (nco_step >= STEP_MIN) && (nco_step <= STEP_MAX));
+
+  a_loop_off_step :
+  assert property (@(posedge clk) disable iff (!aresetn) !loop_run |-> nco_step == tim_step);
+
+  a_loop_off_clear :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      !loop_run |=> (tim_integral == '0) && !tim_lock);
+
   a_phase_range :
   assert property (@(posedge clk) disable iff (!aresetn) phase < 23'(STEP_MAX));
 
@@ -128,5 +143,9 @@ bind pkd_timing_rec pkd_timing_rec_chk #(
     .phase       (u_nco.phase_reg),
     .gear_valid  (u_gearbox.in_valid),
     .gear_count  (u_gearbox.in_count),
-    .gear_carry  (u_gearbox.carry_reg)
+    .gear_carry  (u_gearbox.carry_reg),
+    .loop_run    (loop_run),
+    .nco_step    (nco_step),
+    .tim_lock    (tim_lock),
+    .tim_integral(tim_integral)
 );
