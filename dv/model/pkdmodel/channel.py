@@ -40,6 +40,7 @@ class ChannelConfig:
     random_jones: bool = False
     timing_offset: float = 0.0
     ppm: float = 0.0
+    ppm_drift: float = 0.0
     iq_gain: tuple = (0.0, 0.0)
     iq_phase: tuple = (0.0, 0.0)
     dc: tuple = (0j, 0j)
@@ -304,8 +305,7 @@ def generate(config):
     # receiver clock against the transmitter's symbol rate
     adc_count = int((count - 2 * PULSE_SPAN) * ADC_SAMPLES_PER_SYMBOL)
     adc_count -= adc_count % (4 * config.lanes)
-    step = TX_OVERSAMPLE / ADC_SAMPLES_PER_SYMBOL * (1.0 + config.ppm * 1e-6)
-    instants = config.timing_offset * TX_OVERSAMPLE + step * np.arange(adc_count)
+    instants = adc_instants(config, adc_count)
     adc_count = int(np.count_nonzero(instants < sample_count - INTERP_HALF_WIDTH - 1))
     adc_count -= adc_count % (2 * config.lanes)
     instants = instants[:adc_count]
@@ -349,6 +349,20 @@ def generate(config):
         formats=formats,
         frames=frames,
     )
+
+
+def ppm_at_sample(config, sample):
+    """Symbol-rate offset at an ADC sample; ppm_drift is the change per 10,000 symbols."""
+    return config.ppm + config.ppm_drift * np.asarray(sample) / (10_000 * ADC_SAMPLES_PER_SYMBOL)
+
+
+def adc_instants(config, count):
+    """ADC sampling instants in transmit samples, under the offset and its drift."""
+    base = TX_OVERSAMPLE / ADC_SAMPLES_PER_SYMBOL
+    if not config.ppm_drift:
+        return config.timing_offset * TX_OVERSAMPLE + base * (1.0 + config.ppm * 1e-6) * np.arange(count)
+    increments = base * (1.0 + ppm_at_sample(config, np.arange(count)) * 1e-6)
+    return config.timing_offset * TX_OVERSAMPLE + np.concatenate([[0.0], np.cumsum(increments[:-1])])
 
 
 def quantize(samples):
