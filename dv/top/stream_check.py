@@ -51,6 +51,42 @@ def is_discard_beat(llr_beat):
             and not np.any(llr_beat.llr))
 
 
+def lane_run_errors(llr_beats, lanes):
+    """Lane rule over the beats of one superframe, from its first payload symbol on.
+
+    Each beat must hold one run of consecutive lanes, and each run must start
+    in the lane after the previous beat's last symbol, so that symbol s of the
+    superframe sits in lane (sf_lane + s) mod LANES.
+    """
+    errors = []
+    expected_head = None
+    for index, llr_beat in enumerate(llr_beats):
+        mask = llr_beat.tuser.lane_valid
+        count = bin(mask).count("1")
+        if mask >> lanes:
+            errors.append(f"beat {index}: lane_valid {mask:#06x} has lanes past {lanes - 1}")
+            continue
+        if count == 0:
+            errors.append(f"beat {index}: no valid lane")
+            continue
+        if count == lanes:
+            # a full row has no start of its own, so it takes the expected one
+            head = expected_head if expected_head is not None else llr_beat.tuser.sf_lane
+        else:
+            # the run starts at the valid lane whose lower neighbour is empty
+            head = next(lane for lane in range(lanes)
+                        if (mask >> lane) & 1 and not (mask >> ((lane - 1) % lanes)) & 1)
+        run = sum(1 << ((head + offset) % lanes) for offset in range(count))
+        if run != mask:
+            errors.append(f"beat {index}: lane_valid {mask:#06x} is not one run of lanes")
+        if index == 0 and llr_beat.tuser.sf_start and head != llr_beat.tuser.sf_lane:
+            errors.append(f"beat 0: run starts in lane {head}, sf_lane {llr_beat.tuser.sf_lane}")
+        if expected_head is not None and head != expected_head:
+            errors.append(f"beat {index}: run starts in lane {head}, expected {expected_head}")
+        expected_head = (head + count) % lanes
+    return errors
+
+
 def compare_streams(got_beats, model_superframes, backpressure):
     """Every delivered superframe is a model superframe, whole or cut short by a discard beat."""
     result = Comparison()

@@ -11,7 +11,7 @@ from pkdmodel.demap import Superframe
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 
-from top.stream_check import compare_streams  # noqa: E402
+from top.stream_check import compare_streams, lane_run_errors  # noqa: E402
 
 
 def make_superframe(rng, beats):
@@ -79,3 +79,37 @@ def test_unfinished_tail_is_compared():
     frames = model_stream()
     got = frames[0].beats + [LlrBeat(frames[1].beats[0].llr + 1, frames[1].beats[0].tuser, 0)]
     assert compare_streams(got, frames, backpressure=False).errors
+
+
+# =============================================================================
+# Lane rule
+# =============================================================================
+def run_beats(first_lane, counts, lanes=16):
+    beats = []
+    head = first_lane
+    for index, count in enumerate(counts):
+        mask = sum(1 << ((head + offset) % lanes) for offset in range(count))
+        tuser = Tuser(lane_valid=mask, sf_start=int(index == 0), sf_lane=first_lane if index == 0 else 0)
+        beats.append(LlrBeat(np.zeros((2, lanes, 8), dtype=np.int64), tuser, 0))
+        head = (head + count) % lanes
+    return beats
+
+
+def test_lane_runs_that_follow_on_pass():
+    assert lane_run_errors(run_beats(13, [3, 16, 16, 5]), 16) == []
+    assert lane_run_errors(run_beats(2, [2, 4, 4, 1], lanes=4), 4) == []
+    assert lane_run_errors(run_beats(5, [16, 16, 2]), 16) == []
+
+
+def test_lane_run_faults_are_found():
+    gap = run_beats(13, [3, 16, 5])
+    gap[2].tuser.lane_valid = 0b11011
+    assert lane_run_errors(gap, 16)
+
+    skipped = run_beats(13, [3, 16, 5])
+    skipped[2].tuser.lane_valid <<= 1
+    assert lane_run_errors(skipped, 16)
+
+    wrong_start = run_beats(13, [3, 16])
+    wrong_start[0].tuser.sf_lane = 12
+    assert lane_run_errors(wrong_start, 16)
