@@ -103,12 +103,15 @@ class TimingLoopTest(TrafficTest):
         ppm = float(channel.ppm_at_sample(self.traffic_output.config, sample))
         return 2**22 * 16.0 / 15.0 / (1.0 + ppm * 1e-6) - STEP_NOMINAL
 
+    def loop_word(self):
+        return regs.tim_loop_word(1)
+
     async def run_phase(self):
         self.raise_objection()
         await self.begin(self.controls())
         await self.load_rotation()
         self.idle_status = await self.read("TIM_STATUS")
-        await self.write("TIM_LOOP", regs.tim_loop_word(1))
+        await self.write("TIM_LOOP", self.loop_word())
         self.traffic_output = channel.generate(self.channel_config())
         self.readings = []
         self.send(self.traffic_output.beats)
@@ -250,3 +253,44 @@ class LoopDrift(TimingLoopTest):
     symbols = 34_000
     tolerance = 140
 
+
+
+# =============================================================================
+# Lock indicator
+# =============================================================================
+@pyuvm.test()
+class LockIndicatorOpenLoop(TimingLoopTest):
+    """Shifts of 31 leave the loop running but unable to correct, so the
+    samples slide through a whole symbol at +40 ppm. LOCK must be set while
+    half 0 lies near the symbol centres and clear while half 1 does. The
+    channel timing is taken 2,000 symbols back, which covers the lag of the
+    lock averages.
+    """
+
+    seed = 305
+    ppm = 40.0
+    start_offset = 0.0
+    symbols = 34_000
+    lag_symbols = 2_000
+    min_readings = 3
+
+    def loop_word(self):
+        return regs.tim_loop_word(1, kp_shift=31, ki_shift=31)
+
+    def timing_error(self, symbols):
+        """Lateness of half 0 behind the symbol centre, in symbols from -0.5 to 0.5."""
+        late = self.start_offset + (symbols - self.lag_symbols) * self.ppm * 1e-6
+        return (late + 0.5) % 1.0 - 0.5
+
+    def check_phase(self):
+        assert self.idle_status == 0, f"TIM_STATUS {self.idle_status:#x} before the loop was enabled"
+        usable = [reading for reading in self.readings if reading.symbols >= 2 * self.lag_symbols]
+        centred = [reading for reading in usable if abs(self.timing_error(reading.symbols)) <= 0.1]
+        between = [reading for reading in usable if abs(self.timing_error(reading.symbols)) >= 0.35]
+        self.logger.info(
+            f"{len(centred)} readings near the centres, {sum(r.lock for r in centred)} locked; "
+            f"{len(between)} near the midpoints, {sum(r.lock for r in between)} locked; INTEGRAL "
+            f"{min(r.integral for r in usable)} to {max(r.integral for r in usable)}")
+        assert len(centred) >= self.min_readings and len(between) >= self.min_readings, "too few readings"
+        assert all(reading.lock for reading in centred), "LOCK low with half 0 on the symbol centres"
+        assert not any(reading.lock for reading in between), "LOCK high with half 1 on the symbol centres"
