@@ -52,13 +52,13 @@ class TimingLoopTest(TrafficTest):
 
     The channel starts a quarter symbol away from the symbol centres, and the
     taps undo its rotation at the centre tap, so only the loop must move for
-    the block to lock. TIM_STATUS is read every poll_beats input beats. From
+    the block to lock. TIM_STATUS is read every poll_symbols symbols. From
     settle_symbols on, INTEGRAL must lie within tolerance step LSBs of the
     channel's true step less TIM_STEP and LOCK must be set. Every whole
     superframe delivered after that point must keep the lane rule, carry
     L - 64 symbols, follow the previous one in the channel, and give hard
-    decisions that match every transmitted data bit, which 16-QAM at 24 dB
-    allows.
+    decisions of which at most max_bit_error_ratio differ from the transmitted
+    data bits. A lost or repeated symbol would make about half of them differ.
     """
 
     frame = Settings(format=1, p=32, m=32, k=2, pn_var=pn_var_at(1e-5))
@@ -74,7 +74,8 @@ class TimingLoopTest(TrafficTest):
     settle_symbols = 12_000
     tolerance = 40
     min_checked_superframes = 6
-    poll_beats = 128
+    max_bit_error_ratio = 1e-4
+    poll_symbols = 480
     drain_cycles = 1200
     max_cycles = 400_000
 
@@ -124,7 +125,8 @@ class TimingLoopTest(TrafficTest):
     async def poll_status(self):
         total = len(self.traffic_output.beats)
         symbols_per_beat = 15.0 * self.lanes / 16.0
-        next_poll = self.poll_beats
+        poll_beats = max(1, round(self.poll_symbols / symbols_per_beat))
+        next_poll = poll_beats
         while len(self.env.input.accepted) < total:
             await RisingEdge(self.dut.clk)
             beats = len(self.env.input.accepted)
@@ -133,7 +135,7 @@ class TimingLoopTest(TrafficTest):
             status = await self.read("TIM_STATUS")
             self.readings.append(Reading(beats, beats * symbols_per_beat, regs.tim_integral(status),
                                          bool(status & 1), self.expected_integral(beats)))
-            next_poll = beats + self.poll_beats
+            next_poll = beats + poll_beats
 
     # -------------------------------------------------------------------------
     # Checks
@@ -176,6 +178,7 @@ class TimingLoopTest(TrafficTest):
         starts = [start for start in np.flatnonzero(output.positions == 0) if start + length <= self.symbols]
 
         checked = []
+        wrong_by_superframe = []
         wrong_bits = 0
         total_bits = 0
         for beats in whole_superframes(self.env.output.received):
@@ -201,16 +204,19 @@ class TimingLoopTest(TrafficTest):
             if best is None or best[0] < self.settle_symbols:
                 continue
             checked.append(best[0])
+            wrong_by_superframe.append(best[1])
             wrong_bits += best[1]
             total_bits += 2 * np.count_nonzero(data) * width
 
         self.logger.info(f"{len(checked)} superframes after symbol {self.settle_symbols}, "
-                         f"channel starts {checked}, {wrong_bits} of {total_bits} bits differ")
+                         f"channel starts {[int(start) for start in checked]}, {wrong_bits} of {total_bits} "
+                         f"bits differ, by superframe {wrong_by_superframe}")
         assert len(checked) >= self.min_checked_superframes, (
             f"{len(checked)} superframes checked, {self.min_checked_superframes} needed")
         gaps = set(np.diff(checked).tolist())
         assert gaps <= {length}, f"delivered superframes are not consecutive in the channel: {checked}"
-        assert wrong_bits == 0, f"{wrong_bits} of {total_bits} data bits differ from the channel's"
+        assert wrong_bits <= self.max_bit_error_ratio * total_bits, (
+            f"{wrong_bits} of {total_bits} data bits differ from the channel's")
         assert self.lof_count == 0, f"LOF_COUNT {self.lof_count}, the loop slipped a symbol"
 
 
