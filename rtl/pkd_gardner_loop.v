@@ -206,10 +206,10 @@ module pkd_gardner_loop #(
   wire signed [STEP_SUM_W-1:0] step_sum = {2'b00, tim_step} +
       {{(STEP_SUM_W - OUT_W) {out_reg[OUT_W-1]}}, out_reg};
 
+  // The step follows tim_step and the loop output in every cycle, reset
+  // included, so it holds no state of its own and needs no reset.
   always @(posedge clk) begin
-    if (!aresetn) begin
-      step_reg <= STEP_MIN;
-    end else if (step_sum < STEP_LOW) begin
+    if (step_sum < STEP_LOW) begin
       step_reg <= STEP_MIN;
     end else if (step_sum > STEP_HIGH) begin
       step_reg <= STEP_MAX;
