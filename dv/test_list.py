@@ -23,6 +23,20 @@ BENCHES = [
         "params": {"LANES": 4},
     },
     {
+        "name": "timing_lanes4",
+        "top": "pkd_timing_rec",
+        "filelists": ["dv/bench/timing/timing.f"],
+        "module": "test_timing_loop",
+        "params": {"LANES": 4},
+    },
+    {
+        "name": "timing_lanes16",
+        "top": "pkd_timing_rec",
+        "filelists": ["dv/bench/timing/timing.f"],
+        "module": "test_timing_loop",
+        "params": {"LANES": 16},
+    },
+    {
         "name": "kalman",
         "top": "pkd_kalman",
         "filelists": ["dv/bench/kalman/kalman.f"],
