@@ -44,6 +44,7 @@ class SpecLoop:
         self.lanes = lanes
         self.lane_shift = lanes.bit_length() - 1
         self.previous = None
+        self.limits = {"integral": 0, "out": 0}
         self.clear()
 
     def clear(self):
@@ -78,8 +79,12 @@ class SpecLoop:
     def update(self, error, quad, power, kp_shift, ki_shift):
         self.smooth = self.smooth + error - (self.smooth >> 3)
         proportional = (self.smooth >> (3 + self.lane_shift)) >> kp_shift
-        self.integral = saturate(self.integral + ((error << 16) >> ki_shift), 32)
-        self.out = saturate(proportional + (self.integral >> 16), 16)
+        integral = self.integral + ((error << 16) >> ki_shift)
+        self.integral = saturate(integral, 32)
+        out = proportional + (self.integral >> 16)
+        self.out = saturate(out, 16)
+        self.limits["integral"] += int(integral != self.integral)
+        self.limits["out"] += int(out != self.out)
         self.quad_average = self.quad_average + quad - (self.quad_average >> 10)
         self.power_average = self.power_average + power - (self.power_average >> 10)
         if 128 * self.quad_average > self.power_average:
@@ -162,7 +167,6 @@ class TimingLoopTest(uvm_test):
     seed = 1
     ppm = 100.0
     start_offset = 0.25
-    symbols = 12_000
 
     def segments(self):
         return [Segment(beats=2400)]
@@ -176,7 +180,10 @@ class TimingLoopTest(uvm_test):
         self.env = TimingEnv("env", self)
 
     def channel_beats(self):
-        config = channel.ChannelConfig(fmt=2, p=32, m=32, symbols=self.symbols, seed=self.seed, snr_db=24.0,
+        # enough symbols for every beat of the plan, with the pulse tails
+        beats = sum(segment.beats for segment in self.segments())
+        symbols = int(beats * 15 * self.lanes / 16 * 1.01) + 4 * channel.PULSE_SPAN
+        config = channel.ChannelConfig(fmt=2, p=32, m=32, symbols=symbols, seed=self.seed, snr_db=24.0,
                                        timing_offset=15.0 / 16.0 + self.start_offset, ppm=self.ppm,
                                        lanes=self.lanes, random_jones=True, linewidth_ts=1e-5)
         cond = InputCond(self.lanes)
@@ -260,6 +267,7 @@ class TimingLoopTest(uvm_test):
         loop = SpecLoop(self.lanes)
         results = []
         checked = 0
+        step_limited = 0
         previous_segment = None
         for number, cycle in enumerate(recording.beat_cycles):
             segment = self.segment_at(cycle)
@@ -280,6 +288,7 @@ class TimingLoopTest(uvm_test):
                     if source_cycle + STEP_DELAY <= cycle:
                         out = value
                 step = min(max(STEP_NOMINAL + out, STEP_MIN), STEP_MAX)
+                step_limited += int(step != STEP_NOMINAL + out)
             else:
                 step = STEP_NOMINAL
             half_beat = timing.step(self.cond_beats[number], step)
@@ -311,11 +320,15 @@ class TimingLoopTest(uvm_test):
                 break
 
         locked = sum(recording.lock.values())
+        self.limits = dict(loop.limits, step=step_limited)
         self.logger.info(f"{len(recording.beat_cycles)} beats and {len(recording.outputs)} outputs checked, "
-                         f"lock high in {locked} cycles; final INTEGRAL {loop.integral >> 16}, lock {loop.lock}")
+                         f"lock high in {locked} cycles; final INTEGRAL {loop.integral >> 16}, lock {loop.lock}; "
+                         f"beats at a limit {self.limits}")
         for text in errors:
             self.logger.error(text)
-        assert checked == len(recording.beat_cycles) > 0, "not every beat was checked"
+        planned = sum(segment.beats for segment in self.segments())
+        assert len(recording.beat_cycles) == planned, f"{len(recording.beat_cycles)} beats sent, {planned} planned"
+        assert checked == len(recording.beat_cycles), "not every beat was checked"
         assert not errors, f"{len(errors)} errors"
 
 
@@ -348,6 +361,11 @@ class SaturatedGains(TimingLoopTest):
 
     def segments(self):
         return [Segment(beats=600, kp_shift=0, ki_shift=0)]
+
+    def check_phase(self):
+        super().check_phase()
+        missed = [name for name, count in self.limits.items() if count == 0]
+        assert not missed, f"no beat reached the limit of {missed}"
 
 
 @pyuvm.test()
