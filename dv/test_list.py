@@ -24,6 +24,20 @@ BENCHES = [
         "params": {"LANES": 4},
     },
     {
+        "name": "timing_lanes4",
+        "top": "pkd_timing_rec",
+        "filelists": ["dv/bench/timing/timing.f"],
+        "module": "test_timing_loop",
+        "params": {"LANES": 4},
+    },
+    {
+        "name": "timing_lanes16",
+        "top": "pkd_timing_rec",
+        "filelists": ["dv/bench/timing/timing.f"],
+        "module": "test_timing_loop",
+        "params": {"LANES": 16},
+    },
+    {
         "name": "kalman",
         "top": "pkd_kalman",
         "filelists": ["dv/bench/kalman/kalman.f"],
@@ -77,6 +91,11 @@ BENCHES = [
         "name": "top_lanes4_frequency",
         "model": "top_lanes4",
         "module": "test_frequency",
+    },
+    {
+        "name": "top_lanes4_timing",
+        "model": "top_lanes4",
+        "module": "test_timing",
     },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
@@ -132,6 +151,12 @@ BENCHES = [
         "model": "top_lanes16",
         "module": "test_sync",
         "testcases": SYNC_CASES,
+    },
+    {
+        "name": "top_lanes16_timing",
+        "model": "top_lanes16",
+        "module": "test_timing",
+        "testcases": ["LoopMinus100ppm", "LoopPlus100ppm"],
     },
     {
         "name": "settings_lanes16",

@@ -54,6 +54,8 @@
 #define PKD_FREQ_LOOP                 0x0F4u
 #define PKD_FREQ_STATUS               0x0F8u
 #define PKD_ALIAS_STATUS              0x0FCu
+#define PKD_TIM_LOOP                  0x0E0u
+#define PKD_TIM_STATUS                0x0E4u
 
 // ----------------------------------------------------------------------------
 // BUILD
@@ -300,5 +302,18 @@
 
 #define PKD_SEQ_ALIAS_LIMIT_MASK      0x0000000Fu
 #define PKD_SEQ_ALIAS_LIMIT_RESET     4u
+
+// ----------------------------------------------------------------------------
+// Timing loop
+// ----------------------------------------------------------------------------
+#define PKD_TIM_LOOP_ENABLE           0x00000001u
+#define PKD_TIM_LOOP_KP_SHIFT_SHIFT   8u
+#define PKD_TIM_LOOP_KP_SHIFT_MASK    0x00001F00u
+#define PKD_TIM_LOOP_KI_SHIFT_SHIFT   16u
+#define PKD_TIM_LOOP_KI_SHIFT_MASK    0x001F0000u
+#define PKD_TIM_LOOP_RESET            0x000D0100u
+#define PKD_TIM_STATUS_LOCK           0x00000001u
+#define PKD_TIM_STATUS_INTEGRAL_SHIFT 16u
+#define PKD_TIM_STATUS_INTEGRAL_MASK  0xFFFF0000u
 
 #endif

@@ -76,6 +76,12 @@ module pkd_ctrl_regs #(
     input  wire        alias_false,
     input  wire        alias_down,
     input  wire [15:0] alias_metric,
+    // Timing loop
+    output wire        tim_enable,
+    output wire [ 4:0] tim_kp_shift,
+    output wire [ 4:0] tim_ki_shift,
+    input  wire        tim_lock,
+    input  wire [15:0] tim_integral,
 
     // Tap window
     output wire [ 7:0] tap_addr,
@@ -174,6 +180,8 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_FREQ_LOOP = 10'h03D;
   localparam [ADDR_W-1:0] ADDR_FREQ_STATUS = 10'h03E;
   localparam [ADDR_W-1:0] ADDR_ALIAS_STATUS = 10'h03F;
+  localparam [ADDR_W-1:0] ADDR_TIM_LOOP = 10'h038;
+  localparam [ADDR_W-1:0] ADDR_TIM_STATUS = 10'h039;
 
   // ==========================================================================
   // Reset values and field sizes
@@ -189,6 +197,7 @@ module pkd_ctrl_regs #(
   localparam [31:0] RESET_N0_DEFAULT = 32'h0000_28C4;
   localparam [31:0] RESET_FREQ_CTRL = 32'h0000_2A00;
   localparam [31:0] RESET_FREQ_LOOP = 32'h0000_0600;
+  localparam [31:0] RESET_TIM_LOOP = 32'h000D_0100;
 
   localparam [31:0] MASK_CFG_FRAME = 32'h0FFF_01FF;
   localparam [31:0] MASK_CFG_MODE = 32'h0F1F_3373;
@@ -199,6 +208,7 @@ module pkd_ctrl_regs #(
   localparam [31:0] MASK_FREQ_CTRL = 32'h0000_FF27;
   localparam [31:0] MASK_FREQ_LOOP = 32'h0000_0F0F;
   localparam FREQ_STEP_ALIAS = 4;
+  localparam [31:0] MASK_TIM_LOOP = 32'h001F_1F01;
 
   localparam IRQ_W = 11;
   localparam IRQ_COMMIT_REFUSED = 0;
@@ -275,6 +285,8 @@ module pkd_ctrl_regs #(
   reg  [               31:0] freq_step_next;
   reg  [               31:0] n0_default_reg;
   reg  [               31:0] n0_default_next;
+  reg  [               31:0] tim_loop_reg;
+  reg  [               31:0] tim_loop_next;
 
   reg  [                5:0] tap_index_reg;
   reg  [                5:0] tap_index_next;
@@ -424,6 +436,8 @@ module pkd_ctrl_regs #(
     lof_count_reg
   };
   assign read_counts = hold_reg ? snapshot_reg : live_counts;
+  wire                       status_tim_lock = aresetn && tim_lock;
+  wire [               15:0] status_tim_integral = aresetn ? tim_integral : 16'd0;
 
   always @* begin
     mapped     = 1'b1;
@@ -521,6 +535,11 @@ module pkd_ctrl_regs #(
       ADDR_LOSS_COUNT: begin
         read_only  = 1'b1;
         read_value = read_counts[COUNT_LOSS*COUNT_W+:COUNT_W];
+      end
+      ADDR_TIM_LOOP:       read_value = tim_loop_reg;
+      ADDR_TIM_STATUS: begin
+        read_only  = 1'b1;
+        read_value = {status_tim_integral, 15'd0, status_tim_lock};
       end
       ADDR_FREQ_CTRL:      read_value = freq_ctrl_reg;
       ADDR_FREQ_LOOP:      read_value = freq_loop_reg;
@@ -647,6 +666,7 @@ module pkd_ctrl_regs #(
     freq_ctrl_next      = freq_ctrl_reg;
     freq_loop_next      = freq_loop_reg;
     alias_step_next     = 1'b0;
+    tim_loop_next       = tim_loop_reg;
     tap_index_next      = tap_index_reg;
     tap_wdata_next      = tap_wdata_reg;
     tap_write_next      = 1'b0;
@@ -720,6 +740,7 @@ module pkd_ctrl_regs #(
         ADDR_SEQ_RDE:        timeout_rde_next = pwdata[TIMEOUT_W-1:0];
         ADDR_SEQ_FINE:       timeout_fine_next = pwdata[TIMEOUT_W-1:0];
         ADDR_SEQ_ALIAS:      alias_limit_next = pwdata[3:0];
+        ADDR_TIM_LOOP:       tim_loop_next = pwdata & MASK_TIM_LOOP;
         default:             ;
       endcase
     end
@@ -762,6 +783,7 @@ module pkd_ctrl_regs #(
       freq_ctrl_reg      <= RESET_FREQ_CTRL;
       freq_loop_reg      <= RESET_FREQ_LOOP;
       alias_step_reg     <= 1'b0;
+      tim_loop_reg       <= RESET_TIM_LOOP;
       tap_index_reg      <= 6'd0;
       tap_wdata_reg      <= 32'd0;
       tap_write_reg      <= 1'b0;
@@ -809,6 +831,7 @@ module pkd_ctrl_regs #(
       freq_ctrl_reg      <= freq_ctrl_next;
       freq_loop_reg      <= freq_loop_next;
       alias_step_reg     <= alias_step_next;
+      tim_loop_reg       <= tim_loop_next;
       tap_index_reg      <= tap_index_next;
       tap_wdata_reg      <= tap_wdata_next;
       tap_write_reg      <= tap_write_next;
@@ -874,6 +897,9 @@ module pkd_ctrl_regs #(
   assign sync_threshold    = sync_threshold_reg[15:0];
   assign freq_step         = freq_step_reg[15:0];
   assign n0_default        = n0_default_reg[23:0];
+  assign tim_enable        = tim_loop_reg[0];
+  assign tim_kp_shift      = tim_loop_reg[12:8];
+  assign tim_ki_shift      = tim_loop_reg[20:16];
 
   assign freq_acquire      = freq_ctrl_reg[0];
   assign freq_loop         = freq_ctrl_reg[1];

@@ -21,6 +21,9 @@ pkd_frame_sync.v
 pkd_freq_loop.v
 pkd_freq_rec.v
 pkd_freq_train.v
+pkd_gardner.v
+pkd_gardner_loop.v
+pkd_gardner_sum.v
 pkd_gearbox.v
 pkd_input_cond.v
 pkd_input_cond_pol.v

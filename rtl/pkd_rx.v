@@ -89,6 +89,13 @@ module pkd_rx #(
   wire [15:0]            freq_step;
   wire [23:0]            n0_default;
 
+  // Timing loop
+  wire                   tim_enable;
+  wire [4:0]             tim_kp_shift;
+  wire [4:0]             tim_ki_shift;
+  wire                   tim_lock;
+  wire [15:0]            tim_integral;
+
   wire [7:0]             tap_addr;
   wire [31:0]            tap_wdata;
   wire                   tap_write;
@@ -135,7 +142,6 @@ module pkd_rx #(
   wire                   seq_restart;
 
   // Unit events, each tied low until its unit drives it
-  wire                   tim_lock = 1'b0;       // timing recovery drives it once built
   wire                   sing_restart = 1'b0;   // equalizer adaptation drives it once built
   wire                   sf_sent = 1'b0;        // the demapper drives it once built
   wire [1:0]             pilot_slip = 2'b00;    // the demapper drives it once built
@@ -180,6 +186,11 @@ module pkd_rx #(
       .sync_miss_limit  (sync_miss_limit),
       .freq_step        (freq_step),
       .n0_default       (n0_default),
+      .tim_enable       (tim_enable),
+      .tim_kp_shift     (tim_kp_shift),
+      .tim_ki_shift     (tim_ki_shift),
+      .tim_lock         (tim_lock),
+      .tim_integral     (tim_integral),
       .tap_addr         (tap_addr),
       .tap_wdata        (tap_wdata),
       .tap_write        (tap_write),
@@ -209,7 +220,6 @@ module pkd_rx #(
       .alias_metric     (alias_metric),
       .eq_valid         (eq_valid),
       .eq_lane_valid    (eq_lane_valid),
-      .tim_lock         (tim_lock),
       .sing_restart     (sing_restart),
       .freq_acq_done    (freq_acq_done),
       .alias_valid      (alias_valid),
@@ -261,6 +271,13 @@ module pkd_rx #(
       .s_valid     (cond_valid),
       .s_data      (cond_data),
       .tim_step    (tim_step),
+      .tim_enable  (tim_enable),
+      .tim_kp_shift(tim_kp_shift),
+      .tim_ki_shift(tim_ki_shift),
+      .seq_state   (seq_state),
+      .seq_restart (seq_restart),
+      .tim_lock    (tim_lock),
+      .tim_integral(tim_integral),
       .m_valid     (half_valid),
       .m_lane_valid(half_lane_valid),
       .m_head_lane (half_head_lane),

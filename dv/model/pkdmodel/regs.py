@@ -54,6 +54,7 @@ SEQ_ALIAS_LIMIT_RESET = 4
 def frame_timeout(length):
     """FRAME timeout in units of 256 symbols, ceil(L / 128)."""
     return -(-length // 128)
+TIM_LOOP_RESET = (1 << 8) | (13 << 16)
 
 
 def register_map(lanes=16):
@@ -105,6 +106,8 @@ def register_map(lanes=16):
         Register("FREQ_LOOP", 0x0F4, RW, 0x00000F0F, FREQ_LOOP_RESET),
         Register("FREQ_STATUS", 0x0F8, RO, 0xF3FFFFFF, 0),
         Register("ALIAS_STATUS", 0x0FC, RO, 0xFFFFFF03, 0),
+        Register("TIM_LOOP", 0x0E0, RW, 0x001F1F01, TIM_LOOP_RESET),
+        Register("TIM_STATUS", 0x0E4, RO, 0xFFFF0001, 0),
     ]
     return {register.name: register for register in table}
 
@@ -182,6 +185,16 @@ def settings_from_words(frame, mode, pn_var):
         eq_taps=(mode >> 24) & 0xF,
         pn_var=pn_var & 0xFFFFFF,
     ).with_recip()
+
+
+def tim_loop_word(enable, kp_shift=1, ki_shift=13):
+    return int(enable) | (kp_shift << 8) | (ki_shift << 16)
+
+
+def tim_integral(status):
+    """INTEGRAL of TIM_STATUS as a signed number of step LSBs."""
+    value = (status >> 16) & 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
 
 
 def cond_word(controls):
