@@ -112,10 +112,13 @@ class IrqEverySource(IrqTest):
         # a SETTLE timeout of one unit on the real symbol stream
         self.send(channel.generate(self.channel_config()).beats)
 
+        # The timing loop runs from SETTLE on, so its lock is held low here.
         async def settle_timeout():
+            await self.hold("tim_lock", 0)
             await self.enable_sequencer({"SETTLE": 1})
             await self.wait_for(lambda: int(self.dut.seq_restart.value), 2000, "SETTLE timeout")
             await self.write("SEQ_CTRL", 0)
+            await self.release("tim_lock")
 
         await self.check_source(6, settle_timeout)
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)

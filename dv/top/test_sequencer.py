@@ -361,6 +361,8 @@ class SequencerTimeouts(SequencerTest):
         await self.start_recorder()
         await self.hold("sync_state", SYNC_HUNT)
         await self.hold("sync_xy_offset", 0)
+        # The timing loop runs from SETTLE on, so its lock is held low here.
+        await self.hold("tim_lock", 0)
         self.send(channel.generate(self.channel_config()).beats)
         await self.cycles(100)
         await self.expect("SEQ_TIMEOUT_FRAME", regs.frame_timeout(self.frame.length))
