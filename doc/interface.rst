@@ -144,6 +144,11 @@ Offset  Name                  Type    Contents
 0x0CC   SEQ_TIMEOUT_CMA       RSV     CMA timeout
 0x0D0   SEQ_TIMEOUT_RDE       RSV     RDE timeout
 0x0D4   SEQ_TIMEOUT_FINE      RSV     FINE timeout
+0x100   EQ_CTRL               RW      equalizer adaptation mode and freeze
+0x104   EQ_STEP               RW      adaptation step shifts
+0x108   EQ_BLOCK              RW      adaptation block length
+0x10C   EQ_SING               RW      singularity detector controls
+0x110   EQ_STATUS             RO      adaptation mode, last detection, updates
 ======  ====================  ======  ==============================================
 
 Build
@@ -318,6 +323,41 @@ or TAP_CTRL is therefore given further wait states until at least 12 cycles
 have passed since the previous request reached the tap bank, and it is then
 performed on the changed bank.
 
+Equalizer adaptation
+--------------------
+
+The adaptation registers are live controls, read by the datapath in the cycle
+after the write. Their fields are listed below. The specification's chapter
+Equalizer adaptation gives their arithmetic.
+
+=========  ======  ==============  ======  ==============================================
+Register   Bits    Field           Reset   Meaning
+=========  ======  ==============  ======  ==============================================
+EQ_CTRL    1:0     MODE            0       0 follow the sequencer, 1 CMA, 2 RDE, 3 DD
+EQ_CTRL    4       FREEZE          0       stop adaptation, the bank keeps its taps
+EQ_STEP    4:0     CMA_SHIFT       4       update shift in CMA
+EQ_STEP    12:8    RDE_SHIFT       5       update shift in RDE
+EQ_STEP    20:16   DD_SHIFT        7       update shift in DD
+EQ_STEP    25:24   PILOT_GAIN      0       pilot errors weighted by 2^PILOT_GAIN in DD
+EQ_BLOCK   9:0     LENGTH          15      terms per block, minus one
+EQ_SING    0       ENABLE          1       correlation rule of the singularity detector
+EQ_SING    1       TRAINING        1       training rule of the singularity detector
+EQ_SING    7:4     LOG_TERMS       8       log2 of the terms per statistic block, 4 to 10
+EQ_SING    15:8    THRESHOLD       128     squared correlation threshold, units of 1/256
+EQ_STATUS  1:0     MODE            0       0 FROZEN, 1 CMA, 2 RDE, 3 DD
+EQ_STATUS  11:8    LAG             0       signed lag of the last detection, symbols
+EQ_STATUS  12      RULE            0       the last detection came from the training rule
+EQ_STATUS  31:16   UPDATES         0       updates applied, modulo 2^16
+=========  ======  ==============  ======  ==============================================
+
+With MODE = 0 the mode follows the sequencer state, and the bank is frozen in
+SETTLE and in MANUAL. MANUAL is the state after aresetn in this release, so
+the taps keep the values written through the tap window until software sets a
+mode. ENABLE on its own does not start the detector, which runs only in CMA
+and RDE. EQ_STATUS reads as zero while aresetn is low.
+
+Each detection pulses sing_restart to the interrupt and counter logic.
+
 Interrupts
 ----------
 
@@ -418,6 +458,10 @@ Counter clear in the cycle its event arrives           the counter takes the eve
 Counter at 0xFFFFFFFF when its event arrives           the counter stays at 0xFFFFFFFF
 epoch_flip in the cycle an accepted commit writes      cannot occur, a commit is written only while no flip is awaited
 Tap window access while the tap bank is being changed  wait states until 12 cycles after the previous request, then the changed bank
+TAP_DATA write while adaptation runs                   an update due in the same cycle is applied first, the tap takes the written value, and later updates move on from it
+TAP_DATA read while adaptation runs                    the tap as the bank holds it, including every update shown by the cycle of the read
+TAP_CTRL request while adaptation runs                 BANK_RESET empties the accumulators, ROW_RELOAD and ROW_SHIFT replace the second row after an update due in the same cycle
+EQ_CTRL write that changes the mode                    the accumulators empty, and no update of the old mode is applied after the next cycle
 Output tready low in the cycle a superframe is cut     the cut beat takes the kept FIFO entry and waits there, so it is never lost
 =====================================================  =========================================================================
 

@@ -432,7 +432,34 @@ row_reload          in   1               reload the second row, one-cycle reques
 bank_reset          in   1               return the bank to its reset state
 taps                out  1920            tap bank
 taps_load           out  1               tap bank changed
+s_valid             in   1               T/2 beat valid, as at pkd_mimo_eq
+s_lane_valid        in   16              lanes holding a symbol
+s_head_lane         in   4               lane of the earliest symbol
+s_data              in   80·LANES        T/2 beat
+y_valid             in   1               symbol beat valid, m_valid of pkd_mimo_eq
+y_data              in   48·LANES        symbol beat, m_data of pkd_mimo_eq
+seq_state           in   3               sequencer state
+seq_restart         in   1               acquisition restart, one-cycle pulse
+eq_ctrl             in   5               EQ_CTRL bits 4:0
+eq_step             in   26              EQ_STEP bits 25:0
+eq_block            in   10              EQ_BLOCK bits 9:0
+eq_sing             in   16              EQ_SING bits 15:0
+eq_status           out  32              EQ_STATUS
+sync_same_training  in   1               both outputs matched one training, pulse
+sing_restart        out  1               second row reloaded, one-cycle pulse
+dd_valid            in   1               DD term valid, from pkd_phase_out
+dd_pilot            in   1               the DD term used a known symbol
+dd_error            in   64              error of X at 0 and Y at 32, {Q, I}
+dd_regressor        in   360             regressor of the DD term
+st_valid            in   1               beat valid at the store input
+st_tag              in   TAG_W           frame tag of that beat
+st_reg_valid        out  1               st_regressor belongs to the beat
+st_regressor        out  360             regressor for the store
 ==================  ===  ==============  ========================================
+
+st_reg_valid and st_regressor are combinational from st_valid and st_tag, so
+the store takes them with the beat. They are given by the chapter Equalizer
+adaptation, section Store regressor.
 
 Frame sync
 ----------
@@ -463,7 +490,13 @@ sync_hypothesis     out  2               bit 0 swap, bit 1 conjugation
 sync_xy_offset      out  4               signed Y peak lag behind X, symbols
 sync_lof            out  1               loss of frame, one-cycle pulse
 lock_gen            out  3               current lock generation
+sync_same_training  out  1               both outputs passed for one training, pulse
 ==================  ===  ==============  ========================================
+
+sync_same_training is high for one cycle when, in one row of the correlator,
+output X and output Y both pass the peak threshold for the same training
+sequence, plain or conjugated, in any lanes. It feeds the training rule of the
+singularity detector.
 
 Frequency recovery
 ------------------
@@ -487,6 +520,7 @@ pilot_block_seq     out  10              block that the pilot starts
 pilot_sf            out  1               the pilot is a superframe's first symbol
 pilot_epoch         out  1               epoch of the pilot's beat
 pilot_gen           out  3               lock generation of the pilot's beat
+m_nco_phase         out  16·LANES        NCO phase of each lane of m_data
 ==================  ===  ==============  ========================================
 
 Kalman smoother
@@ -535,7 +569,16 @@ m_tag               out  TAG_W           frame tag
 m_rec_head          out  REC_W           record of block TAG_BLOCK_SEQ
 m_rec_next          out  REC_W           record of the next block
 loss_rows           out  2               rows lost in the previous cycle, 0 to 2
+s_nco_phase         in   16·LANES        NCO phase of each lane, from pkd_freq_rec
+s_reg_valid         in   1               s_regressor belongs to the beat
+s_regressor         in   360             regressor of the beat, from pkd_eq_adapt
+m_reg_valid         out  1               the row's regressor is valid
+m_regressor         out  360             regressor of the row
+m_reg_phase         out  16              NCO phase of the regressor symbol
 ==================  ===  ==============  ========================================
+
+pkd_freq_rec drives s_nco_phase as m_nco_phase, aligned with its m_valid. The
+phase of lane l is the NCO phase by which the symbol of lane l was derotated.
 
 Prior and EM
 ------------
@@ -580,6 +623,14 @@ m_tag               out  TAG_W           frame tag
 m_phase             out  32·LANES        final phase per lane and polarization
 m_decision          out  48·LANES        hard decisions, symbol beat layout
 m_llr_scale         out  24              REC_LLR_SCALE of the head lane's record
+s_reg_valid         in   1               the row's regressor is valid
+s_regressor         in   360             regressor of the row
+s_reg_phase         in   16              NCO phase of the regressor symbol
+sync_hypothesis     in   2               swap and conjugation of frame sync
+m_dd_valid          out  1               DD term valid, one-cycle pulse
+m_dd_pilot          out  1               the DD term used a known symbol
+m_dd_error          out  64              error of X at 0 and Y at 32, {Q, I}
+m_dd_regressor      out  360             regressor of the DD term
 ==================  ===  ==============  ========================================
 
 Demapper and output stage
@@ -675,20 +726,12 @@ Acquisition functions
 
 The functions below complete acquisition. Their rules are fixed here so that
 the units built so far leave room for them. None of them is built in this
-release.
+release. Equalizer adaptation and its singularity detector have a chapter of
+their own.
 
 * The Gardner detector sums over both polarizations and every symbol of a
   beat, and a PI loop filter updates tim_step once per beat within the range
   that the timing recovery chapter gives.
-* Equalizer adaptation starts with CMA, moves to radius-directed adaptation,
-  and after frame and frequency lock uses decision-directed LMS on data and
-  known-symbol LMS on pilots. The decision-directed error comes from the hard
-  decisions of pkd_phase_out, rotated back by the carrier and NCO phases.
-* The singularity detector reloads the second row when the normalized
-  correlation of the two outputs over a block is high at any symbol lag within
-  the equalizer's span, or when both outputs match the same training sequence
-  in frame sync. A zero-lag test alone misses two outputs that carry one
-  polarization at different delays.
 * The coarse frequency estimate is the angle of the lag-1 training correlation
   at the confirmed peak, taken after the conjugation fix and negated for the
   conjugated hypotheses. A refinement fits the phase slope of the 64 training
@@ -713,6 +756,7 @@ Units
 .. include:: units/pkd_input_cond.rst
 .. include:: units/pkd_timing_rec.rst
 .. include:: units/pkd_mimo_eq.rst
+.. include:: units/pkd_eq_adapt.rst
 .. include:: units/pkd_frame_sync.rst
 .. include:: units/pkd_freq_rec.rst
 .. include:: units/pkd_kalman.rst

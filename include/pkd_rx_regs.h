@@ -42,6 +42,11 @@
 #define PKD_SEQ_TIMEOUT_CMA           0x0CCu
 #define PKD_SEQ_TIMEOUT_RDE           0x0D0u
 #define PKD_SEQ_TIMEOUT_FINE          0x0D4u
+#define PKD_EQ_CTRL                   0x100u
+#define PKD_EQ_STEP                   0x104u
+#define PKD_EQ_BLOCK                  0x108u
+#define PKD_EQ_SING                   0x10Cu
+#define PKD_EQ_STATUS                 0x110u
 
 // ----------------------------------------------------------------------------
 // BUILD
@@ -222,5 +227,43 @@
 #define PKD_SEQ_STATE_FINE            4u
 #define PKD_SEQ_STATE_LOCKED          5u
 #define PKD_SEQ_TIMEOUT_MASK          0x0000FFFFu
+
+// ----------------------------------------------------------------------------
+// Equalizer adaptation
+// ----------------------------------------------------------------------------
+#define PKD_EQ_CTRL_MODE_SHIFT        0u
+#define PKD_EQ_CTRL_MODE_MASK         0x00000003u
+#define PKD_EQ_MODE_AUTO              0u
+#define PKD_EQ_MODE_CMA               1u
+#define PKD_EQ_MODE_RDE               2u
+#define PKD_EQ_MODE_DD                3u
+#define PKD_EQ_CTRL_FREEZE            0x00000010u
+
+#define PKD_EQ_STEP_CMA_SHIFT         0u
+#define PKD_EQ_STEP_RDE_SHIFT         8u
+#define PKD_EQ_STEP_DD_SHIFT          16u
+#define PKD_EQ_STEP_PILOT_GAIN_SHIFT  24u
+#define PKD_EQ_STEP_FIELD_MASK        0x1Fu
+#define PKD_EQ_STEP_PILOT_GAIN_MASK   0x03000000u
+#define PKD_EQ_STEP_RESET             0x00070504u
+
+#define PKD_EQ_BLOCK_LENGTH_MASK      0x000003FFu
+#define PKD_EQ_BLOCK_RESET            0x0000000Fu
+
+#define PKD_EQ_SING_ENABLE            0x00000001u
+#define PKD_EQ_SING_TRAINING          0x00000002u
+#define PKD_EQ_SING_LOG_TERMS_SHIFT   4u
+#define PKD_EQ_SING_LOG_TERMS_MASK    0x000000F0u
+#define PKD_EQ_SING_THRESHOLD_SHIFT   8u
+#define PKD_EQ_SING_THRESHOLD_MASK    0x0000FF00u
+#define PKD_EQ_SING_RESET             0x00008083u
+
+#define PKD_EQ_STATUS_MODE_MASK       0x00000003u
+#define PKD_EQ_STATUS_MODE_FROZEN     0u
+#define PKD_EQ_STATUS_LAG_SHIFT       8u
+#define PKD_EQ_STATUS_LAG_MASK        0x00000F00u
+#define PKD_EQ_STATUS_RULE            0x00001000u
+#define PKD_EQ_STATUS_UPDATES_SHIFT   16u
+#define PKD_EQ_STATUS_UPDATES_MASK    0xFFFF0000u
 
 #endif

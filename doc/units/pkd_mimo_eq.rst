@@ -9,9 +9,8 @@ per symbol in every valid lane. It forms
 
 with up to 15 complex taps per filter. pkd_eq_adapt holds the tap bank, serves
 the register window and performs the bank operations on the second row
-(hyx, hyy). The adaptive algorithms and the singularity detector are not part
-of this release, so the bank changes only through the window, bank_reset,
-row_shift and row_reload.
+(hyx, hyy). Its adaptation, which also writes the bank, is given in chapter
+Equalizer adaptation.
 
 Filter
 ~~~~~~

@@ -92,6 +92,33 @@ bank, with the levels of the specification's Levels section. A value
 exactly between two levels goes to the upper one. The decided levels leave on
 m_decision, packed as {Q, I}.
 
+Decision-directed error
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For every row with s_reg_valid set, the unit forms the error of the row's
+regressor symbol in the equalizer's output frame. The symbol's lane λ is
+TAG_GRID_LANE when TAG_GRID is set and LANES − 1 otherwise. For polarization
+p, with z the derotated symbol of lane λ and φ its final phase,
+
+#. the reference x is the known point of TAG_GRID_SYM_X or TAG_GRID_SYM_Y
+   (±362 on each axis) when TAG_GRID is set, and the hard decision otherwise,
+#. e = z − x, exact in 13 bits,
+#. ψ = (φ + θ) mod 2^16, where θ is the row's s_reg_phase,
+#. w = e·(c + j·s), where (c, s) are the outputs of pkd_sincos at OUT_W = 16
+   for ψ, formed by pkd_cmul with A_W = 13, B_W = 16, P_W = 16 and
+   SHIFT = 15,
+#. w is conjugated, with −32768 negated to 32767, when bit 1 of
+   sync_hypothesis is set,
+#. and it is sent as the error of output p XOR bit 0 of sync_hypothesis.
+
+This undoes the carrier and NCO derotations and then the conjugation and swap
+of frame sync. sync_hypothesis is read in the cycle of m_valid. It cannot
+change within a lock generation, and the rows of an older generation are
+flushed at a change. m_dd_pilot is TAG_GRID, and m_dd_regressor is the row's
+regressor. The regressor, its phase and its valid bit move with the row
+through the stages of section Latency. m_dd_valid is high for one cycle, six cycles after the row's
+m_valid, and the other m_dd outputs hold their values until the next term.
+
 Latency
 ~~~~~~~
 

@@ -76,16 +76,37 @@ carries the epoch of the beat that holds it, which is the epoch of the symbols
 from TAG_SF_LANE on, and its earlier lanes keep the epoch of the row before, as
 the specification's Frame tag section gives.
 
+Row regressor
+~~~~~~~~~~~~~
+
+Each row carries one regressor for the decision-directed and pilot errors of
+equalizer adaptation, with the NCO phase of its symbol. The regressor symbol
+of a row is its grid point when it holds one, and its lane LANES − 1 symbol
+otherwise. A taken beat with s_reg_valid high gives s_regressor to the row
+that receives lane λ of the beat, where λ is TAG_GRID_LANE when the beat's
+TAG_GRID is set and LANES − 1 otherwise, together with the NCO phase of lane
+λ from s_nco_phase. A grid point's regressor replaces one of lane LANES − 1
+in the same row, and never the reverse. A row's regressor is valid only when
+its regressor symbol got one in this way. The fill mask rules are unchanged,
+and a discarded row discards its regressor.
+
+The row leaves with m_reg_valid, m_regressor and m_reg_phase, which hold
+their last values while m_valid is low, like m_data.
+
 Record FIFO
 ~~~~~~~~~~~
 
 A record is taken when rec_valid is high and its REC_GEN equals lock_gen, and
 is refused otherwise. Records of one generation arrive in block order with
-consecutive block numbers. The record FIFO holds REC_DEPTH records, 256 at
-LANES = 16 and 64 at LANES = 4, which covers one record for each block that
-the rows of a full store can touch (129 at P = 16 and LANES = 16) with margin
-for records in flight. A record that arrives while the FIFO is full is
-refused. The bound assertion of the checker requires that this never happens.
+consecutive block numbers. The record FIFO holds REC_DEPTH records, 128 at
+LANES = 16 and 64 at LANES = 4. A record arrives only after the rows of its
+block have entered the store, and it is removed once the head row has passed
+its block, so the FIFO holds at most one record more than the blocks touched
+by the rows in the store. With settings accepted by the commit check, the
+rows in the store touch at most 70 blocks at LANES = 16, reached on a change
+from P = 256 and K = 4 to P = 16, and at most 33 at LANES = 4. A record that
+arrives while the FIFO is full is refused. The bound assertion of the checker
+requires that this never happens.
 
 Release
 ~~~~~~~
@@ -201,12 +222,25 @@ word that still holds an entry that has not been read into the queue, so the
 row FIFO refuses a row that would, and the checker requires that every
 completed row of the current generation is accepted.
 
-At LANES = 16 a row entry holds the symbol beat and the row tag, 847 bits,
-and a RAM word holds two rows, so the row FIFO uses pkd_ram_sp with WIDTH
-1,694 and DEPTH 64, which maps to seven fakeram7_64x256 macros. At LANES = 4
-a row is 271 bits and the RAM has WIDTH 542 and DEPTH 64, three macros. The
-record FIFO uses WIDTH 444 and DEPTH REC_DEPTH / 2, four macros at LANES = 16
-and two at LANES = 4.
+A row entry holds the fields below, from bit 0 up.
+
+==============  ==============  ==============================================
+Field           Bits            Contents
+==============  ==============  ==============================================
+data            48·LANES        symbol beat
+tag             TAG_W           row tag
+reg_phase       16              NCO phase of the regressor symbol
+reg_valid       1               the regressor is valid
+regressor       360             regressor, layout of the equalizer adaptation
+==============  ==============  ==============================================
+
+At LANES = 16 a row entry is 1,224 bits and a RAM word holds two rows, so the
+row FIFO uses pkd_ram_sp with WIDTH 2,448 and DEPTH 64, which maps to ten
+fakeram7_64x256 macros. At LANES = 4 a row is 648 bits and the RAM has WIDTH
+1,296 and DEPTH 64, six macros. The record FIFO uses WIDTH 444 and DEPTH
+REC_DEPTH / 2, two macros in both builds. The store therefore uses twelve
+macros at LANES = 16 and eight at LANES = 4, and STORE_BEATS stays 128, so
+the commit check is unchanged.
 
 Latency
 ~~~~~~~

@@ -34,6 +34,8 @@ CFG_MODE_RESET = 2 | (2 << 4) | (2 << 8) | (1 << 12) | (7 << 16) | (15 << 24)
 PN_VAR_RESET = 2698608
 COND_CTRL_RESET = 7 | (8 << 4) | (8 << 8) | (6 << 12) | (91 << 16)
 SYNC_CTRL_RESET = 1 | (8 << 8) | (3 << 16)
+EQ_STEP_RESET = 4 | (5 << 8) | (7 << 16)
+EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
 
 
 def register_map(lanes=16):
@@ -73,6 +75,11 @@ def register_map(lanes=16):
         Register("SEQ_TIMEOUT_CMA", 0x0CC, RSV, 0, 0),
         Register("SEQ_TIMEOUT_RDE", 0x0D0, RSV, 0, 0),
         Register("SEQ_TIMEOUT_FINE", 0x0D4, RSV, 0, 0),
+        Register("EQ_CTRL", 0x100, RW, 0x00000013, 0),
+        Register("EQ_STEP", 0x104, RW, 0x031F1F1F, EQ_STEP_RESET),
+        Register("EQ_BLOCK", 0x108, RW, 0x000003FF, 15),
+        Register("EQ_SING", 0x10C, RW, 0x0000FFF3, EQ_SING_RESET),
+        Register("EQ_STATUS", 0x110, RO, 0xFFFF1F03, 0),
     ]
     return {register.name: register for register in table}
 

@@ -1,0 +1,279 @@
+Equalizer adaptation
+--------------------
+
+pkd_eq_adapt adapts the tap bank of the MIMO equalizer with block updates. It
+forms one gradient term per beat from one symbol of both outputs, adds the
+terms of a block of B terms in accumulators, and subtracts the scaled sum from
+every tap of the bank between beats. The blind errors (CMA and RDE) are formed
+from the equalizer output. The decision-directed and pilot errors come from
+pkd_phase_out, together with the regressor of their own symbol, which travels
+through the lookahead store. A singularity detector watches the two outputs
+and reloads the second row when both carry one polarization. The tap bank,
+its register window and its bank operations are those of the MIMO equalizer
+chapter, with the additions of section Bank operations below.
+
+Modes
+~~~~~
+
+The effective mode is one of FROZEN, CMA, RDE and DD. It is registered, so the
+mode in cycle c + 1 follows from EQ_CTRL and seq_state in cycle c, as listed
+below. EQ_CTRL.FREEZE set gives FROZEN whatever the other fields.
+
+==============  ===============================  ================
+EQ_CTRL.MODE    seq_state                        Effective mode
+==============  ===============================  ================
+0 (AUTO)        0 SETTLE                         FROZEN
+0 (AUTO)        1 CMA                            CMA
+0 (AUTO)        2 RDE, 3 FRAME, 4 FINE           RDE
+0 (AUTO)        5 LOCKED                         DD
+0 (AUTO)        6, 7 MANUAL                      FROZEN
+1               any                              CMA
+2               any                              RDE
+3               any                              DD
+==============  ===============================  ================
+
+EQ_CTRL resets to AUTO with FREEZE clear, so the bank is frozen in MANUAL
+after presetn and every tap keeps the value the register window gave it. In
+FROZEN no term is accumulated and no update or detection occurs. CMA and RDE
+accumulate blind terms, and DD accumulates decision-directed and pilot terms.
+The singularity detector runs in CMA and RDE only.
+
+Every change of the effective mode is a clear (section Clears), so a block
+never mixes terms of two modes.
+
+Gradient symbol
+~~~~~~~~~~~~~~~
+
+Let n be the number of T/2 beats that arrived at s_valid since aresetn before
+the current one. The gradient symbol of the beat is the symbol in lane
+l = n mod LANES. The beat has a blind term only if bit l of s_lane_valid is
+set, so over LANES beats every lane is used once. Let s be that symbol's
+index in the stream.
+
+Regressor
+~~~~~~~~~
+
+The regressor of symbol s holds the 15 T/2 samples of both inputs that the
+filter multiplies for s, u_i[2s + 1 − k] for k = 0 to 14, as the MIMO
+equalizer chapter defines them. Each sample part is quantized to 6 bits,
+
+   r = sat6(floor((u + 8) / 16)),
+
+where sat6 clamps to −32 to 31. Samples before the first after aresetn are
+zero. The regressor is packed as r_i[k] at bit offset (i·15 + k)·12, as
+{Q, I} with 6 bits each, 360 bits in all. The unit keeps, for each lane, the
+quantized samples of the symbols that last occupied it in earlier beats (one
+per lane at LANES = 16, two at LANES = 4), so that the regressor can reach
+seven symbols back across beats. The lane rule must hold at s_valid.
+
+Store regressor
+~~~~~~~~~~~~~~~
+
+A decision-directed or pilot error is formed many beats after its symbol left
+the equalizer, so the regressor of one symbol per beat travels with the beat
+through the lookahead store. pkd_eq_adapt keeps the quantized T/2 beats and
+their per-lane histories for REG_DELAY = 21 cycles, the latency of
+pkd_mimo_eq, pkd_frame_sync and pkd_freq_rec together, so that the T/2 beat
+at s_valid in cycle t − 21 is the beat at st_valid in cycle t.
+
+The regressor lane λ of that beat is TAG_GRID_LANE when TAG_GRID of st_tag is
+set, and LANES − 1 otherwise, so a beat with a pilot or a training grid point
+carries the regressor of that symbol. st_reg_valid is high when st_valid is
+high, TAG_SYNC is set, bit λ of TAG_LANE_VALID is set and the T/2 beat 21
+cycles earlier was valid. st_regressor is then the regressor of the symbol in
+lane λ, by the rules of section Regressor, and zero otherwise.
+
+Blind errors
+~~~~~~~~~~~~
+
+The output y = (yI, yQ) of symbol s on output o is taken from m_data of
+pkd_mimo_eq in lane l. Each output gives its own error, with
+
+#. p = yI² + yQ², exact and unsigned,
+#. d = floor((p − R² + 2^9) / 2^10), 15 bits signed,
+#. eI = floor((yI·d + 2^9) / 2^10) and eQ = floor((yQ·d + 2^9) / 2^10),
+   16 bits signed.
+
+None of these steps can overflow. In CMA, R² is the constant of the format
+of cfg_active in the table below, which is round(E(\|x\|⁴) / E(\|x\|²)) over the
+constellation of the specification's Levels section.
+
+==========  ========
+Format      CMA R²
+==========  ========
+QPSK        262088
+16-QAM      346421
+64-QAM      361978
+256-QAM     365523
+==========  ========
+
+In RDE, R² is the ring of the format nearest to p. The rings are the distinct
+values a² + b² over the pairs of positive levels a and b of the format (1, 3,
+9 and 36 rings for QPSK, 16-QAM, 64-QAM and 256-QAM). With the rings in
+increasing order, p is given ring j + 1 rather than ring j when
+p ≥ ceil((R_j + R_(j+1)) / 2), so a tie goes to the larger ring.
+
+Decision-directed and pilot errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In DD the terms come from pkd_phase_out, one for each row that leaves it with
+a valid regressor (chapter Phase output, section Decision-directed error). A
+term carries the error of both outputs in the equalizer's output frame,
+dd_error, the row's regressor, dd_regressor, and dd_pilot, which is set when
+the error was taken against a known symbol. A pilot term enters the gradient
+with eI and eQ replaced by sat16(e·2^G), where G is EQ_STEP.PILOT_GAIN and
+sat16 clamps to −32768 to 32767. A decision-directed term enters unchanged.
+Terms that arrive while the mode is not DD are ignored.
+
+Gradient and accumulators
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A term holds e_o for both outputs and r_i for both inputs. For the filter
+from input i to output o, tap k, its gradient is g = e_o·conj(r_i[k]), with
+
+* g_re = eI·rI + eQ·rQ,
+* g_im = eQ·rI − eI·rQ,
+
+both exact in 23 bits. Each of the 120 parts has an accumulator of 34 bits,
+which cannot overflow. A block holds B = EQ_BLOCK.LENGTH + 1 terms (1 to
+1,024), with B read in the cycle in which the term is added. The term that
+makes the count reach B completes the block. Its sum goes to the update, and
+the accumulators and the count start again from zero.
+
+Update
+~~~~~~
+
+With S the shift of the block's mode (EQ_STEP.CMA_SHIFT, RDE_SHIFT or
+DD_SHIFT, read one cycle after the block completes), every tap part of every
+filter becomes
+
+   h' = sat16(h − Δ),   Δ = floor((A + 2^(S−1)) / 2^S),
+
+where A is the part's block sum and Δ = A when S is 0. h is the tap as the
+bank holds it in the cycle before the update shows, so a window write or row
+operation that showed earlier is included. The window mask of the MIMO
+equalizer chapter is applied after the update, so taps outside the window stay
+zero. The reset step values give a CMA step near 2^−5 of a tap of 1.0 per unit
+of normalized gradient over a block, which converges from the centre spike
+within the acquisition budget.
+
+Singularity detector
+~~~~~~~~~~~~~~~~~~~~
+
+The detector measures the cross-correlation of the two outputs at every
+symbol lag within the span of the equalizer, d = −7 to 7. For each beat with a
+blind term, let x be the X output of symbol s − 7 and y_m the Y output of
+symbol s − m, m = 0 to 14. The terms are
+
+* c_d = x·conj(y_(7+d)), with each part rounded as floor((v + 2^7) / 2^8),
+* ex = floor((xI² + xQ² + 2^7) / 2^8) and ey likewise from y_7,
+
+so lag d compares X at symbol t with Y at symbol t − d. Outputs before the
+first after aresetn are zero. The unit keeps the outputs that last occupied
+each lane in earlier beats (one per lane at LANES = 16, four at LANES = 4).
+
+Statistic terms are formed for the beats with a blind term while
+EQ_SING.ENABLE is set, and they follow the mode rule of section Clears. The
+terms are summed over a statistic block of N = 2^EQ_SING.LOG_TERMS terms,
+where values below 4 act as 4 and values above 10 as 10. At the end of the
+block the means are taken as floor(sum / N), saturated to 16 bits signed for
+the parts of c_d and to 16 bits unsigned for ex and ey. Lag d is singular when
+
+   256·(Re(c̄_d)² + Im(c̄_d)²) ≥ T·ex̄·eȳ,
+
+with T = EQ_SING.THRESHOLD, which is a threshold on the squared normalized
+correlation in units of 1/256. The block detects when any lag is singular, and
+EQ_STATUS.LAG takes the smallest such d.
+
+The second rule acts on sync_same_training, which frame sync pulses when both
+outputs pass its peak threshold for the same training sequence in the same
+row. With EQ_SING.TRAINING set, such a pulse in cycle c detects in cycle c + 1.
+
+A detection counts only in CMA or RDE with EQ_SING.ENABLE set. It requests a
+reload of the second row, pulses sing_restart in the cycle in which the
+reloaded row shows on the tap bus, and sets EQ_STATUS.RULE (1 for the second
+rule). The statistic block that follows a detection is not tested, because it
+began while the old second row was in use. When both rules detect in one cycle,
+one reload is made and RULE is 0. Adaptation goes on after the reload.
+
+Bank operations
+~~~~~~~~~~~~~~~
+
+The bank operations of the MIMO equalizer chapter keep their timing and
+priority. The requests below are added, with the cycle in which the result
+first shows on the tap bus. taps_load is high in that cycle.
+
+===================  ==========  ===============================================
+Request              Result in   Effect
+===================  ==========  ===============================================
+seq_restart in t     t + 2       bank returned to the centre spike, and a clear
+update               c + 3       block sum of a term added in cycle c applied
+detection in t       t + 9       second row reloaded, sing_restart pulsed
+===================  ==========  ===============================================
+
+An update is applied first. A reload or shift result then replaces the second
+row, a tap write is applied on top, so the written tap keeps the written
+value, and bank_reset or seq_restart wins over all of them. A detection is a
+reload request made in the cycle of the detection, so it follows the reload
+pipeline of the chapter, and it meets other requests in the same way. A
+sing_restart pulse is not given when a bank reset result is due in the same
+cycle as the reload result. Later updates apply to the bank as written, so a
+tap written while adaptation runs moves on from its written value.
+
+Clears
+~~~~~~
+
+A clear occurs in cycle c when the registered bank_reset or seq_restart
+request is high in c or the effective mode in c differs from that in c − 1.
+It empties the gradient and statistic accumulators and both counts, drops
+the terms that would be added in cycle c, cancels any update that would show
+on the tap bus in cycle c + 2 or later, cancels a detection not yet requested,
+and ends the skipped-block state of the detector.
+
+Each term keeps the mode in which it was formed, which is the effective mode
+in cycle t + 1 for the terms of a T/2 beat at s_valid in cycle t and the mode
+in the cycle of dd_valid for a DD term. A term is added only when the
+effective mode in the cycle in which it would be added is still its own, so
+terms formed before a mode change are dropped. The blind error uses the R²
+rule of its own mode.
+
+Latency
+~~~~~~~
+
+The blind term of a T/2 beat at s_valid in cycle t reaches the gradient in
+cycle t + 15 and is in the accumulators from cycle t + 16. The update of the
+block that it completes shows on the tap bus in cycle t + 18. A DD term at
+dd_valid in cycle t is in the accumulators from cycle t + 3, and the update
+of the block that it completes shows in cycle t + 5. The statistic terms of
+the T/2 beat in cycle t are in the statistic accumulators from cycle t + 11,
+and the detection of a block that it completes is made in cycle t + 15. Every
+beat in flight when an update shows was filtered with the taps before it,
+which adds at most 18 cycles to the loop delay of one block.
+
+The stages of the blind term are listed below.
+
+=========  ====================================================================
+Cycle      Work
+=========  ====================================================================
+t + 1      gradient lane, quantized beat
+t + 2      regressor
+t + 8      outputs of the gradient symbol from pkd_mimo_eq
+t + 9      squares of the output parts
+t + 10     p
+t + 11     R², nearest ring in RDE
+t + 12     d
+t + 13     e
+t + 14     partial products of the gradient
+t + 15     g
+t + 16     accumulators, block sum
+t + 17     Δ
+t + 18     updated bank
+=========  ====================================================================
+
+Status
+~~~~~~
+
+EQ_STATUS gives the effective mode, the lag and rule of the last detection and
+the number of updates applied modulo 2^16. Updates that are cancelled or lost
+to a bank reset are not counted. aresetn clears the status, the accumulators,
+the counts and the per-lane histories.
