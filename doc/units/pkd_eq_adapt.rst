@@ -94,8 +94,9 @@ pkd_mimo_eq in lane l. Each output gives its own error, with
 #. eI = floor((yI·d + 2^9) / 2^10) and eQ = floor((yQ·d + 2^9) / 2^10),
    16 bits signed.
 
-None of these steps can overflow. In CMA, R² is the constant of the format
-of cfg_active in the table below, which is round(E(\|x\|⁴) / E(\|x\|²)) over the
+None of these steps can overflow. The format is that of cfg_active in cycle
+t + 7 for the T/2 beat at s_valid in cycle t. In CMA, R² is the constant of
+the format in the table below, which is round(E(\|x\|⁴) / E(\|x\|²)) over the
 constellation of the specification's Levels section.
 
 ==========  ========
@@ -123,7 +124,9 @@ dd_error, the row's regressor, dd_regressor, and dd_pilot, which is set when
 the error was taken against a known symbol. A pilot term enters the gradient
 with eI and eQ replaced by sat16(e·2^G), where G is EQ_STEP.PILOT_GAIN and
 sat16 clamps to −32768 to 32767. A decision-directed term enters unchanged.
-Terms that arrive while the mode is not DD are ignored.
+Terms that arrive while the mode is not DD are ignored. A DD term takes the
+gradient input in its cycle, so a blind term that reaches the gradient in the
+same cycle, which can only happen across a mode change, is dropped.
 
 Gradient and accumulators
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -260,8 +263,8 @@ t + 2      regressor
 t + 8      outputs of the gradient symbol from pkd_mimo_eq
 t + 9      squares of the output parts
 t + 10     p
-t + 11     R², nearest ring in RDE
-t + 12     d
+t + 11     ring compares
+t + 12     R² and d
 t + 13     e
 t + 14     partial products of the gradient
 t + 15     g
