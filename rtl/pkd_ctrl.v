@@ -58,6 +58,13 @@ module pkd_ctrl #(
     output wire        row_reload,
     output wire        bank_reset,
 
+    // Equalizer adaptation
+    output wire [ `PKD_EQ_CTRL_W-1:0] eq_ctrl,
+    output wire [ `PKD_EQ_STEP_W-1:0] eq_step,
+    output wire [`PKD_EQ_BLOCK_W-1:0] eq_block,
+    output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
+    input  wire [               31:0] eq_status,
+
     // Frame sync and output status
     input wire [           1:0] sync_state,
     input wire [           1:0] sync_hypothesis,
@@ -149,6 +156,11 @@ module pkd_ctrl #(
       .row_shift_symbols(row_shift_symbols),
       .row_reload       (row_reload),
       .bank_reset       (bank_reset),
+      .eq_ctrl          (eq_ctrl),
+      .eq_step          (eq_step),
+      .eq_block         (eq_block),
+      .eq_sing          (eq_sing),
+      .eq_status        (eq_status),
       .epoch_flip       (epoch_flip),
       .sync_lof         (sync_lof),
       .sf_discard       (sf_discard),

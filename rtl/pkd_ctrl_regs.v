@@ -68,6 +68,13 @@ module pkd_ctrl_regs #(
     output wire        row_reload,
     output wire        bank_reset,
 
+    // Equalizer adaptation
+    output wire [ `PKD_EQ_CTRL_W-1:0] eq_ctrl,
+    output wire [ `PKD_EQ_STEP_W-1:0] eq_step,
+    output wire [`PKD_EQ_BLOCK_W-1:0] eq_block,
+    output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
+    input  wire [               31:0] eq_status,
+
     // Events and status
     input wire                  epoch_flip,
     input wire                  sync_lof,
@@ -114,6 +121,11 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_LOSS_COUNT = 10'h029;
   localparam [ADDR_W-1:0] ADDR_SEQ_FIRST = 10'h030;
   localparam [ADDR_W-1:0] ADDR_SEQ_LAST = 10'h035;
+  localparam [ADDR_W-1:0] ADDR_EQ_CTRL = 10'h040;
+  localparam [ADDR_W-1:0] ADDR_EQ_STEP = 10'h041;
+  localparam [ADDR_W-1:0] ADDR_EQ_BLOCK = 10'h042;
+  localparam [ADDR_W-1:0] ADDR_EQ_SING = 10'h043;
+  localparam [ADDR_W-1:0] ADDR_EQ_STATUS = 10'h044;
 
   // ==========================================================================
   // Reset values and field sizes
@@ -127,6 +139,10 @@ module pkd_ctrl_regs #(
   localparam [31:0] RESET_SYNC_THRESHOLD = 32'h0000_4000;
   localparam [31:0] RESET_FREQ_STEP = 32'h0000_0000;
   localparam [31:0] RESET_N0_DEFAULT = 32'h0000_28C4;
+  localparam [31:0] RESET_EQ_CTRL = 32'h0000_0000;
+  localparam [31:0] RESET_EQ_STEP = 32'h0007_0504;
+  localparam [31:0] RESET_EQ_BLOCK = 32'h0000_000F;
+  localparam [31:0] RESET_EQ_SING = 32'h0000_8083;
 
   localparam [31:0] MASK_CFG_FRAME = 32'h0FFF_01FF;
   localparam [31:0] MASK_CFG_MODE = 32'h0F1F_3373;
@@ -134,6 +150,10 @@ module pkd_ctrl_regs #(
   localparam [31:0] MASK_16 = 32'h0000_FFFF;
   localparam [31:0] MASK_COND_CTRL = 32'h03FF_FFF7;
   localparam [31:0] MASK_SYNC_CTRL = 32'h000F_1F01;
+  localparam [31:0] MASK_EQ_CTRL = 32'h0000_0013;
+  localparam [31:0] MASK_EQ_STEP = 32'h031F_1F1F;
+  localparam [31:0] MASK_EQ_BLOCK = 32'h0000_03FF;
+  localparam [31:0] MASK_EQ_SING = 32'h0000_FFF3;
 
   localparam IRQ_W = 8;
   localparam IRQ_COMMIT_REFUSED = 0;
@@ -187,6 +207,14 @@ module pkd_ctrl_regs #(
   reg  [               31:0] freq_step_next;
   reg  [               31:0] n0_default_reg;
   reg  [               31:0] n0_default_next;
+  reg  [               31:0] eq_ctrl_reg;
+  reg  [               31:0] eq_ctrl_next;
+  reg  [               31:0] eq_step_reg;
+  reg  [               31:0] eq_step_next;
+  reg  [               31:0] eq_block_reg;
+  reg  [               31:0] eq_block_next;
+  reg  [               31:0] eq_sing_reg;
+  reg  [               31:0] eq_sing_next;
 
   reg  [                5:0] tap_index_reg;
   reg  [                5:0] tap_index_next;
@@ -243,6 +271,7 @@ module pkd_ctrl_regs #(
   wire [                3:0] status_xy_offset = aresetn ? sync_xy_offset : 4'd0;
   wire [     `PKD_GEN_W-1:0] status_lock_gen = aresetn ? lock_gen : {`PKD_GEN_W{1'b0}};
   wire                       status_gains_busy = aresetn && gains_busy;
+  wire [               31:0] status_eq = aresetn ? eq_status : 32'd0;
 
   always @* begin
     mapped     = 1'b1;
@@ -341,6 +370,14 @@ module pkd_ctrl_regs #(
         read_value = loss_count_reg;
       end
       ADDR_COUNTER_CLEAR:  read_value = 32'd0;
+      ADDR_EQ_CTRL:        read_value = eq_ctrl_reg;
+      ADDR_EQ_STEP:        read_value = eq_step_reg;
+      ADDR_EQ_BLOCK:       read_value = eq_block_reg;
+      ADDR_EQ_SING:        read_value = eq_sing_reg;
+      ADDR_EQ_STATUS: begin
+        read_only  = 1'b1;
+        read_value = status_eq;
+      end
       default: begin
         // Sequencer registers are reserved and read as zero
         mapped = (word >= ADDR_SEQ_FIRST) && (word <= ADDR_SEQ_LAST);
@@ -423,6 +460,10 @@ module pkd_ctrl_regs #(
     sync_threshold_next = sync_threshold_reg;
     freq_step_next      = freq_step_reg;
     n0_default_next     = n0_default_reg;
+    eq_ctrl_next        = eq_ctrl_reg;
+    eq_step_next        = eq_step_reg;
+    eq_block_next       = eq_block_reg;
+    eq_sing_next        = eq_sing_reg;
     tap_index_next      = tap_index_reg;
     tap_wdata_next      = tap_wdata_reg;
     tap_write_next      = 1'b0;
@@ -466,6 +507,10 @@ module pkd_ctrl_regs #(
           end
         end
         ADDR_IRQ_ENABLE:     irq_enable_next = pwdata[IRQ_W-1:0] & IRQ_MASK;
+        ADDR_EQ_CTRL:        eq_ctrl_next = pwdata & MASK_EQ_CTRL;
+        ADDR_EQ_STEP:        eq_step_next = pwdata & MASK_EQ_STEP;
+        ADDR_EQ_BLOCK:       eq_block_next = pwdata & MASK_EQ_BLOCK;
+        ADDR_EQ_SING:        eq_sing_next = pwdata & MASK_EQ_SING;
         default:             ;
       endcase
     end
@@ -499,6 +544,10 @@ module pkd_ctrl_regs #(
       sync_threshold_reg <= RESET_SYNC_THRESHOLD;
       freq_step_reg      <= RESET_FREQ_STEP;
       n0_default_reg     <= RESET_N0_DEFAULT;
+      eq_ctrl_reg        <= RESET_EQ_CTRL;
+      eq_step_reg        <= RESET_EQ_STEP;
+      eq_block_reg       <= RESET_EQ_BLOCK;
+      eq_sing_reg        <= RESET_EQ_SING;
       tap_index_reg      <= 6'd0;
       tap_wdata_reg      <= 32'd0;
       tap_write_reg      <= 1'b0;
@@ -529,6 +578,10 @@ module pkd_ctrl_regs #(
       sync_threshold_reg <= sync_threshold_next;
       freq_step_reg      <= freq_step_next;
       n0_default_reg     <= n0_default_next;
+      eq_ctrl_reg        <= eq_ctrl_next;
+      eq_step_reg        <= eq_step_next;
+      eq_block_reg       <= eq_block_next;
+      eq_sing_reg        <= eq_sing_next;
       tap_index_reg      <= tap_index_next;
       tap_wdata_reg      <= tap_wdata_next;
       tap_write_reg      <= tap_write_next;
@@ -580,6 +633,10 @@ module pkd_ctrl_regs #(
   assign sync_threshold    = sync_threshold_reg[15:0];
   assign freq_step         = freq_step_reg[15:0];
   assign n0_default        = n0_default_reg[23:0];
+  assign eq_ctrl           = eq_ctrl_reg[`PKD_EQ_CTRL_W-1:0];
+  assign eq_step           = eq_step_reg[`PKD_EQ_STEP_W-1:0];
+  assign eq_block          = eq_block_reg[`PKD_EQ_BLOCK_W-1:0];
+  assign eq_sing           = eq_sing_reg[`PKD_EQ_SING_W-1:0];
 
   assign tap_addr          = {2'b00, tap_index_reg};
   assign tap_wdata         = tap_wdata_reg;

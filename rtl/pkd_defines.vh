@@ -127,6 +127,40 @@
 `define PKD_TUSER_W          40
 
 // ----------------------------------------------------------------------------
+// Equalizer adaptation
+// ----------------------------------------------------------------------------
+`define PKD_EQ_MODE_W        2
+`define PKD_EQ_MODE_FROZEN   2'd0
+`define PKD_EQ_MODE_CMA      2'd1
+`define PKD_EQ_MODE_RDE      2'd2
+`define PKD_EQ_MODE_DD       2'd3
+`define PKD_EQ_REG_PART_W    6     // regressor I or Q
+`define PKD_EQ_REG_W         360   // 2 inputs x 15 taps x {Q, I}
+`define PKD_EQ_ERROR_W       16    // error I or Q
+`define PKD_EQ_ERROR_BUS_W   64    // X at 0, Y at 32, each {Q, I}
+`define PKD_EQ_REG_DELAY     21    // T/2 beat to the store input
+
+// Register fields, as the registers hold them
+`define PKD_EQ_CTRL_W        5
+`define PKD_EQ_CTRL_MODE     1:0
+`define PKD_EQ_CTRL_FREEZE   4
+`define PKD_EQ_STEP_W        26
+`define PKD_EQ_STEP_CMA      4:0
+`define PKD_EQ_STEP_RDE      12:8
+`define PKD_EQ_STEP_DD       20:16
+`define PKD_EQ_STEP_PILOT    25:24
+`define PKD_EQ_BLOCK_W       10
+`define PKD_EQ_SING_W        16
+`define PKD_EQ_SING_ENABLE   0
+`define PKD_EQ_SING_TRAINING 1
+`define PKD_EQ_SING_LOG      7:4
+`define PKD_EQ_SING_THRESHOLD 15:8
+`define PKD_EQ_STATUS_MODE   1:0
+`define PKD_EQ_STATUS_LAG    11:8
+`define PKD_EQ_STATUS_RULE   12
+`define PKD_EQ_STATUS_UPDATES 31:16
+
+// ----------------------------------------------------------------------------
 // Build sizes
 // ----------------------------------------------------------------------------
 `define PKD_STORE_BEATS      128

@@ -4,14 +4,11 @@
 `include "pkd_defines.vh"
 
 module pkd_eq_adapt #(
-    // Kept for the common unit interface; the tap bank does not depend on it.
-    /* verilator lint_off UNUSEDPARAM */
     parameter LANES = 16
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire                                      clk,
     input  wire                                      aresetn,
-    // Only the tap count is read from the settings bank.
+    // Only the tap count and the format are read from the settings bank.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                    `PKD_CFG_W-1:0] cfg_active,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -24,7 +21,29 @@ module pkd_eq_adapt #(
     input  wire                                      row_reload,
     input  wire                                      bank_reset,
     output wire [4*`PKD_MAX_TAPS*`PKD_TAP_CPX_W-1:0] taps,
-    output wire                                      taps_load
+    output wire                                      taps_load,
+    input  wire                                      s_valid,
+    input  wire [                `PKD_MAX_LANES-1:0] s_lane_valid,
+    input  wire [                   `PKD_LANE_W-1:0] s_head_lane,
+    input  wire [                      80*LANES-1:0] s_data,
+    input  wire                                      y_valid,
+    input  wire [`PKD_POLS*LANES*`PKD_SYM_CPX_W-1:0] y_data,
+    input  wire [                               2:0] seq_state,
+    input  wire                                      seq_restart,
+    // The gaps between the register fields are carried but not read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [                `PKD_EQ_CTRL_W-1:0] eq_ctrl,
+    input  wire [                `PKD_EQ_STEP_W-1:0] eq_step,
+    input  wire [               `PKD_EQ_BLOCK_W-1:0] eq_block,
+    input  wire [                `PKD_EQ_SING_W-1:0] eq_sing,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [                              31:0] eq_status,
+    input  wire                                      sync_same_training,
+    output wire                                      sing_restart,
+    input  wire                                      dd_valid,
+    input  wire                                      dd_pilot,
+    input  wire [           `PKD_EQ_ERROR_BUS_W-1:0] dd_error,
+    input  wire [                 `PKD_EQ_REG_W-1:0] dd_regressor
 );
 
   // --------------------------------------------------------------------------
@@ -88,6 +107,7 @@ module pkd_eq_adapt #(
   reg                 req_shift_reg;
   reg [          3:0] req_shift_symbols_reg;
   reg                 req_reset_reg;
+  reg                 req_restart_reg;
   reg                 req_reload_reg;
 
   always @(posedge clk) begin
@@ -98,6 +118,7 @@ module pkd_eq_adapt #(
       req_shift_reg         <= 1'b0;
       req_shift_symbols_reg <= 4'd0;
       req_reset_reg         <= 1'b0;
+      req_restart_reg       <= 1'b0;
       req_reload_reg        <= 1'b0;
     end else begin
       req_write_reg         <= tap_write;
@@ -106,9 +127,187 @@ module pkd_eq_adapt #(
       req_shift_reg         <= row_shift;
       req_shift_symbols_reg <= row_shift_symbols;
       req_reset_reg         <= bank_reset;
+      req_restart_reg       <= seq_restart;
       req_reload_reg        <= row_reload;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Effective mode
+  // --------------------------------------------------------------------------
+  localparam MODE_W = `PKD_EQ_MODE_W;
+  localparam [MODE_W-1:0] MODE_FROZEN = `PKD_EQ_MODE_FROZEN;
+  localparam [MODE_W-1:0] MODE_CMA = `PKD_EQ_MODE_CMA;
+  localparam [MODE_W-1:0] MODE_RDE = `PKD_EQ_MODE_RDE;
+  localparam [MODE_W-1:0] MODE_DD = `PKD_EQ_MODE_DD;
+
+  localparam [2:0] SEQ_CMA = 3'd1;
+  localparam [2:0] SEQ_RDE = 3'd2;
+  localparam [2:0] SEQ_FRAME = 3'd3;
+  localparam [2:0] SEQ_FINE = 3'd4;
+  localparam [2:0] SEQ_LOCKED = 3'd5;
+
+  reg [MODE_W-1:0] mode_next;
+  reg [MODE_W-1:0] mode_reg;
+  reg [MODE_W-1:0] mode_prev_reg;
+
+  always @* begin
+    if (eq_ctrl[`PKD_EQ_CTRL_FREEZE]) begin
+      mode_next = MODE_FROZEN;
+    end else if (eq_ctrl[`PKD_EQ_CTRL_MODE] != 2'd0) begin
+      mode_next = eq_ctrl[`PKD_EQ_CTRL_MODE];
+    end else begin
+      case (seq_state)
+        SEQ_CMA:                      mode_next = MODE_CMA;
+        SEQ_RDE, SEQ_FRAME, SEQ_FINE: mode_next = MODE_RDE;
+        SEQ_LOCKED:                   mode_next = MODE_DD;
+        default:                      mode_next = MODE_FROZEN;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      mode_reg      <= MODE_FROZEN;
+      mode_prev_reg <= MODE_FROZEN;
+    end else begin
+      mode_reg      <= mode_next;
+      mode_prev_reg <= mode_reg;
+    end
+  end
+
+  wire clear = req_reset_reg || req_restart_reg || (mode_reg != mode_prev_reg);
+
+  // --------------------------------------------------------------------------
+  // Blind terms
+  // --------------------------------------------------------------------------
+  wire                                blind_valid;
+  wire [                 MODE_W-1:0] blind_mode;
+  wire [    `PKD_EQ_ERROR_BUS_W-1:0] blind_error;
+  wire [          `PKD_EQ_REG_W-1:0] blind_regressor;
+  wire [         `PKD_MAX_LANES-1:0] out_lane_valid;
+  wire [            `PKD_LANE_W-1:0] out_head_lane;
+  wire [            `PKD_LANE_W-1:0] out_lane;
+  wire                                out_stat;
+  wire [                 MODE_W-1:0] out_mode;
+
+  pkd_eq_blind #(
+      .LANES(LANES)
+  ) u_blind (
+      .clk           (clk),
+      .aresetn       (aresetn),
+      .s_valid       (s_valid),
+      .s_lane_valid  (s_lane_valid),
+      .s_head_lane   (s_head_lane),
+      .s_data        (s_data),
+      .y_data        (y_data),
+      .mode          (mode_reg),
+      .sing_enable   (eq_sing[`PKD_EQ_SING_ENABLE]),
+      .format        (cfg_active[`PKD_CFG_FORMAT]),
+      .term_valid    (blind_valid),
+      .term_mode     (blind_mode),
+      .term_error    (blind_error),
+      .term_regressor(blind_regressor),
+      .out_lane_valid(out_lane_valid),
+      .out_head_lane (out_head_lane),
+      .out_lane      (out_lane),
+      .out_stat      (out_stat),
+      .out_mode      (out_mode)
+  );
+
+  // --------------------------------------------------------------------------
+  // Decision-directed and pilot terms
+  // --------------------------------------------------------------------------
+  localparam ERROR_W = `PKD_EQ_ERROR_W;
+
+  // Pilot error weighted by 2^G and saturated
+  function [ERROR_W-1:0] pilot_weight;
+    input [ERROR_W-1:0] value;
+    input [1:0] gain;
+    reg signed [ERROR_W+2:0] widened;
+    begin
+      widened = $signed({{3{value[ERROR_W-1]}}, value}) <<< gain;
+      if (widened > $signed({3'b000, 1'b0, {(ERROR_W - 1) {1'b1}}})) begin
+        pilot_weight = {1'b0, {(ERROR_W - 1) {1'b1}}};
+      end else if (widened < $signed({3'b111, 1'b1, {(ERROR_W - 1) {1'b0}}})) begin
+        pilot_weight = {1'b1, {(ERROR_W - 1) {1'b0}}};
+      end else begin
+        pilot_weight = widened[ERROR_W-1:0];
+      end
+    end
+  endfunction
+
+  wire [1:0] pilot_gain = dd_pilot ? eq_step[`PKD_EQ_STEP_PILOT] : 2'd0;
+  wire [`PKD_EQ_ERROR_BUS_W-1:0] dd_weighted = {
+    pilot_weight(dd_error[4*ERROR_W-1:3*ERROR_W], pilot_gain),
+    pilot_weight(dd_error[3*ERROR_W-1:2*ERROR_W], pilot_gain),
+    pilot_weight(dd_error[2*ERROR_W-1:ERROR_W], pilot_gain),
+    pilot_weight(dd_error[ERROR_W-1:0], pilot_gain)
+  };
+
+  // A DD term takes the gradient input only in DD, where no blind term is
+  // formed, so the two meet only across a mode change.
+  wire take_dd = dd_valid && (mode_reg == MODE_DD);
+
+  wire                             term_valid = take_dd || blind_valid;
+  wire [              MODE_W-1:0] term_mode = take_dd ? MODE_DD : blind_mode;
+  wire [ `PKD_EQ_ERROR_BUS_W-1:0] term_error = take_dd ? dd_weighted : blind_error;
+  wire [       `PKD_EQ_REG_W-1:0] term_regressor = take_dd ? dd_regressor : blind_regressor;
+
+  // --------------------------------------------------------------------------
+  // Gradient and steps
+  // --------------------------------------------------------------------------
+  localparam DELTA_W = 18;
+
+  wire                                  delta_valid;
+  wire [4*`PKD_MAX_TAPS*2*DELTA_W-1:0] delta;
+
+  pkd_eq_gradient u_gradient (
+      .clk           (clk),
+      .aresetn       (aresetn),
+      .term_valid    (term_valid),
+      .term_mode     (term_mode),
+      .term_error    (term_error),
+      .term_regressor(term_regressor),
+      .mode          (mode_reg),
+      .clear         (clear),
+      .block_length  (eq_block),
+      .shift_cma     (eq_step[`PKD_EQ_STEP_CMA]),
+      .shift_rde     (eq_step[`PKD_EQ_STEP_RDE]),
+      .shift_dd      (eq_step[`PKD_EQ_STEP_DD]),
+      .delta_valid   (delta_valid),
+      .delta         (delta)
+  );
+
+  // --------------------------------------------------------------------------
+  // Singularity detector
+  // --------------------------------------------------------------------------
+  wire       sing_detect;
+  wire [3:0] sing_lag;
+  wire       sing_rule;
+
+  pkd_eq_sing #(
+      .LANES(LANES)
+  ) u_sing (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .in_valid       (y_valid),
+      .in_lane_valid  (out_lane_valid),
+      .in_head_lane   (out_head_lane),
+      .in_data        (y_data),
+      .in_lane        (out_lane),
+      .in_stat        (out_stat),
+      .in_mode        (out_mode),
+      .mode           (mode_reg),
+      .clear          (clear),
+      .log_terms      (eq_sing[`PKD_EQ_SING_LOG]),
+      .threshold      (eq_sing[`PKD_EQ_SING_THRESHOLD]),
+      .training_enable(eq_sing[`PKD_EQ_SING_TRAINING]),
+      .training_match (sync_same_training),
+      .detect         (sing_detect),
+      .detect_lag     (sing_lag),
+      .detect_rule    (sing_rule)
+  );
 
   // --------------------------------------------------------------------------
   // Bank register
@@ -199,11 +398,22 @@ module pkd_eq_adapt #(
     if (!aresetn) begin
       reload_pipe_reg <= {RELOAD_STAGES{1'b0}};
     end else begin
-      reload_pipe_reg <= {reload_pipe_reg[RELOAD_STAGES-2:0], req_reload_reg};
+      reload_pipe_reg <= {reload_pipe_reg[RELOAD_STAGES-2:0], req_reload_reg || sing_detect};
     end
   end
 
   wire reload_done = reload_pipe_reg[RELOAD_STAGES-1];
+
+  // Reloads started by the singularity detector
+  reg [RELOAD_STAGES-1:0] sing_pipe_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      sing_pipe_reg <= {RELOAD_STAGES{1'b0}};
+    end else begin
+      sing_pipe_reg <= {sing_pipe_reg[RELOAD_STAGES-2:0], sing_detect};
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Reload: tap energies
@@ -393,8 +603,27 @@ module pkd_eq_adapt #(
   integer mask_filter;
   integer mask_tap;
 
+  integer update_part;
+  reg signed [TAP_W+2:0] updated;
+
   always @* begin
     bank_next = bank_reg;
+    updated   = {(TAP_W + 3) {1'b0}};
+
+    // Adaptation update
+    if (delta_valid) begin
+      for (update_part = 0; update_part < 2 * BANK_TAPS; update_part = update_part + 1) begin
+        updated = $signed({{3{bank_reg[update_part*TAP_W+TAP_W-1]}}, bank_reg[update_part*TAP_W+:TAP_W]}) -
+            $signed({delta[update_part*DELTA_W+DELTA_W-1], delta[update_part*DELTA_W+:DELTA_W]});
+        if (updated > $signed({3'b000, TAP_MAX})) begin
+          bank_next[update_part*TAP_W+:TAP_W] = TAP_MAX;
+        end else if (updated < $signed({3'b111, TAP_MIN})) begin
+          bank_next[update_part*TAP_W+:TAP_W] = TAP_MIN;
+        end else begin
+          bank_next[update_part*TAP_W+:TAP_W] = updated[TAP_W-1:0];
+        end
+      end
+    end
 
     // Second row operations
     if (reload_done) begin
@@ -408,7 +637,7 @@ module pkd_eq_adapt #(
       bank_next[write_tap*TAP_CPX_W+:TAP_CPX_W] = req_wdata_reg;
     end
 
-    if (req_reset_reg) begin
+    if (req_reset_reg || req_restart_reg) begin
       bank_next = BANK_RESET;
     end
 
@@ -421,7 +650,8 @@ module pkd_eq_adapt #(
       end
     end
 
-    taps_load_next = reload_done || req_shift_reg || write_valid || req_reset_reg || window_changed;
+    taps_load_next = reload_done || req_shift_reg || write_valid || req_reset_reg ||
+        req_restart_reg || delta_valid || window_changed;
   end
 
   always @(posedge clk) begin
@@ -456,6 +686,37 @@ module pkd_eq_adapt #(
       tap_rdata_reg <= {TAP_CPX_W{1'b0}};
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Status
+  // --------------------------------------------------------------------------
+  wire bank_reset_due = req_reset_reg || req_restart_reg;
+
+  reg        sing_restart_reg;
+  reg [15:0] update_count_reg;
+  reg [ 3:0] status_lag_reg;
+  reg        status_rule_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      sing_restart_reg <= 1'b0;
+      update_count_reg <= 16'd0;
+      status_lag_reg   <= 4'd0;
+      status_rule_reg  <= 1'b0;
+    end else begin
+      sing_restart_reg <= sing_pipe_reg[RELOAD_STAGES-1] && !bank_reset_due;
+      if (delta_valid && !bank_reset_due) begin
+        update_count_reg <= update_count_reg + 1'b1;
+      end
+      if (sing_detect) begin
+        status_lag_reg  <= sing_lag;
+        status_rule_reg <= sing_rule;
+      end
+    end
+  end
+
+  assign eq_status = {update_count_reg, 3'b000, status_rule_reg, status_lag_reg, 6'd0, mode_reg};
+  assign sing_restart = sing_restart_reg;
 
   // --------------------------------------------------------------------------
   // Outputs

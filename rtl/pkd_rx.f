@@ -13,6 +13,10 @@ pkd_em_lane.v
 pkd_em_prior.v
 pkd_em_soft.v
 pkd_eq_adapt.v
+pkd_eq_blind.v
+pkd_eq_gradient.v
+pkd_eq_sing.v
+pkd_eq_window.v
 pkd_farrow.v
 pkd_farrow_horner.v
 pkd_frame_sync.v

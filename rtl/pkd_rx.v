@@ -98,6 +98,12 @@ module pkd_rx #(
   wire                   row_reload;
   wire                   bank_reset;
 
+  wire [`PKD_EQ_CTRL_W-1:0]  eq_ctrl;
+  wire [`PKD_EQ_STEP_W-1:0]  eq_step;
+  wire [`PKD_EQ_BLOCK_W-1:0] eq_block;
+  wire [`PKD_EQ_SING_W-1:0]  eq_sing;
+  wire [31:0]                eq_status;
+
   wire [1:0]             sync_state;
   wire [1:0]             sync_hypothesis;
   wire [3:0]             sync_xy_offset;
@@ -154,6 +160,11 @@ module pkd_rx #(
       .row_shift_symbols(row_shift_symbols),
       .row_reload       (row_reload),
       .bank_reset       (bank_reset),
+      .eq_ctrl          (eq_ctrl),
+      .eq_step          (eq_step),
+      .eq_block         (eq_block),
+      .eq_sing          (eq_sing),
+      .eq_status        (eq_status),
       .sync_state       (sync_state),
       .sync_hypothesis  (sync_hypothesis),
       .sync_xy_offset   (sync_xy_offset),
@@ -217,6 +228,22 @@ module pkd_rx #(
   wire [`PKD_LANE_W-1:0]      eq_head_lane;
   wire [SYM_BEAT_W-1:0]       eq_data;
 
+  // Sequencer broadcast, held at MANUAL until the sequencer drives it
+  wire [2:0]                  seq_state = 3'd7;
+  wire                        seq_restart = 1'b0;
+
+  // The singularity pulse goes to the interrupt and counter logic.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        sing_restart;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                        sync_same_training = 1'b0;
+
+  // Decision-directed terms from phase output
+  wire                           dd_valid = 1'b0;
+  wire                           dd_pilot = 1'b0;
+  wire [`PKD_EQ_ERROR_BUS_W-1:0] dd_error = {`PKD_EQ_ERROR_BUS_W{1'b0}};
+  wire [`PKD_EQ_REG_W-1:0]       dd_regressor = {`PKD_EQ_REG_W{1'b0}};
+
   pkd_eq_adapt #(
       .LANES(LANES)
   ) u_eq_adapt (
@@ -232,7 +259,26 @@ module pkd_rx #(
       .row_reload       (row_reload),
       .bank_reset       (bank_reset),
       .taps             (taps),
-      .taps_load        (taps_load)
+      .taps_load        (taps_load),
+      .s_valid          (half_valid),
+      .s_lane_valid     (half_lane_valid),
+      .s_head_lane      (half_head_lane),
+      .s_data           (half_data),
+      .y_valid          (eq_valid),
+      .y_data           (eq_data),
+      .seq_state        (seq_state),
+      .seq_restart      (seq_restart),
+      .eq_ctrl          (eq_ctrl),
+      .eq_step          (eq_step),
+      .eq_block         (eq_block),
+      .eq_sing          (eq_sing),
+      .eq_status        (eq_status),
+      .sync_same_training(sync_same_training),
+      .sing_restart     (sing_restart),
+      .dd_valid         (dd_valid),
+      .dd_pilot         (dd_pilot),
+      .dd_error         (dd_error),
+      .dd_regressor     (dd_regressor)
   );
 
   pkd_mimo_eq #(

@@ -17,7 +17,15 @@ module pkd_eq_adapt_chk (
     input logic                                      row_reload,
     input logic                                      bank_reset,
     input logic [4*`PKD_MAX_TAPS*`PKD_TAP_CPX_W-1:0] taps,
-    input logic                                      taps_load
+    input logic                                      taps_load,
+    input logic                                      s_valid,
+    input logic                                      y_valid,
+    input logic                                      seq_restart,
+    input logic                                      sing_restart,
+    input logic                                      sing_detect,
+    input logic                                      delta_valid,
+    input logic [                `PKD_EQ_MODE_W-1:0] mode,
+    input logic [                `PKD_EQ_MODE_W-1:0] mode_prev
 );
 
   // ==========================================================================
@@ -27,6 +35,8 @@ module pkd_eq_adapt_chk (
   localparam int CENTRE = (TAPS - 1) / 2;
   localparam int REQUEST_LATENCY = 2;
   localparam int RELOAD_LATENCY = 10;
+  localparam int DETECT_LATENCY = 9;
+  localparam int FILTER_LATENCY = 7;
   localparam logic [31:0] TAP_ONE = 32'd16384;
 
   // ==========================================================================
@@ -83,6 +93,36 @@ module pkd_eq_adapt_chk (
   assert property (@(posedge clk) disable iff (!aresetn)
       bank_reset |-> ##REQUEST_LATENCY taps_load && is_reset_bank);
 
+  // ==========================================================================
+  // Adaptation
+  // ==========================================================================
+  // The blind terms find their outputs by a fixed delay.
+  a_output_delay :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      ##FILTER_LATENCY y_valid == $past(s_valid, FILTER_LATENCY));
+
+  a_update_loads :
+  assert property (@(posedge clk) disable iff (!aresetn) delta_valid |=> taps_load);
+
+  a_frozen_quiet :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      mode == `PKD_EQ_MODE_FROZEN && mode_prev == `PKD_EQ_MODE_FROZEN |-> !delta_valid);
+
+  a_detect_blind :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      sing_detect |-> $past(mode == `PKD_EQ_MODE_CMA || mode == `PKD_EQ_MODE_RDE));
+
+  a_detect_reloads :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      sing_detect |-> ##DETECT_LATENCY taps_load);
+
+  a_restart_shows :
+  assert property (@(posedge clk) disable iff (!aresetn) sing_restart |-> taps_load);
+
+  a_seq_restart_bank :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      seq_restart |-> ##REQUEST_LATENCY taps_load && is_reset_bank);
+
   a_read_invalid_zero :
   assert property (@(posedge clk) disable iff (!aresetn) !valid_address |=> tap_rdata == '0);
 
@@ -98,6 +138,14 @@ bind pkd_eq_adapt pkd_eq_adapt_chk u_eq_adapt_chk (
     .row_shift (row_shift),
     .row_reload(row_reload),
     .bank_reset(bank_reset),
-    .taps      (taps),
-    .taps_load (taps_load)
+    .taps        (taps),
+    .taps_load   (taps_load),
+    .s_valid     (s_valid),
+    .y_valid     (y_valid),
+    .seq_restart (seq_restart),
+    .sing_restart(sing_restart),
+    .sing_detect (sing_detect),
+    .delta_valid (delta_valid),
+    .mode        (mode_reg),
+    .mode_prev   (mode_prev_reg)
 );

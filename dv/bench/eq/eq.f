@@ -5,6 +5,10 @@
 ../../../rtl/pkd_cmul.v
 ../../../rtl/pkd_mimo_eq.v
 ../../../rtl/pkd_eq_adapt.v
+../../../rtl/pkd_eq_blind.v
+../../../rtl/pkd_eq_gradient.v
+../../../rtl/pkd_eq_sing.v
+../../../rtl/pkd_eq_window.v
 ../../checkers/pkd_mimo_eq_chk.sv
 ../../checkers/pkd_eq_adapt_chk.sv
 pkd_eq_bench.sv

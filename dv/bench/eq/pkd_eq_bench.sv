@@ -30,8 +30,28 @@ module pkd_eq_bench #(
     input  wire                  bank_reset,
 
     output wire [4*`PKD_MAX_TAPS*`PKD_TAP_CPX_W-1:0] taps,
-    output wire                                      taps_load
+    output wire                                      taps_load,
+
+    input  wire [                 2:0] seq_state,
+    input  wire                        seq_restart,
+    input  wire [  `PKD_EQ_CTRL_W-1:0] eq_ctrl,
+    input  wire [  `PKD_EQ_STEP_W-1:0] eq_step,
+    input  wire [ `PKD_EQ_BLOCK_W-1:0] eq_block,
+    input  wire [  `PKD_EQ_SING_W-1:0] eq_sing,
+    output wire [                31:0] eq_status,
+    input  wire                        sync_same_training,
+    output wire                        sing_restart,
+    input  wire                        dd_valid,
+    input  wire                        dd_pilot,
+    input  wire [`PKD_EQ_ERROR_BUS_W-1:0] dd_error,
+    input  wire [     `PKD_EQ_REG_W-1:0] dd_regressor
 );
+
+  wire [48*LANES-1:0] symbols;
+  wire                symbols_valid;
+
+  assign m_data  = symbols;
+  assign m_valid = symbols_valid;
 
   // --------------------------------------------------------------------------
   // Tap bank
@@ -51,7 +71,26 @@ module pkd_eq_bench #(
       .row_reload       (row_reload),
       .bank_reset       (bank_reset),
       .taps             (taps),
-      .taps_load        (taps_load)
+      .taps_load        (taps_load),
+      .s_valid          (s_valid),
+      .s_lane_valid     (s_lane_valid),
+      .s_head_lane      (s_head_lane),
+      .s_data           (s_data),
+      .y_valid          (symbols_valid),
+      .y_data           (symbols),
+      .seq_state        (seq_state),
+      .seq_restart      (seq_restart),
+      .eq_ctrl          (eq_ctrl),
+      .eq_step          (eq_step),
+      .eq_block         (eq_block),
+      .eq_sing          (eq_sing),
+      .eq_status        (eq_status),
+      .sync_same_training(sync_same_training),
+      .sing_restart     (sing_restart),
+      .dd_valid         (dd_valid),
+      .dd_pilot         (dd_pilot),
+      .dd_error         (dd_error),
+      .dd_regressor     (dd_regressor)
   );
 
   // --------------------------------------------------------------------------
@@ -68,10 +107,10 @@ module pkd_eq_bench #(
       .s_data      (s_data),
       .taps        (taps),
       .taps_load   (taps_load),
-      .m_valid     (m_valid),
+      .m_valid     (symbols_valid),
       .m_lane_valid(m_lane_valid),
       .m_head_lane (m_head_lane),
-      .m_data      (m_data)
+      .m_data      (symbols)
   );
 
 endmodule

@@ -300,6 +300,18 @@ class EqBaseTest(uvm_test):
         dut.row_shift_symbols.value = 0
         dut.row_reload.value = 0
         dut.bank_reset.value = 0
+        # adaptation frozen in MANUAL, as after presetn
+        dut.seq_state.value = 7
+        dut.seq_restart.value = 0
+        dut.eq_ctrl.value = 0
+        dut.eq_step.value = 0x00070504
+        dut.eq_block.value = 15
+        dut.eq_sing.value = 0x8083
+        dut.sync_same_training.value = 0
+        dut.dd_valid.value = 0
+        dut.dd_pilot.value = 0
+        dut.dd_error.value = 0
+        dut.dd_regressor.value = 0
         for _ in range(RESET_CYCLES):
             await RisingEdge(dut.clk)
         dut.aresetn.value = 1

@@ -1,0 +1,217 @@
+// ============================================================================
+// pkd_eq_gradient.v : block gradient accumulators and tap steps
+// ============================================================================
+`include "pkd_defines.vh"
+
+module pkd_eq_gradient (
+    input  wire                            clk,
+    input  wire                            aresetn,
+    input  wire                            term_valid,
+    input  wire [      `PKD_EQ_MODE_W-1:0] term_mode,
+    input  wire [  `PKD_EQ_ERROR_BUS_W-1:0] term_error,
+    input  wire [       `PKD_EQ_REG_W-1:0] term_regressor,
+    input  wire [      `PKD_EQ_MODE_W-1:0] mode,
+    input  wire                            clear,
+    input  wire [     `PKD_EQ_BLOCK_W-1:0] block_length,
+    input  wire [                     4:0] shift_cma,
+    input  wire [                     4:0] shift_rde,
+    input  wire [                     4:0] shift_dd,
+    output wire                            delta_valid,
+    output wire [4*`PKD_MAX_TAPS*2*18-1:0] delta
+);
+
+  // --------------------------------------------------------------------------
+  // Widths
+  // --------------------------------------------------------------------------
+  localparam TAPS = `PKD_MAX_TAPS;
+  localparam FILTERS = 4;
+  localparam PARTS = 2 * FILTERS * TAPS;
+  localparam ERROR_W = `PKD_EQ_ERROR_W;
+  localparam REG_PART_W = `PKD_EQ_REG_PART_W;
+  localparam MODE_W = `PKD_EQ_MODE_W;
+  localparam BLOCK_W = `PKD_EQ_BLOCK_W;
+  localparam PRODUCT_W = ERROR_W + REG_PART_W;
+  localparam GRADIENT_W = PRODUCT_W + 1;
+  localparam ACC_W = 34;
+  localparam ROUNDED_W = ACC_W + 1;
+  localparam DELTA_W = 18;
+
+  localparam [MODE_W-1:0] MODE_CMA = `PKD_EQ_MODE_CMA;
+  localparam [MODE_W-1:0] MODE_RDE = `PKD_EQ_MODE_RDE;
+
+  localparam signed [ROUNDED_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
+  localparam signed [ROUNDED_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
+
+  genvar out_pol;
+  genvar in_pol;
+  genvar tap;
+
+  // --------------------------------------------------------------------------
+  // Stage 1: partial products
+  // --------------------------------------------------------------------------
+  reg               product_valid_reg;
+  reg [MODE_W-1:0]  product_mode_reg;
+  reg               gradient_valid_reg;
+  reg [MODE_W-1:0]  gradient_mode_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      product_valid_reg  <= 1'b0;
+      gradient_valid_reg <= 1'b0;
+    end else begin
+      product_valid_reg  <= term_valid;
+      gradient_valid_reg <= product_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    product_mode_reg  <= term_mode;
+    gradient_mode_reg <= product_mode_reg;
+  end
+
+  // Part index ((o * 2 + i) * TAPS + k) * 2 + {0 real, 1 imaginary}
+  wire signed [GRADIENT_W-1:0] gradient[0:PARTS-1];
+
+  generate
+    for (out_pol = 0; out_pol < 2; out_pol = out_pol + 1) begin : g_out
+      wire signed [ERROR_W-1:0] error_i = term_error[out_pol*2*ERROR_W+:ERROR_W];
+      wire signed [ERROR_W-1:0] error_q = term_error[out_pol*2*ERROR_W+ERROR_W+:ERROR_W];
+
+      for (in_pol = 0; in_pol < 2; in_pol = in_pol + 1) begin : g_in
+        for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
+          localparam PART = ((out_pol * 2 + in_pol) * TAPS + tap) * 2;
+          localparam SOURCE = (in_pol * TAPS + tap) * 2 * REG_PART_W;
+
+          wire signed [REG_PART_W-1:0] reg_i = term_regressor[SOURCE+:REG_PART_W];
+          wire signed [REG_PART_W-1:0] reg_q = term_regressor[SOURCE+REG_PART_W+:REG_PART_W];
+
+          reg signed [PRODUCT_W-1:0] ii_reg;
+          reg signed [PRODUCT_W-1:0] qq_reg;
+          reg signed [PRODUCT_W-1:0] qi_reg;
+          reg signed [PRODUCT_W-1:0] iq_reg;
+          reg signed [GRADIENT_W-1:0] re_reg;
+          reg signed [GRADIENT_W-1:0] im_reg;
+
+          always @(posedge clk) begin
+            ii_reg <= error_i * reg_i;
+            qq_reg <= error_q * reg_q;
+            qi_reg <= error_q * reg_i;
+            iq_reg <= error_i * reg_q;
+          end
+
+          // Stage 2: e * conj(r)
+          always @(posedge clk) begin
+            re_reg <= $signed({ii_reg[PRODUCT_W-1], ii_reg}) + $signed({qq_reg[PRODUCT_W-1], qq_reg});
+            im_reg <= $signed({qi_reg[PRODUCT_W-1], qi_reg}) - $signed({iq_reg[PRODUCT_W-1], iq_reg});
+          end
+
+          assign gradient[PART]   = re_reg;
+          assign gradient[PART+1] = im_reg;
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Stage 3: accumulators and block count
+  // --------------------------------------------------------------------------
+  reg [BLOCK_W-1:0] count_reg;
+  reg               final_valid_reg;
+  reg [MODE_W-1:0]  final_mode_reg;
+
+  wire add = gradient_valid_reg && (gradient_mode_reg == mode);
+  wire block_done = add && (count_reg == block_length);
+
+  always @(posedge clk) begin
+    if (!aresetn || clear) begin
+      count_reg       <= {BLOCK_W{1'b0}};
+      final_valid_reg <= 1'b0;
+    end else begin
+      final_valid_reg <= block_done;
+      if (block_done) begin
+        count_reg <= {BLOCK_W{1'b0}};
+      end else if (add) begin
+        count_reg <= count_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    final_mode_reg <= mode;
+  end
+
+  reg signed [ACC_W-1:0] acc_reg  [0:PARTS-1];
+  reg signed [ACC_W-1:0] final_reg[0:PARTS-1];
+
+  genvar part;
+
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_acc
+      wire signed [ACC_W-1:0] sum = acc_reg[part] +
+          {{(ACC_W - GRADIENT_W) {gradient[part][GRADIENT_W-1]}}, gradient[part]};
+
+      always @(posedge clk) begin
+        if (!aresetn || clear || block_done) begin
+          acc_reg[part] <= {ACC_W{1'b0}};
+        end else if (add) begin
+          acc_reg[part] <= sum;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (block_done) begin
+          final_reg[part] <= sum;
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Stage 4: rounded steps
+  // --------------------------------------------------------------------------
+  reg [4:0] shift;
+
+  always @* begin
+    case (final_mode_reg)
+      MODE_CMA: shift = shift_cma;
+      MODE_RDE: shift = shift_rde;
+      default:  shift = shift_dd;
+    endcase
+  end
+
+  // 2^(S - 1) for S > 0, nothing for S = 0
+  wire [ROUNDED_W-1:0] half_step = {{(ROUNDED_W - 1) {1'b0}}, (shift != 5'd0)} << (shift - (shift != 5'd0));
+
+  reg delta_valid_reg;
+  reg [DELTA_W-1:0] delta_reg[0:PARTS-1];
+
+  always @(posedge clk) begin
+    if (!aresetn || clear) begin
+      delta_valid_reg <= 1'b0;
+    end else begin
+      delta_valid_reg <= final_valid_reg;
+    end
+  end
+
+  generate
+    for (part = 0; part < PARTS; part = part + 1) begin : g_delta
+      wire signed [ROUNDED_W-1:0] rounded = $signed({final_reg[part][ACC_W-1], final_reg[part]}) + $signed(half_step);
+      wire signed [ROUNDED_W-1:0] shifted = rounded >>> shift;
+
+      always @(posedge clk) begin
+        if (shifted > DELTA_MAX) begin
+          delta_reg[part] <= DELTA_MAX[DELTA_W-1:0];
+        end else if (shifted < DELTA_MIN) begin
+          delta_reg[part] <= DELTA_MIN[DELTA_W-1:0];
+        end else begin
+          delta_reg[part] <= shifted[DELTA_W-1:0];
+        end
+      end
+
+      assign delta[part*DELTA_W+:DELTA_W] = delta_reg[part];
+    end
+  endgenerate
+
+  assign delta_valid = delta_valid_reg;
+
+endmodule
