@@ -633,6 +633,11 @@ m_dd_error          out  64              error of X at 0 and Y at 32, {Q, I}
 m_dd_regressor      out  360             regressor of the DD term
 ==================  ===  ==============  ========================================
 
+The regressor of a row reaches pkd_phase_out beside pkd_em, whose pipeline
+delays every row by 48 cycles. pkd_rx delays the store's m_reg_valid,
+m_reg_phase and m_regressor by the same 48 cycles, so s_reg_valid,
+s_reg_phase and s_regressor arrive with the row at s_valid.
+
 Demapper and output stage
 -------------------------
 
