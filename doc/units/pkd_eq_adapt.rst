@@ -72,14 +72,15 @@ Store regressor
 A decision-directed or pilot error is formed many beats after its symbol left
 the equalizer, so the regressor of one symbol per beat travels with the beat
 through the lookahead store. pkd_eq_adapt keeps the quantized T/2 beats and
-their per-lane histories for REG_DELAY = 21 cycles, the latency of
-pkd_mimo_eq, pkd_frame_sync and pkd_freq_rec together, so that the T/2 beat
-at s_valid in cycle t − 21 is the beat at st_valid in cycle t.
+their per-lane histories for REG_DELAY = 20 cycles, the latency of
+pkd_mimo_eq, pkd_frame_sync and pkd_freq_rec together (7, 6 and 7 cycles), so
+that the T/2 beat at s_valid in cycle t − 20 is the beat at st_valid in cycle
+t.
 
 The regressor lane λ of that beat is TAG_GRID_LANE when TAG_GRID of st_tag is
 set, and LANES − 1 otherwise, so a beat with a pilot or a training grid point
 carries the regressor of that symbol. st_reg_valid is high when st_valid is
-high, TAG_SYNC is set, bit λ of TAG_LANE_VALID is set and the T/2 beat 21
+high, TAG_SYNC is set, bit λ of TAG_LANE_VALID is set and the T/2 beat 20
 cycles earlier was valid. st_regressor is then the regressor of the symbol in
 lane λ, by the rules of section Regressor, and zero otherwise.
 
