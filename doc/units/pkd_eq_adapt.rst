@@ -141,7 +141,8 @@ from input i to output o, tap k, its gradient is g = e_o·conj(r_i[k]), with
 both exact in 23 bits. Each of the 120 parts has an accumulator of 34 bits,
 which cannot overflow. A block holds B = EQ_BLOCK.LENGTH + 1 terms (1 to
 1,024), with B read in the cycle in which the term is added. The term that
-makes the count reach B completes the block. Its sum goes to the update, and
+makes the count reach or pass B completes the block, so a B lowered below the
+count ends the block at its next term. Its sum goes to the update, and
 the accumulators and the count start again from zero.
 
 Update
@@ -177,28 +178,36 @@ first after aresetn are zero. The unit keeps the outputs that last occupied
 each lane in earlier beats (one per lane at LANES = 16, four at LANES = 4).
 
 Statistic terms are formed for the beats with a blind term while
-EQ_SING.ENABLE is set, and they follow the mode rule of section Clears. The
-terms are summed over a statistic block of N = 2^EQ_SING.LOG_TERMS terms,
-where values below 4 act as 4 and values above 10 as 10. At the end of the
+EQ_SING.ENABLE is set in cycle t + 1, and they follow the mode rule of section
+Clears. The terms are summed over a statistic block of N = 2^EQ_SING.LOG_TERMS
+terms, where values below 4 act as 4 and values above 10 as 10. N is read in
+the cycle in which a term is added, and the term that makes the count reach
+or pass N completes the block. At the end of the
 block the means are taken as floor(sum / N), saturated to 16 bits signed for
 the parts of c_d and to 16 bits unsigned for ex and ey. Lag d is singular when
 
    256·(Re(c̄_d)² + Im(c̄_d)²) ≥ T·ex̄·eȳ,
 
 with T = EQ_SING.THRESHOLD, which is a threshold on the squared normalized
-correlation in units of 1/256. The block detects when any lag is singular, and
-EQ_STATUS.LAG takes the smallest such d.
+correlation in units of 1/256. For a block whose last term is added in cycle
+c, T is read in cycle c + 3 and the detection is made in cycle c + 5. The block
+detects when any lag is singular, and the detection carries the smallest such
+d as its lag.
 
 The second rule acts on sync_same_training, which frame sync pulses when both
 outputs pass its peak threshold for the same training sequence in the same
 row. With EQ_SING.TRAINING set, such a pulse in cycle c detects in cycle c + 1.
 
-A detection counts only in CMA or RDE with EQ_SING.ENABLE set. It requests a
-reload of the second row, pulses sing_restart in the cycle in which the
-reloaded row shows on the tap bus, and sets EQ_STATUS.RULE (1 for the second
-rule). The statistic block that follows a detection is not tested, because it
-began while the old second row was in use. When both rules detect in one cycle,
-one reload is made and RULE is 0. Adaptation goes on after the reload.
+EQ_SING.ENABLE gates the correlation rule through the statistic terms, and
+EQ_SING.TRAINING gates the training rule, which counts only when the effective
+mode in the cycle of the pulse is CMA or RDE. A detection requests a reload of
+the second row and pulses sing_restart in the cycle in which the reloaded row
+shows on the tap bus. In the cycle after the detection, EQ_STATUS.LAG takes
+its lag (0 for the training rule) and EQ_STATUS.RULE is set to 1 for the
+training rule and 0 otherwise. The first statistic block that completes after
+a detection is not tested, because it began while the old second row was in
+use. When both rules detect in one cycle, one reload is made, RULE is 0 and
+LAG is that of the correlation rule. Adaptation goes on after the reload.
 
 Bank operations
 ~~~~~~~~~~~~~~~
@@ -231,8 +240,11 @@ A clear occurs in cycle c when the registered bank_reset or seq_restart
 request is high in c or the effective mode in c differs from that in c − 1.
 It empties the gradient and statistic accumulators and both counts, drops
 the terms that would be added in cycle c, cancels any update that would show
-on the tap bus in cycle c + 2 or later, cancels a detection not yet requested,
-and ends the skipped-block state of the detector.
+on the tap bus in cycle c + 2 or later, cancels any detection that would be
+made in cycle c + 1 or later, and ends the skipped-block state of the
+detector. A detection made in cycle c stands, and so does one from a training
+pulse in cycle c − 1. The per-lane histories of the regressor and of the
+outputs are kept through a clear, and only aresetn empties them.
 
 Each term keeps the mode in which it was formed, which is the effective mode
 in cycle t + 1 for the terms of a T/2 beat at s_valid in cycle t and the mode
@@ -277,7 +289,9 @@ t + 18     updated bank
 Status
 ~~~~~~
 
-EQ_STATUS gives the effective mode, the lag and rule of the last detection and
-the number of updates applied modulo 2^16. Updates that are cancelled or lost
-to a bank reset are not counted. aresetn clears the status, the accumulators,
+EQ_STATUS gives the effective mode of the cycle, the lag and rule of the last
+detection and the number of updates applied modulo 2^16. The count rises in
+the cycle in which an update shows on the tap bus. Updates that are cancelled
+or lost to a bank reset are not counted. EQ_STEP.PILOT_GAIN is read in the
+cycle of dd_valid. aresetn clears the status, the accumulators,
 the counts and the per-lane histories.
