@@ -120,7 +120,7 @@ module pkd_eq_gradient (
   reg [MODE_W-1:0]  final_mode_reg;
 
   wire add = gradient_valid_reg && (gradient_mode_reg == mode);
-  wire block_done = add && (count_reg == block_length);
+  wire block_done = add && (count_reg >= block_length);
 
   always @(posedge clk) begin
     if (!aresetn || clear) begin

@@ -221,7 +221,7 @@ module pkd_eq_sing #(
   reg [3:0] final_log_reg;
 
   wire add = s3_valid_reg && (s3_mode_reg == mode);
-  wire block_done = add && (count_reg == last_count);
+  wire block_done = add && (count_reg >= last_count);
 
   always @(posedge clk) begin
     if (!aresetn || clear) begin
