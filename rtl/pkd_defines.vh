@@ -138,7 +138,7 @@
 `define PKD_EQ_REG_W         360   // 2 inputs x 15 taps x {Q, I}
 `define PKD_EQ_ERROR_W       16    // error I or Q
 `define PKD_EQ_ERROR_BUS_W   64    // X at 0, Y at 32, each {Q, I}
-`define PKD_EQ_REG_DELAY     21    // T/2 beat to the store input
+`define PKD_EQ_REG_DELAY     20    // T/2 beat to the store input
 
 // Register fields, as the registers hold them
 `define PKD_EQ_CTRL_W        5

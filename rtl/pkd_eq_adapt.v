@@ -43,7 +43,11 @@ module pkd_eq_adapt #(
     input  wire                                      dd_valid,
     input  wire                                      dd_pilot,
     input  wire [           `PKD_EQ_ERROR_BUS_W-1:0] dd_error,
-    input  wire [                 `PKD_EQ_REG_W-1:0] dd_regressor
+    input  wire [                 `PKD_EQ_REG_W-1:0] dd_regressor,
+    input  wire                                      st_valid,
+    input  wire [                    `PKD_TAG_W-1:0] st_tag,
+    output wire                                      st_reg_valid,
+    output wire [                 `PKD_EQ_REG_W-1:0] st_regressor
 );
 
   // --------------------------------------------------------------------------
@@ -190,6 +194,10 @@ module pkd_eq_adapt #(
   wire [            `PKD_LANE_W-1:0] out_lane;
   wire                                out_stat;
   wire [                 MODE_W-1:0] out_mode;
+  wire                                q_valid;
+  wire [         `PKD_MAX_LANES-1:0] q_lane_valid;
+  wire [            `PKD_LANE_W-1:0] q_head_lane;
+  wire [LANES*8*`PKD_EQ_REG_PART_W-1:0] q_data;
 
   pkd_eq_blind #(
       .LANES(LANES)
@@ -212,7 +220,29 @@ module pkd_eq_adapt #(
       .out_head_lane (out_head_lane),
       .out_lane      (out_lane),
       .out_stat      (out_stat),
-      .out_mode      (out_mode)
+      .out_mode      (out_mode),
+      .q_valid       (q_valid),
+      .q_lane_valid  (q_lane_valid),
+      .q_head_lane   (q_head_lane),
+      .q_data        (q_data)
+  );
+
+  // --------------------------------------------------------------------------
+  // Regressor for the store
+  // --------------------------------------------------------------------------
+  pkd_eq_store_reg #(
+      .LANES(LANES)
+  ) u_store_reg (
+      .clk         (clk),
+      .aresetn     (aresetn),
+      .q_valid     (q_valid),
+      .q_lane_valid(q_lane_valid),
+      .q_head_lane (q_head_lane),
+      .q_data      (q_data),
+      .st_valid    (st_valid),
+      .st_tag      (st_tag),
+      .st_reg_valid(st_reg_valid),
+      .st_regressor(st_regressor)
   );
 
   // --------------------------------------------------------------------------

@@ -24,7 +24,11 @@ module pkd_eq_blind #(
     output wire [                   `PKD_LANE_W-1:0] out_head_lane,
     output wire [                   `PKD_LANE_W-1:0] out_lane,
     output wire                                      out_stat,
-    output wire [                 `PKD_EQ_MODE_W-1:0] out_mode
+    output wire [                 `PKD_EQ_MODE_W-1:0] out_mode,
+    output wire                                      q_valid,
+    output wire [                `PKD_MAX_LANES-1:0] q_lane_valid,
+    output wire [                   `PKD_LANE_W-1:0] q_head_lane,
+    output wire [    LANES*4*2*`PKD_EQ_REG_PART_W-1:0] q_data
 );
 
   // --------------------------------------------------------------------------
@@ -501,5 +505,10 @@ module pkd_eq_blind #(
   assign out_lane       = at_output_lane;
   assign out_stat       = at_output_stat;
   assign out_mode       = at_output_mode;
+
+  assign q_valid        = a1_valid_reg;
+  assign q_lane_valid   = a1_lane_valid_reg;
+  assign q_head_lane    = a1_head_reg;
+  assign q_data         = a1_data_reg;
 
 endmodule

@@ -36,7 +36,8 @@ module pkd_frame_sync #(
     output wire [                               1:0] sync_hypothesis,
     output wire [                               3:0] sync_xy_offset,
     output wire                                      sync_lof,
-    output wire [                    `PKD_GEN_W-1:0] lock_gen
+    output wire [                    `PKD_GEN_W-1:0] lock_gen,
+    output wire                                      sync_same_training
 );
 
   // ==========================================================================
@@ -131,6 +132,26 @@ module pkd_frame_sync #(
   wire                          pass_valid;
   wire [             ROW_W-1:0] pass_row;
   wire [           8*LANES-1:0] pass_bits;
+
+  // Both outputs passing for one training sequence, plain or conjugated, in
+  // one correlator row
+  localparam PASS_GROUP_W = 2 * LANES;
+
+  wire x_on_x = |pass_bits[(0*2+0)*PASS_GROUP_W+:PASS_GROUP_W];
+  wire x_on_y = |pass_bits[(0*2+1)*PASS_GROUP_W+:PASS_GROUP_W];
+  wire y_on_x = |pass_bits[(1*2+0)*PASS_GROUP_W+:PASS_GROUP_W];
+  wire y_on_y = |pass_bits[(1*2+1)*PASS_GROUP_W+:PASS_GROUP_W];
+  reg  same_training_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      same_training_reg <= 1'b0;
+    end else begin
+      same_training_reg <= pass_valid && ((x_on_x && y_on_x) || (x_on_y && y_on_y));
+    end
+  end
+
+  assign sync_same_training = same_training_reg;
   wire                          arm_valid;
   wire [       SYM_COUNT_W-1:0] arm_symbol;
   wire                          expect_valid;

@@ -15,6 +15,7 @@ module pkd_freq_rec #(
     output wire                                      m_valid,
     output wire [`PKD_POLS*LANES*`PKD_SYM_CPX_W-1:0] m_data,
     output wire [                    `PKD_TAG_W-1:0] m_tag,
+    output wire [                  16*LANES-1:0] m_nco_phase,
     output wire                                      pilot_valid,
     output wire [                  `PKD_PHASE_W-1:0] pilot_phase_x,
     output wire [                  `PKD_PHASE_W-1:0] pilot_phase_y,
@@ -312,6 +313,25 @@ module pkd_freq_rec #(
 
   assign m_valid = valid_delay_reg[BEAT_DELAY-4];
   assign m_tag   = tag_delay_reg[BEAT_DELAY];
+
+  // NCO phase of each lane, for the adaptation regressor in the store
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_nco_out
+      reg [PHASE_W-1:0] angle_delay_reg[4:BEAT_DELAY];
+
+      always @(posedge clk) begin
+        angle_delay_reg[4] <= angle_3_reg[lane];
+      end
+
+      for (step = 5; step <= BEAT_DELAY; step = step + 1) begin : g_step
+        always @(posedge clk) begin
+          angle_delay_reg[step] <= angle_delay_reg[step-1];
+        end
+      end
+
+      assign m_nco_phase[lane*PHASE_W+:PHASE_W] = angle_delay_reg[BEAT_DELAY];
+    end
+  endgenerate
 
   // ==========================================================================
   // Stages 4 to 20: pilot angles

@@ -23,7 +23,17 @@ module pkd_phase_out #(
     output wire [`PKD_TAG_W-1:0] m_tag,
     output wire [  32*LANES-1:0] m_phase,
     output wire [          23:0] m_llr_scale,
-    output wire [  48*LANES-1:0] m_decision
+    output wire [  48*LANES-1:0] m_decision,
+
+    // Decision-directed error for the equalizer adaptation
+    input  wire                           s_reg_valid,
+    input  wire [      `PKD_EQ_REG_W-1:0] s_regressor,
+    input  wire [                   15:0] s_reg_phase,
+    input  wire [                    1:0] sync_hypothesis,
+    output wire                           m_dd_valid,
+    output wire                           m_dd_pilot,
+    output wire [`PKD_EQ_ERROR_BUS_W-1:0] m_dd_error,
+    output wire [      `PKD_EQ_REG_W-1:0] m_dd_regressor
 );
 
   // ==========================================================================
@@ -47,8 +57,10 @@ module pkd_phase_out #(
   localparam PREFIX_STAGES = 7;
   localparam SLICE_STAGES = 6;
   localparam TAIL_STAGES = 4 + SLICE_STAGES;
-  localparam PAYLOAD_W = LANES + 48 * LANES + 32 * LANES + `PKD_TAG_W + 24;
-  localparam ROW_W = `PKD_TAG_W + 24;
+  // The row's adaptation regressor travels below the tag: {valid, phase, regressor}
+  localparam REG_BUNDLE_W = 1 + 16 + `PKD_EQ_REG_W;
+  localparam PAYLOAD_W = LANES + 48 * LANES + 32 * LANES + `PKD_TAG_W + 24 + REG_BUNDLE_W;
+  localparam ROW_W = `PKD_TAG_W + 24 + REG_BUNDLE_W;
 
   // ==========================================================================
   // Window reciprocal
@@ -162,7 +174,9 @@ module pkd_phase_out #(
   end
 
   always @(posedge clk) begin
-    prefix_payload_reg[0] <= {lane_epoch, s_data, s_phase, s_tag, s_llr_scale};
+    prefix_payload_reg[0] <= {
+      lane_epoch, s_data, s_phase, s_tag, s_llr_scale, s_reg_valid, s_reg_phase, s_regressor
+    };
     for (stage = 1; stage < PREFIX_STAGES; stage = stage + 1) begin
       prefix_payload_reg[stage] <= prefix_payload_reg[stage-1];
     end
@@ -348,7 +362,7 @@ module pkd_phase_out #(
   // ==========================================================================
   // Row context through stages 9 to 12
   // ==========================================================================
-  localparam PAYLOAD_PHASE_LSB = 24 + `PKD_TAG_W;
+  localparam PAYLOAD_PHASE_LSB = REG_BUNDLE_W + 24 + `PKD_TAG_W;
   localparam PAYLOAD_DATA_LSB = PAYLOAD_PHASE_LSB + 32 * LANES;
 
   reg [16*LANES-1:0] s9_recip_reg;
@@ -557,8 +571,33 @@ module pkd_phase_out #(
   // ==========================================================================
   // Outputs
   // ==========================================================================
+  wire [ROW_W-1:0] out_row = tail_row_reg[TAIL_STAGES-1];
+
   assign m_valid = tail_valid_reg[TAIL_STAGES-1];
-  assign m_tag = tail_row_reg[TAIL_STAGES-1][24+:`PKD_TAG_W];
-  assign m_llr_scale = tail_row_reg[TAIL_STAGES-1][23:0];
+  assign m_tag = out_row[REG_BUNDLE_W+24+:`PKD_TAG_W];
+  assign m_llr_scale = out_row[REG_BUNDLE_W+:24];
+
+  // ==========================================================================
+  // Decision-directed error
+  // ==========================================================================
+  pkd_phase_dd #(
+      .LANES(LANES)
+  ) u_dd (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .s_valid        (m_valid),
+      .s_data         (m_data),
+      .s_decision     (m_decision),
+      .s_phase        (m_phase),
+      .s_tag          (m_tag),
+      .s_reg_valid    (out_row[REG_BUNDLE_W-1]),
+      .s_regressor    (out_row[`PKD_EQ_REG_W-1:0]),
+      .s_reg_phase    (out_row[`PKD_EQ_REG_W+:16]),
+      .sync_hypothesis(sync_hypothesis),
+      .m_dd_valid     (m_dd_valid),
+      .m_dd_pilot     (m_dd_pilot),
+      .m_dd_error     (m_dd_error),
+      .m_dd_regressor (m_dd_regressor)
+  );
 
 endmodule

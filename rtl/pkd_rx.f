@@ -15,7 +15,9 @@ pkd_em_soft.v
 pkd_eq_adapt.v
 pkd_eq_blind.v
 pkd_eq_gradient.v
+pkd_eq_reg_delay.v
 pkd_eq_sing.v
+pkd_eq_store_reg.v
 pkd_eq_window.v
 pkd_farrow.v
 pkd_farrow_horner.v
@@ -35,6 +37,7 @@ pkd_mimo_eq.v
 pkd_out_fifo.v
 pkd_out_stage.v
 pkd_pair_fifo.v
+pkd_phase_dd.v
 pkd_phase_out.v
 pkd_phase_prefix.v
 pkd_phase_slice.v

@@ -42,6 +42,8 @@ module pkd_rx #(
   localparam SYM_BEAT_W  = 48 * LANES;
   localparam PHASE_BEAT_W = 32 * LANES;
   localparam TAPS_W      = 4 * `PKD_MAX_TAPS * `PKD_TAP_CPX_W;
+  localparam PHASE_W     = `PKD_PHASE_W;
+  localparam EM_LATENCY  = 48;
 
   // ==========================================================================
   // Input stream
@@ -236,13 +238,18 @@ module pkd_rx #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire                        sing_restart;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                        sync_same_training = 1'b0;
+  wire                        sync_same_training;
 
-  // Decision-directed terms from phase output
-  wire                           dd_valid = 1'b0;
-  wire                           dd_pilot = 1'b0;
-  wire [`PKD_EQ_ERROR_BUS_W-1:0] dd_error = {`PKD_EQ_ERROR_BUS_W{1'b0}};
-  wire [`PKD_EQ_REG_W-1:0]       dd_regressor = {`PKD_EQ_REG_W{1'b0}};
+  // Decision-directed terms from phase output, and the regressor of each
+  // beat on its way into the store
+  wire                           dd_valid;
+  wire                           dd_pilot;
+  wire [`PKD_EQ_ERROR_BUS_W-1:0] dd_error;
+  wire [`PKD_EQ_REG_W-1:0]       dd_regressor;
+  wire                           derot_valid;
+  wire [`PKD_TAG_W-1:0]          derot_tag;
+  wire                           st_reg_valid;
+  wire [`PKD_EQ_REG_W-1:0]       st_regressor;
 
   pkd_eq_adapt #(
       .LANES(LANES)
@@ -278,7 +285,11 @@ module pkd_rx #(
       .dd_valid         (dd_valid),
       .dd_pilot         (dd_pilot),
       .dd_error         (dd_error),
-      .dd_regressor     (dd_regressor)
+      .dd_regressor     (dd_regressor),
+      .st_valid         (derot_valid),
+      .st_tag           (derot_tag),
+      .st_reg_valid     (st_reg_valid),
+      .st_regressor     (st_regressor)
   );
 
   pkd_mimo_eq #(
@@ -330,15 +341,15 @@ module pkd_rx #(
       .sync_hypothesis(sync_hypothesis),
       .sync_xy_offset (sync_xy_offset),
       .sync_lof       (sync_lof),
-      .lock_gen       (lock_gen)
+      .lock_gen       (lock_gen),
+      .sync_same_training(sync_same_training)
   );
 
   // ==========================================================================
   // Frequency recovery and pilot phases
   // ==========================================================================
-  wire                        derot_valid;
   wire [SYM_BEAT_W-1:0]       derot_data;
-  wire [`PKD_TAG_W-1:0]       derot_tag;
+  wire [PHASE_W*LANES-1:0]    derot_nco_phase;
   wire                        pilot_valid;
   wire [`PKD_PHASE_W-1:0]     pilot_phase_x;
   wire [`PKD_PHASE_W-1:0]     pilot_phase_y;
@@ -359,6 +370,7 @@ module pkd_rx #(
       .m_valid        (derot_valid),
       .m_data         (derot_data),
       .m_tag          (derot_tag),
+      .m_nco_phase    (derot_nco_phase),
       .pilot_valid    (pilot_valid),
       .pilot_phase_x  (pilot_phase_x),
       .pilot_phase_y  (pilot_phase_y),
@@ -403,6 +415,9 @@ module pkd_rx #(
   wire [`PKD_TAG_W-1:0]       store_tag;
   wire [`PKD_REC_W-1:0]       store_rec_head;
   wire [`PKD_REC_W-1:0]       store_rec_next;
+  wire                        store_reg_valid;
+  wire [`PKD_EQ_REG_W-1:0]    store_regressor;
+  wire [15:0]                 store_reg_phase;
 
   pkd_sym_store #(
       .LANES(LANES)
@@ -412,6 +427,9 @@ module pkd_rx #(
       .s_valid   (derot_valid),
       .s_data    (derot_data),
       .s_tag     (derot_tag),
+      .s_nco_phase(derot_nco_phase),
+      .s_reg_valid(st_reg_valid),
+      .s_regressor(st_regressor),
       .rec_valid (rec_valid),
       .rec_data  (rec_data),
       .lock_gen  (lock_gen),
@@ -420,6 +438,9 @@ module pkd_rx #(
       .m_tag     (store_tag),
       .m_rec_head(store_rec_head),
       .m_rec_next(store_rec_next),
+      .m_reg_valid(store_reg_valid),
+      .m_regressor(store_regressor),
+      .m_reg_phase(store_reg_phase),
       .loss_rows (store_loss)
   );
 
@@ -431,6 +452,24 @@ module pkd_rx #(
   wire [`PKD_TAG_W-1:0]       em_tag;
   wire [PHASE_BEAT_W-1:0]     em_phase;
   wire [23:0]                 em_llr_scale;
+  wire                        em_reg_valid;
+  wire [`PKD_EQ_REG_W-1:0]    em_regressor;
+  wire [15:0]                 em_reg_phase;
+
+  // The row regressor passes the EM pipeline beside it.
+  pkd_eq_reg_delay #(
+      .DELAY(EM_LATENCY)
+  ) u_eq_reg_delay (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .s_valid    (store_valid),
+      .s_reg_valid(store_reg_valid),
+      .s_reg_phase(store_reg_phase),
+      .s_regressor(store_regressor),
+      .m_reg_valid(em_reg_valid),
+      .m_reg_phase(em_reg_phase),
+      .m_regressor(em_regressor)
+  );
 
   pkd_em #(
       .LANES(LANES)
@@ -483,7 +522,15 @@ module pkd_rx #(
       .m_tag      (out_tag),
       .m_phase    (out_phase),
       .m_decision (out_decision),
-      .m_llr_scale(out_llr_scale)
+      .m_llr_scale(out_llr_scale),
+      .s_reg_valid(em_reg_valid),
+      .s_regressor(em_regressor),
+      .s_reg_phase(em_reg_phase),
+      .sync_hypothesis(sync_hypothesis),
+      .m_dd_valid (dd_valid),
+      .m_dd_pilot (dd_pilot),
+      .m_dd_error (dd_error),
+      .m_dd_regressor(dd_regressor)
   );
 
   // ==========================================================================

@@ -17,9 +17,14 @@ module pkd_store_pack #(
     input wire [  48*LANES-1:0] s_data,
     input wire [`PKD_TAG_W-1:0] s_tag,
 
-    // Rows, {tag, data}
-    output wire                           m_valid,
-    output wire [48*LANES+`PKD_TAG_W-1:0] m_row
+    // Adaptation regressor of one lane of the beat
+    input wire [     16*LANES-1:0] s_nco_phase,
+    input wire                     s_reg_valid,
+    input wire [`PKD_EQ_REG_W-1:0] s_regressor,
+
+    // Rows, {regressor, regressor valid, regressor phase, tag, data}
+    output wire                                                    m_valid,
+    output wire [48*LANES+`PKD_TAG_W+16+1+`PKD_EQ_REG_W-1:0] m_row
 );
 
   // ==========================================================================
@@ -32,7 +37,11 @@ module pkd_store_pack #(
   localparam SEQ_W = `PKD_BSEQ_W;
   localparam OFS_W = 8;
   localparam GEN_W = `PKD_GEN_W;
+  localparam PHASE_W = `PKD_PHASE_W;
+  localparam REG_W = `PKD_EQ_REG_W;
   localparam [LANES-1:0] ALL_LANES = {LANES{1'b1}};
+  localparam integer LAST_LANE_VALUE = LANES - 1;
+  localparam [LANE_BITS-1:0] LAST_LANE = LAST_LANE_VALUE[LANE_BITS-1:0];
 
   // ==========================================================================
   // Beat fields
@@ -58,6 +67,10 @@ module pkd_store_pack #(
   wire    [         GEN_W-1:0] beat_gen = s_tag[`PKD_TAG_GEN];
   wire                         take = s_valid && s_tag[`PKD_TAG_SYNC] && (beat_gen == lock_gen);
   wire                         completes = lane_valid[LANES-1];
+
+  // Regressor lane: the grid point, else the last lane
+  wire                         beat_grid = s_tag[`PKD_TAG_GRID];
+  wire    [     LANE_BITS-1:0] reg_lane = beat_grid ? grid_lane : LAST_LANE;
 
   // ==========================================================================
   // Split of the beat between the current and the next row
@@ -142,6 +155,11 @@ module pkd_store_pack #(
   reg [OFS_W-1:0] a_ofs_reg;
   reg a_epoch_reg;
   reg [GEN_W-1:0] a_gen_reg;
+  reg a_reg_cur_reg;
+  reg a_reg_next_reg;
+  reg a_reg_grid_reg;
+  reg [PHASE_W-1:0] a_reg_phase_reg;
+  reg [REG_W-1:0] a_regressor_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -173,6 +191,11 @@ module pkd_store_pack #(
     a_ofs_reg        <= (head == {LANE_BITS{1'b0}}) ? block_ofs : lane0_ofs;
     a_epoch_reg      <= s_tag[`PKD_TAG_EPOCH];
     a_gen_reg        <= beat_gen;
+    a_reg_cur_reg    <= s_reg_valid && cur_mask[reg_lane];
+    a_reg_next_reg   <= s_reg_valid && next_mask[reg_lane];
+    a_reg_grid_reg   <= beat_grid;
+    a_reg_phase_reg  <= s_nco_phase[reg_lane*PHASE_W+:PHASE_W];
+    a_regressor_reg  <= s_regressor;
   end
 
   // ==========================================================================
@@ -202,6 +225,20 @@ module pkd_store_pack #(
   reg  [     OFS_W-1:0] part_ofs_next;
   reg                   part_epoch_reg;
   reg                   part_epoch_next;
+  reg                   part_reg_valid_reg;
+  reg                   part_reg_valid_next;
+  reg                   part_reg_grid_reg;
+  reg                   part_reg_grid_next;
+  reg  [   PHASE_W-1:0] part_reg_phase_reg;
+  reg  [   PHASE_W-1:0] part_reg_phase_next;
+  reg  [     REG_W-1:0] part_regressor_reg;
+  reg  [     REG_W-1:0] part_regressor_next;
+  reg                   row_reg_valid_reg;
+  reg                   row_reg_valid_next;
+  reg  [   PHASE_W-1:0] row_reg_phase_reg;
+  reg  [   PHASE_W-1:0] row_reg_phase_next;
+  reg  [     REG_W-1:0] row_regressor_reg;
+  reg  [     REG_W-1:0] row_regressor_next;
 
   reg                   row_valid_reg;
   reg                   row_valid_next;
@@ -223,6 +260,10 @@ module pkd_store_pack #(
   reg  [     SEQ_W-1:0] merge_seq;
   reg  [     OFS_W-1:0] merge_ofs;
   reg                   merge_epoch;
+  reg                   merge_reg_valid;
+  reg                   merge_reg_grid;
+  reg  [   PHASE_W-1:0] merge_reg_phase;
+  reg  [     REG_W-1:0] merge_regressor;
   reg  [    DATA_W-1:0] cur_data_mask;
 
   wire                  a_usable = a_take_reg && (a_gen_reg == lock_gen) && !flush;
@@ -249,6 +290,10 @@ module pkd_store_pack #(
       merge_seq       = a_seq_reg;
       merge_ofs       = a_ofs_reg;
       merge_epoch     = a_epoch_reg;
+      merge_reg_valid = a_reg_cur_reg;
+      merge_reg_grid  = a_reg_grid_reg;
+      merge_reg_phase = a_reg_phase_reg;
+      merge_regressor = a_regressor_reg;
     end else begin
       merge_data      = (a_data_reg & cur_data_mask) | (part_data_reg & ~cur_data_mask);
       merge_fill      = part_fill_reg | a_cur_mask_reg;
@@ -262,6 +307,18 @@ module pkd_store_pack #(
       merge_seq       = part_seq_reg;
       merge_ofs       = part_ofs_reg;
       merge_epoch     = a_sf_cur_reg ? a_epoch_reg : part_epoch_reg;
+      // A grid point's regressor replaces one of the last lane, never the reverse.
+      if (a_reg_cur_reg && (a_reg_grid_reg || !part_reg_valid_reg || !part_reg_grid_reg)) begin
+        merge_reg_valid = 1'b1;
+        merge_reg_grid  = a_reg_grid_reg;
+        merge_reg_phase = a_reg_phase_reg;
+        merge_regressor = a_regressor_reg;
+      end else begin
+        merge_reg_valid = part_reg_valid_reg;
+        merge_reg_grid  = part_reg_grid_reg;
+        merge_reg_phase = part_reg_phase_reg;
+        merge_regressor = part_regressor_reg;
+      end
     end
 
     part_data_next = part_data_reg;
@@ -276,8 +333,17 @@ module pkd_store_pack #(
     part_seq_next = part_seq_reg;
     part_ofs_next = part_ofs_reg;
     part_epoch_next = part_epoch_reg;
+    part_reg_valid_next = part_reg_valid_reg;
+    part_reg_grid_next = part_reg_grid_reg;
+    part_reg_phase_next = part_reg_phase_reg;
+    part_regressor_next = part_regressor_reg;
     row_valid_next = 1'b0;
     row_data_next = merge_data;
+
+    // The regressor counts only when it belongs to the row's regressor symbol.
+    row_reg_valid_next = merge_reg_valid && (merge_reg_grid == merge_grid);
+    row_reg_phase_next = merge_reg_phase;
+    row_regressor_next = merge_regressor;
 
     // Row tag, with every absent field zero
     row_tag_next = {`PKD_TAG_W{1'b0}};
@@ -304,6 +370,7 @@ module pkd_store_pack #(
       part_sf_next    = 1'b0;
       part_grid_next  = 1'b0;
       part_train_next = {LANES{1'b0}};
+      part_reg_valid_next = 1'b0;
     end else if (a_usable && a_completes_reg) begin
       // Close the row and open the next one with the wrapped lanes
       row_valid_next      = (merge_fill == ALL_LANES);
@@ -319,6 +386,10 @@ module pkd_store_pack #(
       part_seq_next       = a_seq_reg;
       part_ofs_next       = a_ofs_reg;
       part_epoch_next     = a_epoch_reg;
+      part_reg_valid_next = a_reg_next_reg;
+      part_reg_grid_next  = a_reg_grid_reg;
+      part_reg_phase_next = a_reg_phase_reg;
+      part_regressor_next = a_regressor_reg;
     end else if (a_usable) begin
       part_data_next      = merge_data;
       part_fill_next      = merge_fill;
@@ -332,6 +403,10 @@ module pkd_store_pack #(
       part_seq_next       = merge_seq;
       part_ofs_next       = merge_ofs;
       part_epoch_next     = merge_epoch;
+      part_reg_valid_next = merge_reg_valid;
+      part_reg_grid_next  = merge_reg_grid;
+      part_reg_phase_next = merge_reg_phase;
+      part_regressor_next = merge_regressor;
     end
   end
 
@@ -345,12 +420,14 @@ module pkd_store_pack #(
       part_grid_reg  <= 1'b0;
       part_train_reg <= {LANES{1'b0}};
       row_valid_reg  <= 1'b0;
+      part_reg_valid_reg <= 1'b0;
     end else begin
       part_fill_reg  <= part_fill_next;
       part_sf_reg    <= part_sf_next;
       part_grid_reg  <= part_grid_next;
       part_train_reg <= part_train_next;
       row_valid_reg  <= row_valid_next;
+      part_reg_valid_reg <= part_reg_valid_next;
     end
   end
 
@@ -365,9 +442,15 @@ module pkd_store_pack #(
     part_epoch_reg     <= part_epoch_next;
     row_data_reg       <= row_data_next;
     row_tag_reg        <= row_tag_next;
+    part_reg_grid_reg  <= part_reg_grid_next;
+    part_reg_phase_reg <= part_reg_phase_next;
+    part_regressor_reg <= part_regressor_next;
+    row_reg_valid_reg  <= row_reg_valid_next;
+    row_reg_phase_reg  <= row_reg_phase_next;
+    row_regressor_reg  <= row_regressor_next;
   end
 
   assign m_valid = row_valid_reg;
-  assign m_row   = {row_tag_reg, row_data_reg};
+  assign m_row   = {row_regressor_reg, row_reg_valid_reg, row_reg_phase_reg, row_tag_reg, row_data_reg};
 
 endmodule

@@ -14,6 +14,11 @@ module pkd_sym_store #(
     input wire [  48*LANES-1:0] s_data,
     input wire [`PKD_TAG_W-1:0] s_tag,
 
+    // Adaptation regressor of the beat
+    input wire [     16*LANES-1:0] s_nco_phase,
+    input wire                     s_reg_valid,
+    input wire [`PKD_EQ_REG_W-1:0] s_regressor,
+
     // Kalman records
     input wire                  rec_valid,
     input wire [`PKD_REC_W-1:0] rec_data,
@@ -25,6 +30,9 @@ module pkd_sym_store #(
     output wire [`PKD_TAG_W-1:0] m_tag,
     output wire [`PKD_REC_W-1:0] m_rec_head,
     output wire [`PKD_REC_W-1:0] m_rec_next,
+    output wire                     m_reg_valid,
+    output wire [`PKD_EQ_REG_W-1:0] m_regressor,
+    output wire [             15:0] m_reg_phase,
 
     // Rows lost in the previous cycle
     output wire [1:0] loss_rows
@@ -36,13 +44,15 @@ module pkd_sym_store #(
   localparam DATA_W = 48 * LANES;
   localparam TAG_W = `PKD_TAG_W;
   localparam REC_W = `PKD_REC_W;
-  localparam ROW_W = DATA_W + TAG_W;
+  localparam PHASE_W = `PKD_PHASE_W;
+  localparam REG_W = `PKD_EQ_REG_W;
+  localparam ROW_W = DATA_W + TAG_W + PHASE_W + 1 + REG_W;
   localparam SEQ_W = `PKD_BSEQ_W;
   localparam GEN_W = `PKD_GEN_W;
   localparam QUEUE = 5;
   localparam ROW_DEPTH = `PKD_STORE_BEATS;
   localparam ROW_PTR_W = $clog2(ROW_DEPTH) + 1;
-  localparam REC_DEPTH = 2 * `PKD_STORE_BEATS * LANES / 16;
+  localparam REC_DEPTH = (LANES >= 16) ? `PKD_STORE_BEATS : `PKD_STORE_BEATS / 2;
   localparam REC_PTR_W = $clog2(REC_DEPTH) + 1;
   localparam [ROW_PTR_W-1:0] ROW_FULL = ROW_DEPTH;
   localparam [ROW_PTR_W-1:0] ROW_UNREAD_LIMIT = ROW_DEPTH - 2;
@@ -80,6 +90,9 @@ module pkd_sym_store #(
       .s_valid (s_valid),
       .s_data  (s_data),
       .s_tag   (s_tag),
+      .s_nco_phase(s_nco_phase),
+      .s_reg_valid(s_reg_valid),
+      .s_regressor(s_regressor),
       .m_valid (pack_valid),
       .m_row   (pack_row)
   );
@@ -218,6 +231,9 @@ module pkd_sym_store #(
   reg [ TAG_W-1:0] out_tag_reg;
   reg [ REC_W-1:0] out_head_reg;
   reg [ REC_W-1:0] out_next_reg;
+  reg              out_reg_valid_reg;
+  reg [PHASE_W-1:0] out_reg_phase_reg;
+  reg [  REG_W-1:0] out_regressor_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -233,6 +249,9 @@ module pkd_sym_store #(
       out_tag_reg  <= head_tag;
       out_head_reg <= cand0;
       out_next_reg <= head_two ? cand1 : cand0;
+      out_reg_phase_reg <= head_row[DATA_W+TAG_W+:PHASE_W];
+      out_reg_valid_reg <= head_row[DATA_W+TAG_W+PHASE_W];
+      out_regressor_reg <= head_row[ROW_W-1-:REG_W];
     end
   end
 
@@ -242,5 +261,8 @@ module pkd_sym_store #(
   assign m_rec_head = out_head_reg;
   assign m_rec_next = out_next_reg;
   assign loss_rows  = loss_rows_reg;
+  assign m_reg_valid = out_reg_valid_reg;
+  assign m_regressor = out_regressor_reg;
+  assign m_reg_phase = out_reg_phase_reg;
 
 endmodule

@@ -25,7 +25,12 @@ module pkd_eq_adapt_chk (
     input logic                                      sing_detect,
     input logic                                      delta_valid,
     input logic [                `PKD_EQ_MODE_W-1:0] mode,
-    input logic [                `PKD_EQ_MODE_W-1:0] mode_prev
+    input logic [                `PKD_EQ_MODE_W-1:0] mode_prev,
+    input logic                                      st_valid,
+    input logic [                    `PKD_TAG_W-1:0] st_tag,
+    input logic                                      late_valid,
+    input logic [                `PKD_MAX_LANES-1:0] late_lane_valid,
+    input logic [                   `PKD_LANE_W-1:0] late_head
 );
 
   // ==========================================================================
@@ -123,6 +128,12 @@ module pkd_eq_adapt_chk (
   assert property (@(posedge clk) disable iff (!aresetn)
       seq_restart |-> ##REQUEST_LATENCY taps_load && is_reset_bank);
 
+  // A beat at the store input is the T/2 beat of REG_DELAY cycles before.
+  a_store_beat_aligned :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      st_valid |-> late_valid && (late_lane_valid == st_tag[`PKD_TAG_LANE_VALID]) &&
+      (late_head == st_tag[`PKD_TAG_HEAD_LANE]));
+
   a_read_invalid_zero :
   assert property (@(posedge clk) disable iff (!aresetn) !valid_address |=> tap_rdata == '0);
 
@@ -147,5 +158,10 @@ bind pkd_eq_adapt pkd_eq_adapt_chk u_eq_adapt_chk (
     .sing_detect (sing_detect),
     .delta_valid (delta_valid),
     .mode        (mode_reg),
-    .mode_prev   (mode_prev_reg)
+    .mode_prev   (mode_prev_reg),
+    .st_valid    (st_valid),
+    .st_tag      (st_tag),
+    .late_valid  (u_store_reg.late_valid),
+    .late_lane_valid(u_store_reg.late_lane_valid),
+    .late_head   (u_store_reg.late_head)
 );

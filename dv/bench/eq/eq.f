@@ -8,6 +8,7 @@
 ../../../rtl/pkd_eq_blind.v
 ../../../rtl/pkd_eq_gradient.v
 ../../../rtl/pkd_eq_sing.v
+../../../rtl/pkd_eq_store_reg.v
 ../../../rtl/pkd_eq_window.v
 ../../checkers/pkd_mimo_eq_chk.sv
 ../../checkers/pkd_eq_adapt_chk.sv

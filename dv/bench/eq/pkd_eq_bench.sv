@@ -44,7 +44,11 @@ module pkd_eq_bench #(
     input  wire                        dd_valid,
     input  wire                        dd_pilot,
     input  wire [`PKD_EQ_ERROR_BUS_W-1:0] dd_error,
-    input  wire [     `PKD_EQ_REG_W-1:0] dd_regressor
+    input  wire [     `PKD_EQ_REG_W-1:0] dd_regressor,
+    input  wire                        st_valid,
+    input  wire [     `PKD_TAG_W-1:0]  st_tag,
+    output wire                        st_reg_valid,
+    output wire [  `PKD_EQ_REG_W-1:0]  st_regressor
 );
 
   wire [48*LANES-1:0] symbols;
@@ -90,7 +94,11 @@ module pkd_eq_bench #(
       .dd_valid         (dd_valid),
       .dd_pilot         (dd_pilot),
       .dd_error         (dd_error),
-      .dd_regressor     (dd_regressor)
+      .dd_regressor     (dd_regressor),
+      .st_valid         (st_valid),
+      .st_tag           (st_tag),
+      .st_reg_valid     (st_reg_valid),
+      .st_regressor     (st_regressor)
   );
 
   // --------------------------------------------------------------------------

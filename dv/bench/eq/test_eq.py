@@ -312,6 +312,8 @@ class EqBaseTest(uvm_test):
         dut.dd_pilot.value = 0
         dut.dd_error.value = 0
         dut.dd_regressor.value = 0
+        dut.st_valid.value = 0
+        dut.st_tag.value = 0
         for _ in range(RESET_CYCLES):
             await RisingEdge(dut.clk)
         dut.aresetn.value = 1

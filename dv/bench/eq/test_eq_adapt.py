@@ -148,6 +148,7 @@ class AdaptBase(uvm_test):
         self.rng = np.random.default_rng(self.seed)
         self.outputs = [[], []]
         self.sing_restarts = 0
+        self.dd_mapping = None
 
     async def reset(self):
         dut = self.dut
@@ -176,6 +177,8 @@ class AdaptBase(uvm_test):
         dut.dd_pilot.value = 0
         dut.dd_error.value = 0
         dut.dd_regressor.value = 0
+        dut.st_valid.value = 0
+        dut.st_tag.value = 0
         for _ in range(RESET_CYCLES):
             await RisingEdge(dut.clk)
         dut.aresetn.value = 1
@@ -193,8 +196,16 @@ class AdaptBase(uvm_test):
 
     async def monitor(self):
         dut = self.dut
+        pending = None
         while True:
             await RisingEdge(dut.clk)
+            # A term decided from the previous cycle's outputs is driven now.
+            if self.dd_mapping is not None:
+                dut.dd_valid.value = int(pending is not None)
+                if pending is not None:
+                    dut.dd_pilot.value = 1
+                    dut.dd_error.value, dut.dd_regressor.value = pending
+            pending = None
             await ReadOnly()
             if int(dut.sing_restart.value):
                 self.sing_restarts += 1
@@ -202,9 +213,15 @@ class AdaptBase(uvm_test):
                 continue
             got = beat.SymBeat.unpack(int(dut.m_data.value), int(dut.m_lane_valid.value),
                                       int(dut.m_head_lane.value), lanes=self.lanes)
+            head_index = len(self.outputs[0])
             for lane in got.symbol_order():
                 for pol in range(2):
                     self.outputs[pol].append(complex(got.i[pol, lane], got.q[pol, lane]))
+            if self.dd_mapping is not None:
+                pending = self.known_symbol_term(got, head_index)
+
+    def known_symbol_term(self, got, index):
+        raise NotImplementedError
 
     async def drive(self, beats, tail=True):
         dut = self.dut
@@ -384,3 +401,89 @@ class RdeAfterCma16Qam(CmaRotation):
     format = beat.FMT_QAM16
     beats_per_run = 6000
     schedule = [(MODE_CMA, 3000), (MODE_RDE, 3000)]
+
+
+# =============================================================================
+# Known-symbol LMS through the DD term inputs
+# =============================================================================
+MODE_DD = 3
+DD_BEATS = 3000
+# Fixed before any run: after LMS the output is the transmitted symbol at the
+# constellation scale, so the complex gain is within 10 % and 0.1 rad of one.
+MAX_GAIN_ERROR = 0.1
+MAX_GAIN_ANGLE = 0.1
+
+
+def quantize_regressor(value):
+    return int(np.clip(np.floor((value + 8) / 16), -32, 31))
+
+
+@pyuvm.test()
+class KnownSymbolLms(CmaRotation):
+    """CMA, then LMS on terms formed here from the known transmitted symbols.
+
+    Every output beat gives one term for its head-lane symbol s: the error of
+    each output against its own polarization at its CMA delay, scaled to the
+    constellation, and the regressor quantized from the input samples.
+    """
+
+    seed = 31
+    beats_per_run = 3000 + DD_BEATS
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.reset()
+        average = 15 if self.lanes == 16 else 3.5
+        count = int(self.beats_per_run * average)
+        self.sent = self.symbols(count)
+        real, imag = self.channel()
+        self.samples = real + 1j * imag
+        beats = half_beats(self.rng, real, imag, self.lanes)
+        cocotb.start_soon(self.monitor())
+        self.dut.eq_ctrl.value = MODE_CMA
+        await self.drive(beats[:3000], tail=False)
+
+        # Polarization and delay of each output after CMA
+        window = [np.array(pol[-EVALUATED_SYMBOLS:]) / 512.0 for pol in self.outputs]
+        produced = len(self.outputs[0])
+        mapping = []
+        for pol in range(2):
+            _, source, delay = best_match(window[pol], self.sent[:, :produced])
+            mapping.append((source, delay))
+        self.logger.info(f"after CMA: outputs follow {mapping}")
+        self.dd_mapping = mapping
+        self.dut.eq_ctrl.value = MODE_DD
+        await self.drive(beats[3000:])
+        self.status = int(self.dut.eq_status.value)
+        self.drop_objection()
+
+    def known_symbol_term(self, got, index):
+        head = got.head_lane
+        error_word = 0
+        for pol in range(2):
+            source, delay = self.dd_mapping[pol]
+            wanted = 512.0 * self.sent[source, index - delay]
+            error_i = int(got.i[pol, head]) - int(np.round(wanted.real))
+            error_q = int(got.q[pol, head]) - int(np.round(wanted.imag))
+            error_word |= ((error_i & 0xFFFF) | ((error_q & 0xFFFF) << 16)) << (32 * pol)
+        regressor = 0
+        for source in range(2):
+            for tap in range(15):
+                sample = 2 * index + 1 - tap
+                value = self.samples[source, sample] if sample >= 0 else 0j
+                part_i = quantize_regressor(value.real) & 0x3F
+                part_q = quantize_regressor(value.imag) & 0x3F
+                regressor |= (part_i | (part_q << 6)) << (12 * (source * 15 + tap))
+        return error_word, regressor
+
+    def check_phase(self):
+        super().check_phase()
+        outputs = [np.array(pol[-EVALUATED_SYMBOLS:]) / 512.0 for pol in self.outputs]
+        for pol in range(2):
+            _, source, delay = best_match(outputs[pol], self.sent)
+            tail = len(outputs[pol])
+            reference = self.sent[source][len(self.sent[source]) - tail - delay:][:tail]
+            gain = np.vdot(reference, outputs[pol]) / np.vdot(reference, reference)
+            self.logger.info(f"output {pol}: gain {abs(gain):.3f} at {np.angle(gain):+.3f} rad")
+            assert abs(abs(gain) - 1.0) <= MAX_GAIN_ERROR, f"output {pol}: gain {abs(gain):.3f}"
+            assert abs(np.angle(gain)) <= MAX_GAIN_ANGLE, f"output {pol}: angle {np.angle(gain):+.3f}"
