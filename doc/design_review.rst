@@ -51,7 +51,7 @@ those of make test.
      - A singularity restart mirrored about the array centre put Y one symbol ahead of X.
      - High
      - The restart mirrors about the first row's tap centroid. Frame sync reports the X to Y offset, and the second row can be shifted.
-     - test_eq SecondRowShift and SecondRowReload pass. The CMA cases need adaptation, which is not built.
+     - test_eq SecondRowShift and SecondRowReload pass. test_eq_adapt OnePolarizationSameDelay and OnePolarizationOneSymbol pass in the equalizer bench: the detector restarts the second row at lag 0 and lag 1 and both outputs then carry their own polarization at the same delay. Lock with correct LLRs after such a restart has not been run at the top level.
    * - R7
      - Spectral inversion with +300 MHz offset gave a coarse estimate of the wrong sign.
      - High
@@ -112,4 +112,4 @@ and the table below gives the outcome for this design.
      - Two outputs carrying one polarization at different delays escape the zero-lag correlation test.
      - Medium
      - The singularity detector also tests other lags and reloads the second row when both outputs match one training sequence. The X and Y trainings keep every response other than the peak at or below half of it, so frame sync does not match two outputs that carry one polarization.
-     - The singularity detector is not built. Its rule is in the specification's acquisition section and its case in the test plan. The model test test_one_polarization_never_matches passes: with both outputs carrying X, or both Y, at delays of −16 to +16 symbols, the frame sync model reports neither a match nor an offset.
+     - test_eq_adapt OnePolarizationOneSymbol passes: outputs one symbol apart are detected at lag 1 and restarted. The model test test_one_polarization_never_matches passes: with both outputs carrying X, or both Y, at delays of −16 to +16 symbols, the frame sync model reports neither a match nor an offset. test_eq_adapt OnePolarizationTrainingRule passes with the rule's pulse driven in the equalizer bench. Frame sync's own pulse has not been exercised at the top level.

@@ -19,7 +19,8 @@ module pkd_phase_out_chk #(
     input logic                  m_valid,
     input logic [`PKD_TAG_W-1:0] m_tag,
     input logic [          23:0] m_llr_scale,
-    input logic [  48*LANES-1:0] m_decision
+    input logic [  48*LANES-1:0] m_decision,
+    input logic                  m_dd_valid
 );
 
   localparam LEVEL_W = 11;
@@ -150,6 +151,10 @@ module pkd_phase_out_chk #(
   decision_is_constellation_point :
   assert property (disable iff (!aresetn || !reset_seen) m_valid |-> decisions_on_grid);
 
+  // The DD error of a row follows it by a fixed six cycles.
+  dd_error_follows_row :
+  assert property (disable iff (!aresetn || !reset_seen) m_dd_valid |-> $past(m_valid, 6));
+
 endmodule
 
 bind pkd_phase_out pkd_phase_out_chk #(
@@ -165,5 +170,6 @@ bind pkd_phase_out pkd_phase_out_chk #(
     .m_valid    (m_valid),
     .m_tag      (m_tag),
     .m_llr_scale(m_llr_scale),
-    .m_decision (m_decision)
+    .m_decision (m_decision),
+    .m_dd_valid (m_dd_valid)
 );

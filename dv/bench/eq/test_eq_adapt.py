@@ -243,6 +243,9 @@ class AdaptBase(uvm_test):
     async def prepare(self):
         """Bank set-up before adaptation starts, nothing by default."""
 
+    async def events(self):
+        """Pulses beside the beats, none by default."""
+
     def symbols(self, count):
         source = qam16 if self.format == beat.FMT_QAM16 else qpsk
         return np.array([source(self.rng, count), source(self.rng, count)])
@@ -257,6 +260,7 @@ class AdaptBase(uvm_test):
         real, imag = self.channel()
         beats = half_beats(self.rng, real, imag, self.lanes)
         cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.events())
         schedule = self.schedule if self.schedule else [(self.mode, len(beats))]
         start = 0
         for index, (mode, count) in enumerate(schedule):
@@ -379,6 +383,27 @@ class OnePolarizationBase(AdaptBase):
 @pyuvm.test()
 class OnePolarizationSameDelay(OnePolarizationBase):
     seed = 11
+
+
+@pyuvm.test()
+class OnePolarizationTrainingRule(OnePolarizationBase):
+    """Correlation rule off, one sync_same_training pulse after 1,000 cycles."""
+
+    seed = 13
+    eq_sing = (1 << 1) | (8 << 4) | (128 << 8)
+
+    async def events(self):
+        for _ in range(1000):
+            await RisingEdge(self.dut.clk)
+        self.dut.sync_same_training.value = 1
+        await RisingEdge(self.dut.clk)
+        self.dut.sync_same_training.value = 0
+
+    def check_restarts(self):
+        assert self.sing_restarts == 1, f"{self.sing_restarts} singularity restarts"
+        lag = (self.status >> 8) & 0xF
+        rule = (self.status >> 12) & 1
+        assert rule == 1 and lag == 0, f"last detection rule {rule} lag {lag}"
 
 
 @pyuvm.test()
