@@ -47,7 +47,8 @@ Gradient symbol
 Let n be the number of T/2 beats that arrived at s_valid since aresetn before
 the current one. The gradient symbol of the beat is the symbol in lane
 l = n mod LANES. The beat has a blind term only if bit l of s_lane_valid is
-set, so over LANES beats every lane is used once. Let s be that symbol's
+set, so the gradient lane visits every lane once in LANES beats. One symbol
+per beat keeps the gradient at 60 complex products. Let s be that symbol's
 index in the stream.
 
 Regressor
