@@ -578,7 +578,8 @@ m_reg_phase         out  16              NCO phase of the regressor symbol
 ==================  ===  ==============  ========================================
 
 pkd_freq_rec drives s_nco_phase as m_nco_phase, aligned with its m_valid. The
-phase of lane l is the NCO phase by which the symbol of lane l was derotated.
+phase of lane l is the NCO phase φ of that lane, so the symbol of lane l was
+multiplied by e^(−jφ).
 
 Prior and EM
 ------------
