@@ -314,7 +314,8 @@ module pkd_freq_rec #(
   assign m_valid = valid_delay_reg[BEAT_DELAY-4];
   assign m_tag   = tag_delay_reg[BEAT_DELAY];
 
-  // NCO phase of each lane, for the adaptation regressor in the store
+  // NCO phase of each lane, for the adaptation regressor in the store. The
+  // angles above are the negated phases that the derotation uses.
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_nco_out
       reg [PHASE_W-1:0] angle_delay_reg[4:BEAT_DELAY];
@@ -329,7 +330,7 @@ module pkd_freq_rec #(
         end
       end
 
-      assign m_nco_phase[lane*PHASE_W+:PHASE_W] = angle_delay_reg[BEAT_DELAY];
+      assign m_nco_phase[lane*PHASE_W+:PHASE_W] = {PHASE_W{1'b0}} - angle_delay_reg[BEAT_DELAY];
     end
   endgenerate
 
