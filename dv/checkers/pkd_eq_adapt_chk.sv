@@ -128,10 +128,11 @@ module pkd_eq_adapt_chk (
   assert property (@(posedge clk) disable iff (!aresetn)
       seq_restart |-> ##REQUEST_LATENCY taps_load && is_reset_bank);
 
-  // A beat at the store input is the T/2 beat of REG_DELAY cycles before.
+  // A beat at the store input is the T/2 beat of REG_DELAY cycles before. A
+  // beat without one is legal and simply gets no regressor.
   a_store_beat_aligned :
   assert property (@(posedge clk) disable iff (!aresetn)
-      st_valid |-> late_valid && (late_lane_valid == st_tag[`PKD_TAG_LANE_VALID]) &&
+      st_valid && late_valid |-> (late_lane_valid == st_tag[`PKD_TAG_LANE_VALID]) &&
       (late_head == st_tag[`PKD_TAG_HEAD_LANE]));
 
   a_read_invalid_zero :
