@@ -450,7 +450,34 @@ row_reload          in   1               reload the second row, one-cycle reques
 bank_reset          in   1               return the bank to its reset state
 taps                out  1920            tap bank
 taps_load           out  1               tap bank changed
+s_valid             in   1               T/2 beat valid, as at pkd_mimo_eq
+s_lane_valid        in   16              lanes holding a symbol
+s_head_lane         in   4               lane of the earliest symbol
+s_data              in   80·LANES        T/2 beat
+y_valid             in   1               symbol beat valid, m_valid of pkd_mimo_eq
+y_data              in   48·LANES        symbol beat, m_data of pkd_mimo_eq
+seq_state           in   3               sequencer state
+seq_restart         in   1               acquisition restart, one-cycle pulse
+eq_ctrl             in   5               EQ_CTRL bits 4:0
+eq_step             in   26              EQ_STEP bits 25:0
+eq_block            in   10              EQ_BLOCK bits 9:0
+eq_sing             in   16              EQ_SING bits 15:0
+eq_status           out  32              EQ_STATUS
+sync_same_training  in   1               both outputs matched one training, pulse
+sing_restart        out  1               second row reloaded, one-cycle pulse
+dd_valid            in   1               DD term valid, from pkd_phase_out
+dd_pilot            in   1               the DD term used a known symbol
+dd_error            in   64              error of X at 0 and Y at 32, {Q, I}
+dd_regressor        in   360             regressor of the DD term
+st_valid            in   1               beat valid at the store input
+st_tag              in   TAG_W           frame tag of that beat
+st_reg_valid        out  1               st_regressor belongs to the beat
+st_regressor        out  360             regressor for the store
 ==================  ===  ==============  ========================================
+
+st_reg_valid and st_regressor are combinational from st_valid and st_tag, so
+the store takes them with the beat. They are given by the chapter Equalizer
+adaptation, section Store regressor.
 
 Frame sync
 ----------
@@ -481,7 +508,13 @@ sync_hypothesis     out  2               bit 0 swap, bit 1 conjugation
 sync_xy_offset      out  4               signed Y peak lag behind X, symbols
 sync_lof            out  1               loss of frame, one-cycle pulse
 lock_gen            out  3               current lock generation
+sync_same_training  out  1               both outputs passed for one training, pulse
 ==================  ===  ==============  ========================================
+
+sync_same_training is high for one cycle when, in one row of the correlator,
+output X and output Y both pass the peak threshold for the same training
+sequence, plain or conjugated, in any lanes. It feeds the training rule of the
+singularity detector.
 
 Frequency recovery
 ------------------
@@ -522,6 +555,7 @@ freq_acq_pending    out  1               a training estimate is pending
 freq_loop_active    out  1               the fine loop runs
 alias_run           out  1               the alias check runs
 alias_restart       out  1               restart the alias average, pulse
+m_nco_phase         out  16·LANES        NCO phase of each lane of m_data
 ==================  ===  ==============  ========================================
 
 The ports of pkd_alias_check are given in its own chapter. It reads the rows
@@ -573,7 +607,17 @@ m_tag               out  TAG_W           frame tag
 m_rec_head          out  REC_W           record of block TAG_BLOCK_SEQ
 m_rec_next          out  REC_W           record of the next block
 loss_rows           out  2               rows lost in the previous cycle, 0 to 2
+s_nco_phase         in   16·LANES        NCO phase of each lane, from pkd_freq_rec
+s_reg_valid         in   1               s_regressor belongs to the beat
+s_regressor         in   360             regressor of the beat, from pkd_eq_adapt
+m_reg_valid         out  1               the row's regressor is valid
+m_regressor         out  360             regressor of the row
+m_reg_phase         out  16              NCO phase of the regressor symbol
 ==================  ===  ==============  ========================================
+
+pkd_freq_rec drives s_nco_phase as m_nco_phase, aligned with its m_valid. The
+phase of lane l is the NCO phase φ of that lane, so the symbol of lane l was
+multiplied by e^(−jφ).
 
 Prior and EM
 ------------
@@ -618,7 +662,20 @@ m_tag               out  TAG_W           frame tag
 m_phase             out  32·LANES        final phase per lane and polarization
 m_decision          out  48·LANES        hard decisions, symbol beat layout
 m_llr_scale         out  24              REC_LLR_SCALE of the head lane's record
+s_reg_valid         in   1               the row's regressor is valid
+s_regressor         in   360             regressor of the row
+s_reg_phase         in   16              NCO phase of the regressor symbol
+sync_hypothesis     in   2               swap and conjugation of frame sync
+m_dd_valid          out  1               DD term valid, one-cycle pulse
+m_dd_pilot          out  1               the DD term used a known symbol
+m_dd_error          out  64              error of X at 0 and Y at 32, {Q, I}
+m_dd_regressor      out  360             regressor of the DD term
 ==================  ===  ==============  ========================================
+
+The regressor of a row reaches pkd_phase_out beside pkd_em, whose pipeline
+delays every row by 48 cycles. pkd_rx delays the store's m_reg_valid,
+m_reg_phase and m_regressor by the same 48 cycles, so s_reg_valid,
+s_reg_phase and s_regressor arrive with the row at s_valid.
 
 Demapper and output stage
 -------------------------
@@ -738,17 +795,10 @@ Acquisition functions
 
 The functions below complete acquisition. Their rules are fixed here so that
 the units built so far leave room for them. The timing loop, frequency
-acquisition and the sequencer are built in this release.
+acquisition, the sequencer and equalizer adaptation are built in this release.
+Equalizer adaptation and its singularity detector have a chapter of their
+own.
 
-* Equalizer adaptation starts with CMA, moves to radius-directed adaptation,
-  and after frame and frequency lock uses decision-directed LMS on data and
-  known-symbol LMS on pilots. The decision-directed error comes from the hard
-  decisions of pkd_phase_out, rotated back by the carrier and NCO phases.
-* The singularity detector reloads the second row when the normalized
-  correlation of the two outputs over a block is high at any symbol lag within
-  the equalizer's span, or when both outputs match the same training sequence
-  in frame sync. A zero-lag test alone misses two outputs that carry one
-  polarization at different delays.
 * Frequency acquisition is built. The training estimate, the fine loop and
   the alias step are given in the frequency recovery chapter and the alias
   check in its own chapter. In MANUAL they run under the controls of
@@ -926,6 +976,7 @@ Units
 .. include:: units/pkd_input_cond.rst
 .. include:: units/pkd_timing_rec.rst
 .. include:: units/pkd_mimo_eq.rst
+.. include:: units/pkd_eq_adapt.rst
 .. include:: units/pkd_frame_sync.rst
 .. include:: units/pkd_freq_rec.rst
 .. include:: units/pkd_alias_check.rst

@@ -93,6 +93,13 @@ module pkd_ctrl_regs #(
     output wire        row_reload,
     output wire        bank_reset,
 
+    // Equalizer adaptation
+    output wire [ `PKD_EQ_CTRL_W-1:0] eq_ctrl,
+    output wire [ `PKD_EQ_STEP_W-1:0] eq_step,
+    output wire [`PKD_EQ_BLOCK_W-1:0] eq_block,
+    output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
+    input  wire [               31:0] eq_status,
+
     // Events and status
     input wire                  epoch_flip,
     input wire                  sync_lof,
@@ -182,6 +189,11 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_ALIAS_STATUS = 10'h03F;
   localparam [ADDR_W-1:0] ADDR_TIM_LOOP = 10'h038;
   localparam [ADDR_W-1:0] ADDR_TIM_STATUS = 10'h039;
+  localparam [ADDR_W-1:0] ADDR_EQ_CTRL = 10'h040;
+  localparam [ADDR_W-1:0] ADDR_EQ_STEP = 10'h041;
+  localparam [ADDR_W-1:0] ADDR_EQ_BLOCK = 10'h042;
+  localparam [ADDR_W-1:0] ADDR_EQ_SING = 10'h043;
+  localparam [ADDR_W-1:0] ADDR_EQ_STATUS = 10'h044;
 
   // ==========================================================================
   // Reset values and field sizes
@@ -198,6 +210,10 @@ module pkd_ctrl_regs #(
   localparam [31:0] RESET_FREQ_CTRL = 32'h0000_2A00;
   localparam [31:0] RESET_FREQ_LOOP = 32'h0000_0600;
   localparam [31:0] RESET_TIM_LOOP = 32'h000D_0100;
+  localparam [31:0] RESET_EQ_CTRL = 32'h0000_0000;
+  localparam [31:0] RESET_EQ_STEP = 32'h0007_0504;
+  localparam [31:0] RESET_EQ_BLOCK = 32'h0000_000F;
+  localparam [31:0] RESET_EQ_SING = 32'h0000_8083;
 
   localparam [31:0] MASK_CFG_FRAME = 32'h0FFF_01FF;
   localparam [31:0] MASK_CFG_MODE = 32'h0F1F_3373;
@@ -209,6 +225,10 @@ module pkd_ctrl_regs #(
   localparam [31:0] MASK_FREQ_LOOP = 32'h0000_0F0F;
   localparam FREQ_STEP_ALIAS = 4;
   localparam [31:0] MASK_TIM_LOOP = 32'h001F_1F01;
+  localparam [31:0] MASK_EQ_CTRL = 32'h0000_0013;
+  localparam [31:0] MASK_EQ_STEP = 32'h031F_1F1F;
+  localparam [31:0] MASK_EQ_BLOCK = 32'h0000_03FF;
+  localparam [31:0] MASK_EQ_SING = 32'h0000_FFF3;
 
   localparam IRQ_W = 11;
   localparam IRQ_COMMIT_REFUSED = 0;
@@ -287,6 +307,14 @@ module pkd_ctrl_regs #(
   reg  [               31:0] n0_default_next;
   reg  [               31:0] tim_loop_reg;
   reg  [               31:0] tim_loop_next;
+  reg  [               31:0] eq_ctrl_reg;
+  reg  [               31:0] eq_ctrl_next;
+  reg  [               31:0] eq_step_reg;
+  reg  [               31:0] eq_step_next;
+  reg  [               31:0] eq_block_reg;
+  reg  [               31:0] eq_block_next;
+  reg  [               31:0] eq_sing_reg;
+  reg  [               31:0] eq_sing_next;
 
   reg  [                5:0] tap_index_reg;
   reg  [                5:0] tap_index_next;
@@ -438,6 +466,7 @@ module pkd_ctrl_regs #(
   assign read_counts = hold_reg ? snapshot_reg : live_counts;
   wire                       status_tim_lock = aresetn && tim_lock;
   wire [               15:0] status_tim_integral = aresetn ? tim_integral : 16'd0;
+  wire [               31:0] status_eq = aresetn ? eq_status : 32'd0;
 
   always @* begin
     mapped     = 1'b1;
@@ -535,6 +564,14 @@ module pkd_ctrl_regs #(
       ADDR_LOSS_COUNT: begin
         read_only  = 1'b1;
         read_value = read_counts[COUNT_LOSS*COUNT_W+:COUNT_W];
+      end
+      ADDR_EQ_CTRL:        read_value = eq_ctrl_reg;
+      ADDR_EQ_STEP:        read_value = eq_step_reg;
+      ADDR_EQ_BLOCK:       read_value = eq_block_reg;
+      ADDR_EQ_SING:        read_value = eq_sing_reg;
+      ADDR_EQ_STATUS: begin
+        read_only  = 1'b1;
+        read_value = status_eq;
       end
       ADDR_TIM_LOOP:       read_value = tim_loop_reg;
       ADDR_TIM_STATUS: begin
@@ -667,6 +704,10 @@ module pkd_ctrl_regs #(
     freq_loop_next      = freq_loop_reg;
     alias_step_next     = 1'b0;
     tim_loop_next       = tim_loop_reg;
+    eq_ctrl_next        = eq_ctrl_reg;
+    eq_step_next        = eq_step_reg;
+    eq_block_next       = eq_block_reg;
+    eq_sing_next        = eq_sing_reg;
     tap_index_next      = tap_index_reg;
     tap_wdata_next      = tap_wdata_reg;
     tap_write_next      = 1'b0;
@@ -741,6 +782,10 @@ module pkd_ctrl_regs #(
         ADDR_SEQ_FINE:       timeout_fine_next = pwdata[TIMEOUT_W-1:0];
         ADDR_SEQ_ALIAS:      alias_limit_next = pwdata[3:0];
         ADDR_TIM_LOOP:       tim_loop_next = pwdata & MASK_TIM_LOOP;
+        ADDR_EQ_CTRL:        eq_ctrl_next = pwdata & MASK_EQ_CTRL;
+        ADDR_EQ_STEP:        eq_step_next = pwdata & MASK_EQ_STEP;
+        ADDR_EQ_BLOCK:       eq_block_next = pwdata & MASK_EQ_BLOCK;
+        ADDR_EQ_SING:        eq_sing_next = pwdata & MASK_EQ_SING;
         default:             ;
       endcase
     end
@@ -784,6 +829,10 @@ module pkd_ctrl_regs #(
       freq_loop_reg      <= RESET_FREQ_LOOP;
       alias_step_reg     <= 1'b0;
       tim_loop_reg       <= RESET_TIM_LOOP;
+      eq_ctrl_reg        <= RESET_EQ_CTRL;
+      eq_step_reg        <= RESET_EQ_STEP;
+      eq_block_reg       <= RESET_EQ_BLOCK;
+      eq_sing_reg        <= RESET_EQ_SING;
       tap_index_reg      <= 6'd0;
       tap_wdata_reg      <= 32'd0;
       tap_write_reg      <= 1'b0;
@@ -832,6 +881,10 @@ module pkd_ctrl_regs #(
       freq_loop_reg      <= freq_loop_next;
       alias_step_reg     <= alias_step_next;
       tim_loop_reg       <= tim_loop_next;
+      eq_ctrl_reg        <= eq_ctrl_next;
+      eq_step_reg        <= eq_step_next;
+      eq_block_reg       <= eq_block_next;
+      eq_sing_reg        <= eq_sing_next;
       tap_index_reg      <= tap_index_next;
       tap_wdata_reg      <= tap_wdata_next;
       tap_write_reg      <= tap_write_next;
@@ -910,6 +963,10 @@ module pkd_ctrl_regs #(
   assign alias_threshold   = freq_ctrl_reg[15:12];
   assign freq_kp           = freq_loop_reg[3:0];
   assign freq_ki           = freq_loop_reg[11:8];
+  assign eq_ctrl           = eq_ctrl_reg[`PKD_EQ_CTRL_W-1:0];
+  assign eq_step           = eq_step_reg[`PKD_EQ_STEP_W-1:0];
+  assign eq_block          = eq_block_reg[`PKD_EQ_BLOCK_W-1:0];
+  assign eq_sing           = eq_sing_reg[`PKD_EQ_SING_W-1:0];
 
   assign tap_addr          = {2'b00, tap_index_reg};
   assign tap_wdata         = tap_wdata_reg;

@@ -42,6 +42,8 @@ module pkd_rx #(
   localparam SYM_BEAT_W  = 48 * LANES;
   localparam PHASE_BEAT_W = 32 * LANES;
   localparam TAPS_W      = 4 * `PKD_MAX_TAPS * `PKD_TAP_CPX_W;
+  localparam PHASE_W     = `PKD_PHASE_W;
+  localparam EM_LATENCY  = 48;
 
   // ==========================================================================
   // Input stream
@@ -105,6 +107,12 @@ module pkd_rx #(
   wire                   row_reload;
   wire                   bank_reset;
 
+  wire [`PKD_EQ_CTRL_W-1:0]  eq_ctrl;
+  wire [`PKD_EQ_STEP_W-1:0]  eq_step;
+  wire [`PKD_EQ_BLOCK_W-1:0] eq_block;
+  wire [`PKD_EQ_SING_W-1:0]  eq_sing;
+  wire [31:0]                eq_status;
+
   wire [1:0]             sync_state;
   wire [1:0]             sync_hypothesis;
   wire [3:0]             sync_xy_offset;
@@ -142,7 +150,7 @@ module pkd_rx #(
   wire                   seq_restart;
 
   // Unit events, each tied low until its unit drives it
-  wire                   sing_restart = 1'b0;   // equalizer adaptation drives it once built
+  wire                   sing_restart;
   wire                   sf_sent = 1'b0;        // the demapper drives it once built
   wire [1:0]             pilot_slip = 2'b00;    // the demapper drives it once built
 
@@ -199,6 +207,11 @@ module pkd_rx #(
       .row_shift_symbols(row_shift_symbols),
       .row_reload       (row_reload),
       .bank_reset       (bank_reset),
+      .eq_ctrl          (eq_ctrl),
+      .eq_step          (eq_step),
+      .eq_block         (eq_block),
+      .eq_sing          (eq_sing),
+      .eq_status        (eq_status),
       .sync_state       (sync_state),
       .sync_hypothesis  (sync_hypothesis),
       .sync_xy_offset   (sync_xy_offset),
@@ -292,6 +305,19 @@ module pkd_rx #(
   wire [`PKD_LANE_W-1:0]      eq_head_lane;
   wire [SYM_BEAT_W-1:0]       eq_data;
 
+  wire                        sync_same_training;
+
+  // Decision-directed terms from phase output, and the regressor of each
+  // beat on its way into the store
+  wire                           dd_valid;
+  wire                           dd_pilot;
+  wire [`PKD_EQ_ERROR_BUS_W-1:0] dd_error;
+  wire [`PKD_EQ_REG_W-1:0]       dd_regressor;
+  wire                           derot_valid;
+  wire [`PKD_TAG_W-1:0]          derot_tag;
+  wire                           st_reg_valid;
+  wire [`PKD_EQ_REG_W-1:0]       st_regressor;
+
   pkd_eq_adapt #(
       .LANES(LANES)
   ) u_eq_adapt (
@@ -307,7 +333,30 @@ module pkd_rx #(
       .row_reload       (row_reload),
       .bank_reset       (bank_reset),
       .taps             (taps),
-      .taps_load        (taps_load)
+      .taps_load        (taps_load),
+      .s_valid          (half_valid),
+      .s_lane_valid     (half_lane_valid),
+      .s_head_lane      (half_head_lane),
+      .s_data           (half_data),
+      .y_valid          (eq_valid),
+      .y_data           (eq_data),
+      .seq_state        (seq_state),
+      .seq_restart      (seq_restart),
+      .eq_ctrl          (eq_ctrl),
+      .eq_step          (eq_step),
+      .eq_block         (eq_block),
+      .eq_sing          (eq_sing),
+      .eq_status        (eq_status),
+      .sync_same_training(sync_same_training),
+      .sing_restart     (sing_restart),
+      .dd_valid         (dd_valid),
+      .dd_pilot         (dd_pilot),
+      .dd_error         (dd_error),
+      .dd_regressor     (dd_regressor),
+      .st_valid         (derot_valid),
+      .st_tag           (derot_tag),
+      .st_reg_valid     (st_reg_valid),
+      .st_regressor     (st_regressor)
   );
 
   pkd_mimo_eq #(
@@ -359,15 +408,15 @@ module pkd_rx #(
       .sync_hypothesis(sync_hypothesis),
       .sync_xy_offset (sync_xy_offset),
       .sync_lof       (sync_lof),
-      .lock_gen       (lock_gen)
+      .lock_gen       (lock_gen),
+      .sync_same_training(sync_same_training)
   );
 
   // ==========================================================================
   // Frequency recovery and pilot phases
   // ==========================================================================
-  wire                        derot_valid;
   wire [SYM_BEAT_W-1:0]       derot_data;
-  wire [`PKD_TAG_W-1:0]       derot_tag;
+  wire [PHASE_W*LANES-1:0]    derot_nco_phase;
   wire                        pilot_valid;
   wire [`PKD_PHASE_W-1:0]     pilot_phase_x;
   wire [`PKD_PHASE_W-1:0]     pilot_phase_y;
@@ -399,6 +448,7 @@ module pkd_rx #(
       .m_valid        (derot_valid),
       .m_data         (derot_data),
       .m_tag          (derot_tag),
+      .m_nco_phase    (derot_nco_phase),
       .pilot_valid    (pilot_valid),
       .pilot_phase_x  (pilot_phase_x),
       .pilot_phase_y  (pilot_phase_y),
@@ -449,6 +499,9 @@ module pkd_rx #(
   wire [`PKD_TAG_W-1:0]       store_tag;
   wire [`PKD_REC_W-1:0]       store_rec_head;
   wire [`PKD_REC_W-1:0]       store_rec_next;
+  wire                        store_reg_valid;
+  wire [`PKD_EQ_REG_W-1:0]    store_regressor;
+  wire [15:0]                 store_reg_phase;
 
   pkd_sym_store #(
       .LANES(LANES)
@@ -458,6 +511,9 @@ module pkd_rx #(
       .s_valid   (derot_valid),
       .s_data    (derot_data),
       .s_tag     (derot_tag),
+      .s_nco_phase(derot_nco_phase),
+      .s_reg_valid(st_reg_valid),
+      .s_regressor(st_regressor),
       .rec_valid (rec_valid),
       .rec_data  (rec_data),
       .lock_gen  (lock_gen),
@@ -466,6 +522,9 @@ module pkd_rx #(
       .m_tag     (store_tag),
       .m_rec_head(store_rec_head),
       .m_rec_next(store_rec_next),
+      .m_reg_valid(store_reg_valid),
+      .m_regressor(store_regressor),
+      .m_reg_phase(store_reg_phase),
       .loss_rows (store_loss)
   );
 
@@ -502,6 +561,24 @@ module pkd_rx #(
   wire [`PKD_TAG_W-1:0]       em_tag;
   wire [PHASE_BEAT_W-1:0]     em_phase;
   wire [23:0]                 em_llr_scale;
+  wire                        em_reg_valid;
+  wire [`PKD_EQ_REG_W-1:0]    em_regressor;
+  wire [15:0]                 em_reg_phase;
+
+  // The row regressor passes the EM pipeline beside it.
+  pkd_eq_reg_delay #(
+      .DELAY(EM_LATENCY)
+  ) u_eq_reg_delay (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .s_valid    (store_valid),
+      .s_reg_valid(store_reg_valid),
+      .s_reg_phase(store_reg_phase),
+      .s_regressor(store_regressor),
+      .m_reg_valid(em_reg_valid),
+      .m_reg_phase(em_reg_phase),
+      .m_regressor(em_regressor)
+  );
 
   pkd_em #(
       .LANES(LANES)
@@ -554,7 +631,15 @@ module pkd_rx #(
       .m_tag      (out_tag),
       .m_phase    (out_phase),
       .m_decision (out_decision),
-      .m_llr_scale(out_llr_scale)
+      .m_llr_scale(out_llr_scale),
+      .s_reg_valid(em_reg_valid),
+      .s_regressor(em_regressor),
+      .s_reg_phase(em_reg_phase),
+      .sync_hypothesis(sync_hypothesis),
+      .m_dd_valid (dd_valid),
+      .m_dd_pilot (dd_pilot),
+      .m_dd_error (dd_error),
+      .m_dd_regressor(dd_regressor)
   );
 
   // ==========================================================================

@@ -54,7 +54,11 @@ SEQ_ALIAS_LIMIT_RESET = 4
 def frame_timeout(length):
     """FRAME timeout in units of 256 symbols, ceil(L / 128)."""
     return -(-length // 128)
+
+
 TIM_LOOP_RESET = (1 << 8) | (13 << 16)
+EQ_STEP_RESET = 4 | (5 << 8) | (7 << 16)
+EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
 
 
 def register_map(lanes=16):
@@ -108,6 +112,11 @@ def register_map(lanes=16):
         Register("ALIAS_STATUS", 0x0FC, RO, 0xFFFFFF03, 0),
         Register("TIM_LOOP", 0x0E0, RW, 0x001F1F01, TIM_LOOP_RESET),
         Register("TIM_STATUS", 0x0E4, RO, 0xFFFF0001, 0),
+        Register("EQ_CTRL", 0x100, RW, 0x00000013, 0),
+        Register("EQ_STEP", 0x104, RW, 0x031F1F1F, EQ_STEP_RESET),
+        Register("EQ_BLOCK", 0x108, RW, 0x000003FF, 15),
+        Register("EQ_SING", 0x10C, RW, 0x0000FFF3, EQ_SING_RESET),
+        Register("EQ_STATUS", 0x110, RO, 0xFFFF1F03, 0),
     ]
     return {register.name: register for register in table}
 
