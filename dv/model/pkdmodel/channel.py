@@ -34,6 +34,7 @@ class ChannelConfig:
     frame_offset: int = 0
     seed: int = 1
     snr_db: float = None
+    snr_steps: tuple = ()
     linewidth_ts: float = 0.0
     freq_offset_hz: float = 0.0
     jones: np.ndarray = None
@@ -82,6 +83,7 @@ class ChannelOutput:
     beats: list = field(default_factory=list)
     formats: np.ndarray = None
     frames: list = field(default_factory=list)
+    n0: np.ndarray = None
 
     def data_bits(self, pol):
         """Transmitted data bits of one polarization in stream order."""
@@ -293,10 +295,11 @@ def generate(config):
     waveform = waveform * np.exp(1j * (phase + ramp))[None, :]
 
     # noise at Es/N0 after the matched filter
+    n0 = noise_density(config, count)
     if config.snr_db is not None:
-        sigma2 = SYM_RMS**2 / 10.0 ** (config.snr_db / 10.0)
+        sigma2 = np.repeat(n0, TX_OVERSAMPLE)
         noise = rng.standard_normal(waveform.shape) + 1j * rng.standard_normal(waveform.shape)
-        waveform = waveform + noise * np.sqrt(sigma2 / 2.0)
+        waveform = waveform + noise * np.sqrt(sigma2 / 2.0)[None, :]
 
     # front end matched filter
     waveform = np.array([np.convolve(row, pulse, mode="same") for row in waveform])
@@ -348,7 +351,23 @@ def generate(config):
         beats=beats,
         formats=formats,
         frames=frames,
+        n0=n0,
     )
+
+
+def noise_density(config, count):
+    """N0 of every transmitted symbol at the 12-bit symbol scale, zero without noise.
+
+    snr_steps holds (first symbol, Es/N0 in dB) pairs in symbol order. The
+    matched filter spreads a step over a few symbols.
+    """
+    n0 = np.zeros(count)
+    if config.snr_db is None:
+        return n0
+    n0[:] = SYM_RMS**2 / 10.0 ** (config.snr_db / 10.0)
+    for first, snr_db in config.snr_steps:
+        n0[first:] = SYM_RMS**2 / 10.0 ** (snr_db / 10.0)
+    return n0
 
 
 def quantize(samples):

@@ -40,6 +40,21 @@ def test_snr_at_symbol_instants(snr_db):
     assert measured == pytest.approx(snr_db, abs=0.3)
 
 
+
+def test_snr_step_in_mid_stream():
+    config = channel.ChannelConfig(symbols=30000, seed=8, snr_db=12.0, snr_steps=((15000, 18.0),))
+    output = channel.generate(config)
+    scale = config.adc_rms / (512 / np.sqrt(2))
+    received, sent = symbol_instants(output, scale)
+    error = np.abs(received - sent) ** 2
+    symbol = np.arange(received.shape[1]) * SYMBOL_STEP
+    for low, high, snr_db in ((100, 14900, 12.0), (15100, 29000, 18.0)):
+        chosen = (symbol >= low) & (symbol < high)
+        measured = 10 * np.log10(512**2 / np.mean(error[:, chosen]))
+        assert measured == pytest.approx(snr_db, abs=0.3)
+    assert output.n0[14999] == pytest.approx(512**2 / 10**1.2)
+    assert output.n0[15000] == pytest.approx(512**2 / 10**1.8)
+
 def test_symbol_rms_and_frame():
     config = channel.ChannelConfig(symbols=8192, seed=6, fmt=beat.FMT_QAM16, p=64, m=16, frame_offset=100)
     output = channel.generate(config)
