@@ -30,6 +30,8 @@ class Controls:
     sync: SyncControls = field(default_factory=SyncControls)
     freq_step: int = 0
     n0_default: int = 10436
+    n0_feedback: bool = False
+    mon_avg_log2: int = 8
 
 
 @dataclass
@@ -41,6 +43,7 @@ class ChainTrace:
     tags: list = field(default_factory=list)
     pilots: list = field(default_factory=list)
     records: list = field(default_factory=list)
+    n0_updates: list = field(default_factory=list)
 
 
 # =============================================================================
@@ -102,7 +105,7 @@ class Chain:
         free = self.active_epoch ^ 1
         self.banks[free] = settings
         self.accepted = settings
-        self.kalman.commit(free, settings, self.controls.n0_default)
+        self.kalman.commit(free, settings, self.controls.n0_default, n0_feedback=self.controls.n0_feedback)
         self.pending = True
         before = len(self.sync.events)
         self.sync.commit_pending()
@@ -153,7 +156,8 @@ class Chain:
         self.store.beat(derotated)
         if pilot is not None:
             records = self.kalman.pilot(pilot.phase_x, pilot.phase_y, pilot.block_seq, pilot.sf,
-                                        pilot.epoch, pilot.gen, controls.n0_default)
+                                        pilot.epoch, pilot.gen, controls.n0_default,
+                                        n0_feedback=controls.n0_feedback)
             for record in records:
                 self.store.record(record)
             if self.keep_trace:
@@ -167,7 +171,9 @@ class Chain:
         for row in rows:
             em_row = self.em.row(row.beat, row.rec_head, row.rec_next, self.banks)
             for phase_row in self.phase_out.row(em_row, self.banks):
-                self.output.extend(self.demap.row(phase_row, self.banks, out_enable, self.lock_gen))
+                self.output.extend(self.demap.row(phase_row, self.banks, out_enable, self.lock_gen,
+                                                  avg_log2=controls.mon_avg_log2))
+                self._monitor_events(self.demap.events)
 
         if self.keep_trace:
             self.trace.symbol_counts.append(bin(half_beat.lane_valid).count("1"))
@@ -175,6 +181,18 @@ class Chain:
             self.trace.tags.append(tagged.tag)
         self.beats_in += 1
         return tagged
+
+    def _monitor_events(self, events):
+        reading = events.reading
+        if reading is None:
+            return
+        requested = self.kalman.n0_update(reading.n0, reading.block, reading.gen, self.controls.n0_feedback)
+        if self.keep_trace:
+            self.trace.n0_updates.append((reading, requested))
+
+    @property
+    def monitor(self):
+        return self.demap.monitor
 
     def run(self, beats):
         for in_beat in beats:

@@ -8,6 +8,7 @@ import numpy as np
 from . import frame
 from .beat import BITS_PER_DIM, LLR_MAX, LLR_SLOTS, MAX_LANES, POLS, TRAIN_LEN, LlrBeat, Tuser
 from .em import clamp
+from .monitor import AVG_LOG2_RESET, SignalMonitor
 
 LLR_STEP_NATS = 0.5
 INT64_MAX = np.iinfo(np.int64).max
@@ -94,6 +95,8 @@ class DemapModel:
         self.written = []
         self.superframes = []
         self.out_epoch = 0
+        self.monitor = SignalMonitor()
+        self.events = None
 
     # -------------------------------------------------------------------------
     # LLRs of a row
@@ -140,13 +143,17 @@ class DemapModel:
         if self.open is not None and (not out_enable or (lock_gen is not None and lock_gen != self.open.gen)):
             self._cut()
 
-    def row(self, phase_row, banks, out_enable=True, lock_gen=None, space=True):
-        """Take one row from phase output and return the beats written."""
+    def row(self, phase_row, banks, out_enable=True, lock_gen=None, space=True, avg_log2=AVG_LOG2_RESET):
+        """Take one row from phase output and return the beats written.
+
+        The monitors' slips and completed window of the row are left in events.
+        """
         tag = phase_row.tag
         lanes = self.lanes
         before = len(self.written)
         llr = self.row_llrs(phase_row, banks)
         lock_gen = tag.gen if lock_gen is None else lock_gen
+        self.events = self.monitor.row(phase_row, lock_gen, avg_log2)
 
         # cut conditions
         if self.open is not None:

@@ -10,9 +10,17 @@ from .beat import BSEQ_W, Record, Settings, wrap_phase
 DIV_NUM_W = 40
 U24_MAX = (1 << 24) - 1
 REGISTER_DEPTH = 16
-N0_EFFECT_SYMBOLS = 12288
+DEFAULT_DISTANCE = 12288
+ESTIMATE_DISTANCE = 8192
+ESTIMATE_JOB_DELAY = 3
+POSITION_MOD = 1 << 20
 ENGINE_CYCLES = 250
 LATENCY = 24
+
+
+def job_cycles(k):
+    """Last cycle of an N0 job after its start, when the set is written."""
+    return 79 + 27 * k
 
 
 # =============================================================================
@@ -149,22 +157,36 @@ class Pilot:
     epoch: int
     gen: int
     gains: GainSet = None
+    position: int = 0
 
 
 @dataclass
 class PendingN0:
+    """An N0 change from its request to its switch pilot."""
+
     bank: int
     gains: GainSet
-    distance: int = 0
+    reference: int = 0
+    distance: int = DEFAULT_DISTANCE
+    start_cycle: int = None
+
+
+def position_after(later, earlier):
+    """Signed distance of two pilot positions modulo 2^20."""
+    difference = (later - earlier) % POSITION_MOD
+    return difference - POSITION_MOD if difference >= POSITION_MOD // 2 else difference
 
 
 class KalmanModel:
     """pkd_kalman at the level of pilots in and records out.
 
     Cycle-dependent behaviour enters only through the optional cycle numbers,
-    which tell the model whether the gain engine can be idle. A caller that
-    changes n0_default must leave ENGINE_CYCLES after any commit, so that the
-    pilot starting an N0 job is decided by the stream alone.
+    which tell the model whether an N0 job is still running when a commit
+    stops it. Without them every job counts as complete.
+
+    The N0 source is n0_default, or the monitors' estimate once one has
+    arrived while n0_feedback is set. The switch point of every change is a
+    pilot position, which follows from the stream alone.
     """
 
     def __init__(self, bank0=None, bank1=None, n0_default=10436):
@@ -175,8 +197,12 @@ class KalmanModel:
         self.bound = [compute_gains(self.banks[0], n0_default), None]
         self.lock_gen = 0
         self.pending = None
-        self.engine_start = cycle
+        self.open_commit = 0
         self.last_taken = None
+        self.epoch_change = None
+        self.last_switch = None
+        self.estimate = None
+        self.switches = []
         self._clear()
 
     def _clear(self):
@@ -187,51 +213,111 @@ class KalmanModel:
     # -------------------------------------------------------------------------
     # Settings and coefficients
     # -------------------------------------------------------------------------
-    def commit(self, bank, settings, n0_default, cycle=0):
+    def newest_n0(self, n0_default, n0_feedback=False):
+        """N0 that a commit computes with: the last estimate or n0_default."""
+        if n0_feedback and self.estimate is not None:
+            return self.estimate
+        return n0_default
+
+    def commit(self, bank, settings, n0_default, cycle=None, n0_feedback=False):
         self.banks[bank] = settings
-        self.bound[bank] = compute_gains(settings, n0_default)
-        self.engine_start = cycle
-        if self.pending is not None and self.pending.bank == bank:
+        self.bound[bank] = compute_gains(settings, self.newest_n0(n0_default, n0_feedback))
+        self.open_commit = bank
+        pending = self.pending
+        if pending is not None and (pending.bank == bank or self._job_running(pending, cycle)):
             self.pending = None
+
+    def _job_running(self, pending, cycle):
+        if cycle is None or pending.start_cycle is None:
+            return False
+        return cycle <= pending.start_cycle + job_cycles(pending.gains.k)
 
     def set_lock_gen(self, gen):
         if gen != self.lock_gen:
             self.lock_gen = gen
             self._clear()
-            self.last_taken = None
 
-    def _engine_idle(self, cycle):
-        return cycle is None or cycle - self.engine_start >= ENGINE_CYCLES
+    # -------------------------------------------------------------------------
+    # N0 estimates
+    # -------------------------------------------------------------------------
+    def pilot_position(self, block):
+        """Position of the pilot of a block, placed back from the last pilot taken."""
+        last = self.last_taken
+        back = (last.block_seq - block) % (1 << BSEQ_W)
+        change = self.epoch_change
+        if change is not None:
+            since_change = (last.block_seq - change["block"]) % (1 << BSEQ_W)
+            if since_change < back:
+                return (change["position"] - ((change["block"] - block) % (1 << BSEQ_W)) * change["p"]) \
+                    % POSITION_MOD
+        return (last.position - back * self.banks[last.epoch].p) % POSITION_MOD
+
+    def n0_update(self, value, block, gen, n0_feedback=True, cycle=None):
+        """An n0_update of the monitors; returns True when it requests a change."""
+        self.estimate = int(value)
+        if not n0_feedback:
+            return False
+        if gen != self.lock_gen or self.pending is not None or self.open_commit is not None:
+            return False
+        if self.last_taken is None:
+            return False
+        reference = self.pilot_position(block)
+        if self.last_switch is not None and position_after(reference, self.last_switch) < 0:
+            return False
+        bank = self.last_taken.epoch
+        if self.bound[bank] is None or value == self.bound[bank].n0:
+            return False
+        start = None if cycle is None else cycle + ESTIMATE_JOB_DELAY
+        self.pending = PendingN0(bank, compute_gains(self.banks[bank], int(value)), reference,
+                                 ESTIMATE_DISTANCE, start)
+        return True
 
     # -------------------------------------------------------------------------
     # Pilots in, records out
     # -------------------------------------------------------------------------
-    def pilot(self, phase_x, phase_y, block_seq, sf, epoch, gen, n0_default=None, cycle=None):
+    def pilot(self, phase_x, phase_y, block_seq, sf, epoch, gen, n0_default=None, cycle=None,
+              n0_feedback=False):
         """Take one pilot and return the records it makes ready, in order."""
         if gen != self.lock_gen:
             return []
         pilot = Pilot(wrap_phase(phase_x), wrap_phase(phase_y), block_seq, sf, epoch, gen)
 
-        # N0 change taking effect; the pilot that ends a pending change found it pending
+        # position in the stream
+        last = self.last_taken
+        if last is not None:
+            pilot.position = (last.position + self.banks[last.epoch].p) % POSITION_MOD
+            if epoch != last.epoch:
+                self.epoch_change = {"block": block_seq, "position": pilot.position,
+                                     "p": self.banks[last.epoch].p}
+
+        # a commit stays open up to its first pilot, which still sees it open
+        commit_open = self.open_commit is not None
+        if commit_open and epoch == self.open_commit:
+            self.open_commit = None
+
+        # switch of a pending change; the switch pilot finds it pending
         found_pending = self.pending is not None
-        if self.pending is not None and self.last_taken is not None:
-            self.pending.distance += self.banks[self.last_taken.epoch].p
-            if sf and self.pending.distance >= N0_EFFECT_SYMBOLS:
-                self.bound[self.pending.bank] = self.pending.gains
-                self.pending = None
+        pending = self.pending
+        if pending is not None and sf and position_after(pilot.position, pending.reference) >= pending.distance:
+            self.bound[pending.bank] = pending.gains
+            self.pending = None
+            self.last_switch = pilot.position
+            self.switches.append((block_seq, gen, pending.bank, pending.gains.n0))
         pilot.gains = self.bound[epoch]
         if pilot.gains is None:
             raise ValueError(f"pilot of epoch {epoch} before its bank was computed")
 
-        # N0 job start
+        # N0 change from n0_default
+        uses_default = not (n0_feedback and self.estimate is not None)
         if (
-            n0_default is not None
+            uses_default
+            and n0_default is not None
             and not found_pending
-            and self._engine_idle(cycle)
+            and not commit_open
             and n0_default != pilot.gains.n0
         ):
-            self.pending = PendingN0(epoch, compute_gains(self.banks[epoch], n0_default))
-            self.engine_start = cycle if cycle is not None else 0
+            self.pending = PendingN0(epoch, compute_gains(self.banks[epoch], n0_default), pilot.position,
+                                     DEFAULT_DISTANCE, cycle)
 
         # register restart
         previous = self.pilots[-1].block_seq if self.pilots else None

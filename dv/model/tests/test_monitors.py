@@ -1,0 +1,314 @@
+# =============================================================================
+# test_monitors.py : signal monitors, pilot slips and the N0 switch
+# =============================================================================
+import numpy as np
+import pytest
+
+from pkdmodel import frame, kalman, monitor, phase_out
+from pkdmodel.beat import FMT_QAM64, Settings, SymBeat, Tag
+
+LANES = 16
+ES = 512**2
+
+
+# =============================================================================
+# Rows
+# =============================================================================
+def make_row(real, imag, tag, fmt=FMT_QAM64):
+    """A phase-output row with hard decisions sliced in one format."""
+    real = np.asarray(real, dtype=np.int64)
+    imag = np.asarray(imag, dtype=np.int64)
+    return phase_out.PhaseRow(SymBeat(real, imag, tag.lane_valid, 0, tag), np.zeros_like(real),
+                              phase_out.decide(real, fmt), phase_out.decide(imag, fmt), 1 << 20)
+
+
+def row_tag(pilot_lane=None, codes=(0, 0), block=0, gen=0, train_mask=0, sync=1):
+    tag = Tag(lane_valid=(1 << LANES) - 1, sync=sync, block_seq=block, gen=gen, train_mask=train_mask)
+    if pilot_lane is not None:
+        tag.grid = 1
+        tag.grid_lane = pilot_lane
+        tag.grid_sym_x, tag.grid_sym_y = codes
+    return tag
+
+
+def noisy_rows(rng, count, n0, fmt=FMT_QAM64, p=16):
+    """Rows of a 64-QAM stream at one N0 with a pilot every p symbols."""
+    levels = np.array(frame.FIXED_LEVELS[fmt])
+    levels = np.concatenate([-levels[::-1], levels])
+    rows = []
+    for number in range(count):
+        real = rng.choice(levels, (2, LANES)) + rng.normal(0, np.sqrt(n0 / 2), (2, LANES))
+        imag = rng.choice(levels, (2, LANES)) + rng.normal(0, np.sqrt(n0 / 2), (2, LANES))
+        first = number * LANES
+        lane = (-first) % p
+        tag = row_tag(block=(first // p) % 1024, gen=0)
+        if lane < LANES:
+            codes = tuple(int(item) for item in rng.integers(0, 4, 2))
+            known_i, known_q = monitor.pilot_point(np.array(codes))
+            real[:, lane] = known_i + rng.normal(0, np.sqrt(n0 / 2), 2)
+            imag[:, lane] = known_q + rng.normal(0, np.sqrt(n0 / 2), 2)
+            tag.grid = 1
+            tag.grid_lane = lane
+            tag.grid_sym_x, tag.grid_sym_y = codes
+        real = np.clip(np.round(real), -2048, 2047)
+        imag = np.clip(np.round(imag), -2048, 2047)
+        rows.append(make_row(real, imag, tag, fmt))
+    return rows
+
+
+def reference_window(rows, log2):
+    """The readings of the first window, from plain Python loops over the rows."""
+    pilot = [0, 0]
+    data = [0, 0]
+    pilots = 0
+    count = 0
+    for row in rows:
+        tag = row.tag
+        for lane in range(LANES):
+            is_pilot = tag.grid and lane == tag.grid_lane
+            if (tag.train_mask >> lane) & 1:
+                continue
+            for pol in range(2):
+                z = complex(int(row.beat.i[pol, lane]), int(row.beat.q[pol, lane]))
+                if is_pilot:
+                    code = (tag.grid_sym_x, tag.grid_sym_y)[pol]
+                    x = complex(362 if code & 1 else -362, 362 if code & 2 else -362)
+                    pilot[pol] += int(abs(z - x) ** 2 + 0.5)
+                else:
+                    d = complex(int(row.decision_i[pol, lane]), int(row.decision_q[pol, lane]))
+                    data[pol] += int(abs(z - d) ** 2 + 0.5)
+            if not is_pilot:
+                count += 1
+        if tag.grid:
+            pilots += 1
+            if pilots == 1 << log2:
+                break
+    window = 1 << log2
+    return {
+        "snr": [min(65535, (window * ES * 64) // total) for total in pilot],
+        "evm_pilot": [min(65535, total * 65536 // (window * ES)) for total in pilot],
+        "evm_data": [min(65535, total * 65536 // (count * ES)) for total in data],
+        "n0": max(1, (pilot[0] + pilot[1] + window) // (2 * window)),
+    }
+
+
+# =============================================================================
+# Readings
+# =============================================================================
+@pytest.mark.parametrize("log2", [6, 8])
+def test_window_against_plain_sums(log2):
+    rng = np.random.default_rng(log2)
+    rows = noisy_rows(rng, 20 * (1 << log2), ES / 10**1.4)
+    unit = monitor.SignalMonitor()
+    readings = [unit.row(row, 0, log2).reading for row in rows]
+    done = [item for item in readings if item is not None]
+    assert len(done) >= 2
+    first = done[0]
+    want = reference_window(rows, log2)
+    assert list(first.snr) == want["snr"]
+    assert list(first.evm_pilot) == want["evm_pilot"]
+    assert list(first.evm_data) == want["evm_data"]
+    assert first.n0 == want["n0"]
+    assert [item.count for item in done] == list(range(1, len(done) + 1))
+
+
+@pytest.mark.parametrize("snr_db", [10.0, 14.0, 20.0])
+def test_readings_follow_the_noise(snr_db):
+    rng = np.random.default_rng(int(snr_db))
+    n0 = ES / 10 ** (snr_db / 10)
+    unit = monitor.SignalMonitor()
+    for row in noisy_rows(rng, 16 * 4096 // LANES, n0):
+        unit.row(row, 0, 10)
+    reading = unit.latest
+    assert reading is not None
+    for pol in range(2):
+        assert 10 * np.log10(reading.snr[pol] / 64) == pytest.approx(snr_db, abs=0.3)
+        assert 10 * np.log10(reading.evm_pilot[pol] / 65536) == pytest.approx(-snr_db, abs=0.3)
+    assert 10 * np.log10(ES / reading.n0) == pytest.approx(snr_db, abs=0.2)
+
+
+def test_window_length_limits_and_sampling():
+    rng = np.random.default_rng(3)
+    rows = noisy_rows(rng, 2000, ES / 100)
+    for setting, length in ((0, 64), (5, 64), (7, 128), (12, 4096), (15, 4096)):
+        assert monitor.window_log2(setting) == int(np.log2(length))
+
+    # A is taken at a window's first pilot, so a change mid-window waits
+    unit = monitor.SignalMonitor()
+    done = []
+    for number, row in enumerate(rows):
+        setting = 6 if number < 40 else 7
+        reading = unit.row(row, 0, setting).reading
+        if reading is not None:
+            done.append(reading)
+    assert [item.log2 for item in done[:3]] == [6, 7, 7]
+
+
+def test_rows_outside_lock_and_generation_changes():
+    rng = np.random.default_rng(4)
+    rows = noisy_rows(rng, 200, ES / 100)
+    unit = monitor.SignalMonitor()
+    for row in rows[:40]:
+        row.beat.tag.sync = 0
+        assert unit.row(row, 0, 6).slip == (0, 0)
+    assert unit.pilots == 0 and unit.data_count == 0
+
+    # a row of another generation does not count, and a new lock_gen empties the window
+    for row in rows[40:60]:
+        unit.row(row, 0, 6)
+    assert unit.pilots > 0
+    unit.row(rows[60], 1, 6)
+    assert unit.pilots == 0 and unit.data_count == 0
+    kept = unit.readings[:]
+    for row in rows[61:]:
+        row.beat.tag.gen = 1
+        unit.row(row, 1, 6)
+    assert unit.readings[: len(kept)] == kept
+
+
+def test_empty_data_and_zero_error():
+    unit = monitor.SignalMonitor()
+    for number in range(64):
+        codes = (number % 4, (number + 1) % 4)
+        known_i, known_q = monitor.pilot_point(np.array(codes))
+        real = np.zeros((2, LANES), dtype=np.int64)
+        imag = np.zeros((2, LANES), dtype=np.int64)
+        real[:, 0] = known_i
+        imag[:, 0] = known_q
+        tag = row_tag(pilot_lane=0, codes=codes, train_mask=(1 << LANES) - 2)
+        reading = unit.row(make_row(real, imag, tag), 0, 6).reading
+    assert reading.snr == (65535, 65535)
+    assert reading.evm_pilot == (0, 0)
+    assert reading.evm_data == (65535, 65535)
+    assert reading.n0 == 1
+    assert reading.register("N0_ESTIMATE") == (1 << 31) | 1
+
+
+# =============================================================================
+# Pilot slips
+# =============================================================================
+@pytest.mark.parametrize("code", range(4))
+def test_pilot_slip_quadrants(code):
+    known_i, known_q = (int(item) for item in monitor.pilot_point(np.array(code)))
+    cases = [
+        ((known_i, known_q), False),
+        ((-known_i, known_q), True),
+        ((known_i, -known_q), True),
+        ((-known_i, -known_q), True),
+    ]
+    for (z_i, z_q), slipped in cases:
+        unit = monitor.SignalMonitor()
+        real = np.zeros((2, LANES), dtype=np.int64)
+        imag = np.zeros((2, LANES), dtype=np.int64)
+        real[0, 5], imag[0, 5] = z_i, z_q
+        real[1, 5], imag[1, 5] = known_i, known_q
+        events = unit.row(make_row(real, imag, row_tag(pilot_lane=5, codes=(code, code))), 0)
+        assert events.slip == (int(slipped), 0)
+
+
+def test_pilot_slip_zero_is_positive():
+    unit = monitor.SignalMonitor()
+    real = np.zeros((2, LANES), dtype=np.int64)
+    imag = np.zeros((2, LANES), dtype=np.int64)
+    # code 3 is (+, +), so zero parts lie in its quadrant; code 0 is (-, -)
+    events = unit.row(make_row(real, imag, row_tag(pilot_lane=2, codes=(3, 0))), 0)
+    assert events.slip == (0, 1)
+
+
+# =============================================================================
+# N0 switch of the smoother
+# =============================================================================
+def feed(smoother, settings, first, count, sf_every, epoch=0, gen=0, n0_default=10436, feedback=True):
+    """Pilots of consecutive blocks; returns the block of each switch that happened."""
+    before = len(smoother.switches)
+    for block in range(first, first + count):
+        smoother.pilot(0, 0, block % 1024, int(block % sf_every == 0), epoch, gen, n0_default,
+                       n0_feedback=feedback)
+    return smoother.switches[before:]
+
+
+def test_estimate_switches_at_first_superframe_after_8192():
+    settings = Settings(p=32, m=32, k=2).with_recip()
+    smoother = kalman.KalmanModel(bank0=settings, n0_default=10436)
+    feed(smoother, settings, 0, 300, 32)
+    # the estimate completes at block 250, 49 blocks behind the smoother
+    assert smoother.n0_update(5000, 250, 0)
+    switches = feed(smoother, settings, 300, 400, 32)
+    # 250·32 + 8192 = 16,192 symbols, block 506, and the next superframe start is block 512
+    assert switches == [(512, 0, 0, 5000)]
+    assert smoother.bound[0].n0 == 5000
+
+
+def test_estimate_requests_only_after_the_last_switch():
+    settings = Settings(p=16, m=64, k=2).with_recip()
+    smoother = kalman.KalmanModel(bank0=settings, n0_default=10436)
+    feed(smoother, settings, 0, 100, 64)
+    assert smoother.n0_update(8000, 90, 0)
+    # a second estimate while the first is pending requests nothing
+    assert not smoother.n0_update(7000, 99, 0)
+    assert feed(smoother, settings, 100, 700, 64) == [(640, 0, 0, 8000)]
+    # an estimate of a pilot before the switch requests nothing, one at it does
+    assert not smoother.n0_update(7000, 639, 0)
+    assert not smoother.n0_update(8000, 700, 0)
+    assert smoother.n0_update(7000, 640, 0)
+    assert smoother.estimate == 7000
+
+
+def test_estimate_conditions():
+    settings = Settings(p=32, m=32, k=2).with_recip()
+    smoother = kalman.KalmanModel(bank0=settings, n0_default=10436)
+    # the commit that aresetn implies stays open up to the first pilot
+    assert not smoother.n0_update(5000, 0, 0)
+    feed(smoother, settings, 0, 40, 32)
+    assert not smoother.n0_update(5000, 30, 1), "another lock generation"
+    assert not smoother.n0_update(5000, 30, 0, n0_feedback=False)
+    assert not smoother.n0_update(10436, 30, 0), "the same N0"
+
+    # an estimate that requests nothing is still the N0 that a commit takes
+    assert not smoother.n0_update(7000, 30, 0, n0_feedback=False)
+    smoother.commit(1, settings, 10436, n0_feedback=True)
+    assert smoother.bound[1].n0 == 7000
+
+    # a commit is open until the first pilot of its epoch
+    feed(smoother, settings, 40, 10, 32)
+    assert not smoother.n0_update(5000, 45, 0)
+    feed(smoother, settings, 50, 2, 32, epoch=1)
+    assert smoother.n0_update(6000, 50, 0)
+    assert smoother.pending.bank == 1
+
+
+def test_estimate_position_across_an_epoch_change():
+    low = Settings(p=32, m=32, k=2).with_recip()
+    high = Settings(p=64, m=16, k=2).with_recip()
+    smoother = kalman.KalmanModel(bank0=low, n0_default=10436)
+    feed(smoother, low, 0, 64, 32)
+    smoother.commit(1, high, 10436)
+    # blocks 64 on are of epoch 1 at P = 64
+    feed(smoother, high, 64, 20, 16, epoch=1)
+    assert smoother.pilot_position(60) == 60 * 32
+    assert smoother.pilot_position(70) == 64 * 32 + 6 * 64
+    assert smoother.n0_update(5000, 60, 0)
+    # 60·32 + 8192 = 10,112 symbols, reached by block 190 at 2,048 + 126·64,
+    # so the switch is at the superframe start of block 192
+    switches = feed(smoother, high, 84, 200, 16, epoch=1)
+    assert switches == [(192, 0, 1, 5000)]
+
+
+def test_default_change_waits_12288_symbols():
+    settings = Settings(p=16, m=64, k=1).with_recip()
+    smoother = kalman.KalmanModel(bank0=settings, n0_default=10436)
+    feed(smoother, settings, 0, 10, 64, feedback=False)
+    switches = feed(smoother, settings, 10, 1000, 64, n0_default=9000, feedback=False)
+    # requested at block 10, 10·16 + 12,288 = 12,448 symbols is block 778, next start 832
+    assert switches == [(832, 0, 0, 9000)]
+
+
+def test_feedback_source_ignores_default_once_an_estimate_arrived():
+    settings = Settings(p=16, m=64, k=1).with_recip()
+    smoother = kalman.KalmanModel(bank0=settings, n0_default=10436)
+    feed(smoother, settings, 0, 10, 64)
+    smoother.n0_update(10436, 5, 0)
+    assert smoother.pending is None
+    assert feed(smoother, settings, 10, 1000, 64, n0_default=9000) == []
+    smoother.reset(10436)
+    assert smoother.estimate is None
