@@ -316,8 +316,8 @@ class Record(BitRecord):
         ("j1", 24),
         ("v0", 24),
         ("v1", 24),
-        ("v2", 24),
-        ("llr_scale", 24),
+        ("v2", 30),
+        ("llr_scale", 28),
     )
     SIGNED = ("mean_x", "delta_x", "mean_y", "delta_y")
 

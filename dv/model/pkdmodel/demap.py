@@ -7,7 +7,7 @@ import numpy as np
 
 from . import frame
 from .beat import BITS_PER_DIM, LLR_MAX, LLR_SLOTS, MAX_LANES, POLS, TRAIN_LEN, LlrBeat, Tuser
-from .em import clamp
+from .em import clamp, mantissa
 from .monitor import AVG_LOG2_RESET, SignalMonitor
 
 LLR_STEP_NATS = 0.5
@@ -42,9 +42,10 @@ def axis_differences(value, fmt):
 
 
 def quantize_llr(difference, llr_scale):
+    """LLR of D_j with s_llr_scale, which is REC_LLR_SCALE / 16."""
     d = clamp(np.floor_divide(difference, 32), -32768, 32767)
-    s = np.asarray(llr_scale, dtype=np.int64) // 256
-    return clamp((d * s + (1 << 19)) >> 20, -LLR_MAX, LLR_MAX)
+    s, shift = mantissa(np.asarray(llr_scale, dtype=np.int64) // 16, 16)
+    return clamp((d * s + (np.int64(1) << (19 - shift))) >> (20 - shift), -LLR_MAX, LLR_MAX)
 
 
 def symbol_llrs(real, imag, fmt, llr_scale):

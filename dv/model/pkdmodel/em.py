@@ -14,6 +14,8 @@ ITERATION_STAGES = 3
 KNOWN_LEVEL = 2896
 SPACING = (724, 324, 158, 79)
 TWO_OVER_PI = 41722
+# m_llr_scale carries REC_LLR_SCALE / 16
+LLR_SCALE_SHIFT = 4
 
 
 # =============================================================================
@@ -114,33 +116,49 @@ def wrap16(value):
     return ((np.asarray(value, dtype=np.int64) + 32768) & 0xFFFF) - 32768
 
 
+POWERS_OF_TWO = np.left_shift(np.int64(1), np.arange(63, dtype=np.int64))
+
+
+def bit_length(value):
+    """Position of the leading one plus one, zero for zero, elementwise."""
+    return np.searchsorted(POWERS_OF_TWO, np.asarray(value, dtype=np.int64), side="right")
+
+
+def mantissa(value, width):
+    """value >> h and h, with h = max(0, bitlength(value) - width)."""
+    value = np.asarray(value, dtype=np.int64)
+    shift = np.maximum(bit_length(value) - width, 0)
+    return value >> shift, shift
+
+
 # =============================================================================
 # Row constants and prior
 # =============================================================================
 def ratio_scale(llr_scale, fmt):
-    """K of a record, close to 2^20·D/N0."""
-    ls = np.minimum((np.asarray(llr_scale, dtype=np.int64) + 128) >> 8, 65535)
-    return np.minimum((ls * SPACING[fmt] + 32) >> 6, 65535)
+    """Mantissa Kc and shift hK of K, which is close to 2^20·D/N0."""
+    ls = (np.asarray(llr_scale, dtype=np.int64) + 128) >> 8
+    return mantissa((ls * SPACING[fmt] + 32) >> 6, 16)
 
 
 def prior(n, mean, delta, j0, j1, v0, v1, v2):
-    """Prior mean μp and the variance terms a and b, per lane."""
+    """Prior mean μp, the variance mantissa am and shift ea, and b, per lane."""
     n = np.asarray(n, dtype=np.int64)
     j = j0 + n * j1
     jq = np.minimum((j + 256) >> 9, 65535)
     mu = (mean + ((jq * delta + (1 << 14)) >> 15)) & 0xFFFF
     jsq = np.minimum((jq * jq + (1 << 14)) >> 15, 65535)
-    v2q = np.minimum((v2 + 128) >> 8, 65535)
-    an19 = v0 + n * v1 - ((jsq * v2q + 64) >> 7)
-    a = np.minimum(np.maximum((an19 + 128) >> 8, 0), 32767)
-    b = (a * TWO_OVER_PI + (1 << 15)) >> 16
-    return mu, a, b
+    v2m, v2_shift = mantissa((np.asarray(v2, dtype=np.int64) + 128) >> 8, 16)
+    an19 = v0 + n * v1 - ((((jsq * v2m) << v2_shift) + 64) >> 7)
+    a = np.minimum(np.maximum((an19 + 128) >> 8, 0), (1 << 20) - 1)
+    am, a_shift = mantissa(a, 15)
+    b = (am * TWO_OVER_PI + (1 << 15)) >> 16
+    return mu, am, a_shift, b
 
 
 # =============================================================================
 # Iteration
 # =============================================================================
-def soft_axis(u, k_scale, fmt, candidates):
+def soft_axis(u, k_scale, k_shift, fmt, candidates):
     """Soft symbol on one axis, S12.3, from derotated values u in S12.3."""
     levels = axis_levels(fmt)
     count = len(levels)
@@ -151,7 +169,7 @@ def soft_axis(u, k_scale, fmt, candidates):
 
     def ratio(j):
         j = clamp(j, 0, count - 2)
-        return (u * k_scale - midpoints[j] * k_scale) >> 16
+        return clamp((u * k_scale - midpoints[j] * k_scale) >> (16 - k_shift), -65536, 65535)
 
     size = {0: 1, 1: 2, 2: 3, 3: 3}[candidates]
     if count == 2:
@@ -189,7 +207,8 @@ def soft_axis(u, k_scale, fmt, candidates):
     return 8 * levels[nearest] + ((qs * inverse + (1 << 14)) >> 15)
 
 
-def em_iterations(y_i, y_q, known, known_i, known_q, mu, a, b, k_scale, fmt, candidates, iterations):
+def em_iterations(y_i, y_q, known, known_i, known_q, mu, am, a_shift, b, k_scale, k_shift, fmt, candidates,
+                  iterations):
     """θ after the three iteration stages, for arrays of lanes of one format."""
     y_i = np.asarray(y_i, dtype=np.int64)
     y_q = np.asarray(y_q, dtype=np.int64)
@@ -202,8 +221,8 @@ def em_iterations(y_i, y_q, known, known_i, known_q, mu, a, b, k_scale, fmt, can
         u_i = (y_i * cosine + y_q * sine + (1 << 11)) >> 12
         u_q = (y_q * cosine - y_i * sine + (1 << 11)) >> 12
 
-        soft_i = soft_axis(u_i, k_scale, fmt, candidates)
-        soft_q = soft_axis(u_q, k_scale, fmt, candidates)
+        soft_i = soft_axis(u_i, k_scale, k_shift, fmt, candidates)
+        soft_q = soft_axis(u_q, k_scale, k_shift, fmt, candidates)
         soft_i = np.where(known, known_i, soft_i)
         soft_q = np.where(known, known_q, soft_q)
 
@@ -211,11 +230,11 @@ def em_iterations(y_i, y_q, known, known_i, known_q, mu, a, b, k_scale, fmt, can
         ci = u_q * soft_i - u_i * soft_q
         r = sat16((cr + (1 << 11)) >> 12)
         s = sat16((ci + (1 << 11)) >> 12)
-        denominator = ((1 << 23) + a * np.maximum(r, 0) + (1 << 11)) >> 12
-        numerator = b * s - 512 * d
-        exponent, mantissa = recip(denominator, 19, 20)
+        denominator = ((1 << 23) + ((am * np.maximum(r, 0)) << a_shift) + (1 << 11)) >> 12
+        numerator = ((b * s) << a_shift) - 512 * d
+        exponent, inverse = recip(denominator, 24, 20)
         scaled = sat16(numerator >> (exponent - 2))
-        theta = (theta + ((scaled * mantissa + (1 << 14)) >> 15)) & 0xFFFF
+        theta = (theta + ((scaled * inverse + (1 << 14)) >> 15)) & 0xFFFF
     return theta
 
 
@@ -295,11 +314,14 @@ class EmModel:
         # D and the midpoints follow the format of each record's lanes
         head_format = banks[int(epochs[0])].format
         next_format = banks[tag.epoch].format
-        k_scale = np.where(use_next, ratio_scale(rec_next.llr_scale, next_format),
-                           ratio_scale(rec_head.llr_scale, head_format))
+        next_scale, next_shift = ratio_scale(rec_next.llr_scale, next_format)
+        head_scale, head_shift = ratio_scale(rec_head.llr_scale, head_format)
+        k_scale = np.where(use_next, next_scale, head_scale)
+        k_shift = np.where(use_next, next_shift, head_shift)
         mean = np.stack([field("mean_x"), field("mean_y")])
         delta = np.stack([field("delta_x"), field("delta_y")])
-        mu, a, b = prior(n, mean, delta, field("j0"), field("j1"), field("v0"), field("v1"), field("v2"))
+        mu, am, a_shift, b = prior(n, mean, delta, field("j0"), field("j1"), field("v0"), field("v1"),
+                                   field("v2"))
         known_i, known_q = known_levels(codes)
 
         # both polarizations at once, one call per epoch
@@ -311,7 +333,7 @@ class EmModel:
             settings = banks[epoch]
             phase[:, chosen] = em_iterations(
                 sym_beat.i[:, chosen], sym_beat.q[:, chosen], known[chosen], known_i[:, chosen],
-                known_q[:, chosen], mu[:, chosen], a[chosen], b[chosen], k_scale[chosen],
-                settings.format, settings.em_cand, settings.em_iter,
+                known_q[:, chosen], mu[:, chosen], am[chosen], a_shift[chosen], b[chosen], k_scale[chosen],
+                k_shift[chosen], settings.format, settings.em_cand, settings.em_iter,
             )
-        return EmRow(sym_beat, phase, int(rec_head.llr_scale))
+        return EmRow(sym_beat, phase, int(rec_head.llr_scale) >> LLR_SCALE_SHIFT)

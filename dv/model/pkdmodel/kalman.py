@@ -9,6 +9,7 @@ from .beat import BSEQ_W, Record, Settings, wrap_phase
 
 DIV_NUM_W = 40
 U24_MAX = (1 << 24) - 1
+U28_MAX = (1 << 28) - 1
 REGISTER_DEPTH = 16
 DEFAULT_DISTANCE = 12288
 ESTIMATE_DISTANCE = 8192
@@ -32,6 +33,10 @@ def sat29(value):
 
 def sat24(value):
     return max(0, min(int(value), U24_MAX))
+
+
+def sat28(value):
+    return max(0, min(int(value), U28_MAX))
 
 
 def divide(numerator, denominator):
@@ -68,7 +73,7 @@ def compute_gains(settings, n0):
     p = settings.p
     two_k = 2 * k
 
-    llr_scale = sat24((divide(1 << 35, n0) + 1) >> 1)
+    llr_scale = sat28((divide(1 << 35, n0) + 1) >> 1)
     s29 = sat29(divide(settings.pn_var << 11, n0))
     v1 = sat24((s29 + 16) >> 5)
     q19 = sat29((p * s29 + 16) >> 5)
@@ -99,7 +104,7 @@ def compute_gains(settings, n0):
         w19[i] = max(0, v19[i] - ((c * d + (1 << 23)) >> 24))
 
     v0 = v19[k]
-    v2 = sat24(max(0, v19[k] + q19 - w19[k + 1]))
+    v2 = max(0, v19[k] + q19 - w19[k + 1])
     j1 = sat24((min((1 << 24) - j0, U24_MAX) * settings.recip_p + (1 << 20)) >> 21)
 
     forward = {i: min((gain24[i] + 128) >> 8, 65535) for i in gain24}

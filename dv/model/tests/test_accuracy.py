@@ -88,14 +88,14 @@ def fixed_point_recovery(y_i, y_q, positions, codes, settings, n0):
                         dtype=np.int64)
 
     known = codes[0] >= 0
-    k_scale = em.ratio_scale(field("llr_scale"), settings.format)
+    k_scale, k_shift = em.ratio_scale(field("llr_scale"), settings.format)
     theta = np.zeros((2, count), dtype=np.int64)
     for pol, suffix in enumerate(("x", "y")):
-        mu, a, b = em.prior(offset, field(f"mean_{suffix}"), field(f"delta_{suffix}"), field("j0"),
-                            field("j1"), field("v0"), field("v1"), field("v2"))
+        mu, am, a_shift, b = em.prior(offset, field(f"mean_{suffix}"), field(f"delta_{suffix}"), field("j0"),
+                                      field("j1"), field("v0"), field("v1"), field("v2"))
         known_i, known_q = em.known_levels(np.maximum(codes[pol], 0))
-        theta[pol] = em.em_iterations(y_i[pol], y_q[pol], known, known_i, known_q, mu, a, b, k_scale,
-                                      settings.format, settings.em_cand, settings.em_iter)
+        theta[pol] = em.em_iterations(y_i[pol], y_q[pol], known, known_i, known_q, mu, am, a_shift, b, k_scale,
+                                      k_shift, settings.format, settings.em_cand, settings.em_iter)
 
     phase = np.zeros((2, count), dtype=np.int64)
     llr = np.zeros((2, count, 2 * frame.BITS_PER_DIM[settings.format]), dtype=np.int64)
@@ -103,7 +103,8 @@ def fixed_point_recovery(y_i, y_q, positions, codes, settings, n0):
     for pol in range(2):
         phase[pol, region] = phase_out.smooth_track(theta[pol, region], settings.ma_len)
         z_i, z_q = phase_out.derotate(y_i[pol, region], y_q[pol, region], phase[pol, region])
-        llr[pol, region] = demap.symbol_llrs(z_i, z_q, settings.format, field("llr_scale")[region])
+        llr[pol, region] = demap.symbol_llrs(z_i, z_q, settings.format,
+                                             field("llr_scale")[region] >> em.LLR_SCALE_SHIFT)
     return llr, valid
 
 

@@ -125,11 +125,11 @@ def test_rows_match_stream(p, fmt, length):
     for pol, suffix in enumerate(("x", "y")):
         codes = np.where(known, layout.known_codes(pol)[positions[span]], 0)
         known_i, known_q = em.known_levels(codes)
-        mu, a, b = em.prior(offset, field(f"mean_{suffix}"), field(f"delta_{suffix}"), field("j0"),
-                            field("j1"), field("v0"), field("v1"), field("v2"))
-        theta = em.em_iterations(real[pol, span], imag[pol, span], known, known_i, known_q, mu, a, b,
-                                 em.ratio_scale(field("llr_scale"), fmt), fmt, settings.em_cand,
-                                 settings.em_iter)
+        mu, am, a_shift, b = em.prior(offset, field(f"mean_{suffix}"), field(f"delta_{suffix}"), field("j0"),
+                                      field("j1"), field("v0"), field("v1"), field("v2"))
+        k_scale, k_shift = em.ratio_scale(field("llr_scale"), fmt)
+        theta = em.em_iterations(real[pol, span], imag[pol, span], known, known_i, known_q, mu, am, a_shift, b,
+                                 k_scale, k_shift, fmt, settings.em_cand, settings.em_iter)
         expected_phase[pol] = phase_out.smooth_track(theta, length)
 
     # the last row waits for its look-ahead
