@@ -144,6 +144,12 @@ Offset  Name                  Type    Contents
 0x0CC   SEQ_TIMEOUT_CMA       RSV     CMA timeout
 0x0D0   SEQ_TIMEOUT_RDE       RSV     RDE timeout
 0x0D4   SEQ_TIMEOUT_FINE      RSV     FINE timeout
+0x120   MON_CTRL              RW      monitor window and N0 feedback
+0x124   MON_SNR               RO      pilot SNR of both polarizations
+0x128   MON_EVM_PILOT         RO      pilot EVM of both polarizations
+0x12C   MON_EVM_DATA          RO      data EVM of both polarizations
+0x130   N0_ESTIMATE           RO      last N0 estimate
+0x134   MON_STATUS            RO      completed monitor windows
 ======  ====================  ======  ==============================================
 
 Build
@@ -266,6 +272,55 @@ SYNC_THRESHOLD   15:0    THRESHOLD       16384     normalized peak threshold
 FREQ_STEP        15:0    STEP            0         frequency NCO step, signed
 N0_DEFAULT       23:0    N0              10436     N0 before the first estimate
 ===============  ======  ==============  ========  =====================================
+
+Signal monitors
+---------------
+
+The demapper measures the error power of the derotated pilots against their
+known symbols and of the data symbols against their hard decisions, over
+windows of 2^A pilots. Each completed window updates every reading below in
+one cycle, and the readings hold until the next window completes. The
+specification gives the sums and the instant of the update in its chapter
+Demapper and output stage, section Signal monitors. The fields are listed
+below.
+
+==============  ======  ============  =======  ==========================================
+Register        Bits    Field         Reset    Meaning
+==============  ======  ============  =======  ==========================================
+MON_CTRL        3:0     AVG_LOG2      8        A, 2^A pilots a window, 6 to 12
+MON_CTRL        8       N0_FEEDBACK   0        the smoother uses the N0 estimate
+MON_SNR         15:0    X             0        Es over the pilot error power of X, U10.6
+MON_SNR         31:16   Y             0        the same for Y
+MON_EVM_PILOT   15:0    X             0        pilot error power of X over Es, U0.16
+MON_EVM_PILOT   31:16   Y             0        the same for Y
+MON_EVM_DATA    15:0    X             0        data error power of X over Es, U0.16
+MON_EVM_DATA    31:16   Y             0        the same for Y
+N0_ESTIMATE     23:0    N0            0        mean pilot error power, units of N0_DEFAULT
+N0_ESTIMATE     31      VALID         0        a window has completed since aresetn
+MON_STATUS      15:0    COUNT         0        completed windows, wraps
+==============  ======  ============  =======  ==========================================
+
+An AVG_LOG2 below 6 acts as 6 and one above 12 as 12. MON_CTRL takes effect
+in the cycle after the write, and a window samples A at its first pilot.
+Software turns the readings into dB as listed below, with v the field value.
+
+==============  ==================================
+Reading         dB
+==============  ==================================
+MON_SNR         10·log10(v / 64)
+MON_EVM_PILOT   10·log10(v / 65536)
+MON_EVM_DATA    10·log10(v / 65536)
+N0_ESTIMATE     SNR = 10·log10(262144 / v)
+==============  ==================================
+
+An EVM in percent is 100·sqrt(v / 65536). MON_SNR saturates at 65,535
+(30.1 dB) and an EVM field at 65,535 (an error power of Es). The readings are
+cleared by aresetn and kept through presetn, and COUNT shows when a new set
+has arrived. With N0_FEEDBACK set, the Kalman smoother takes N0 from
+N0_ESTIMATE once VALID is set, and N0_DEFAULT applies before that and
+whenever N0_FEEDBACK is clear. A new N0 takes effect at a superframe start
+fixed by the stream, which the specification gives in its chapter Kalman
+smoother, section Gain slots and epochs.
 
 Frame sync status
 -----------------

@@ -314,6 +314,8 @@ sync_confirm        5       frame sync, grid points used for confirmation
 sync_miss_limit     4       frame sync, missed peaks before loss of frame
 freq_step           16      frequency NCO step, phase units per symbol
 n0_default          24      N0 before the first estimate, amplitude squared
+n0_feedback         1       Kalman smoother, use the N0 estimate
+mon_avg_log2        4       signal monitors, 2^A pilots a window
 ==================  ======  ====================================================
 
 The unit chapters give each control's meaning.
@@ -509,6 +511,11 @@ cfg_bank1           in   CFG_W           settings bank 1
 commit_start        in   1               compute a bank's coefficients, pulse
 commit_bank         in   1               bank to compute
 n0_default          in   24              live control
+n0_feedback         in   1               live control, use the N0 estimate
+n0_update           in   1               an N0 estimate is complete, pulse
+n0_update_value     in   24              the estimate
+n0_update_block     in   10              block of its completing pilot
+n0_update_gen       in   3               lock generation of that pilot
 lock_gen            in   3               current lock generation
 rec_valid           out  1               record valid
 rec_data            out  REC_W           Kalman record
@@ -594,10 +601,12 @@ s_valid             in   1               beat valid
 s_data              in   48·LANES        derotated symbol beat
 s_tag               in   TAG_W           frame tag
 s_llr_scale         in   24              REC_LLR_SCALE of the head lane's record
+s_decision          in   48·LANES        hard decisions, symbol beat layout
 cfg_bank0           in   CFG_W           settings bank 0
 cfg_bank1           in   CFG_W           settings bank 1
 out_enable          in   1               frame lock, output may start
 lock_gen            in   3               current lock generation
+mon_avg_log2        in   4               live control, 2^A pilots a window
 m_axis_tdata        out  80·LANES        LLRs
 m_axis_tuser        out  TUSER_W         markers
 m_axis_tlast        out  1               last beat of a superframe
@@ -605,6 +614,18 @@ m_axis_tvalid       out  1               output valid
 m_axis_tready       in   1               FEC ready
 out_epoch           out  1               epoch of the last beat that reached the stage
 sf_discard          out  1               a superframe was cut, one-cycle pulse
+sf_sent             out  1               a superframe left complete, pulse
+pilot_slip          out  2               pilot in the wrong quadrant, bit 0 X, pulse
+mon_snr             out  32              pilot SNR, X in 15:0, Y in 31:16
+mon_evm_pilot       out  32              pilot EVM, X in 15:0, Y in 31:16
+mon_evm_data        out  32              data EVM, X in 15:0, Y in 31:16
+mon_count           out  16              completed windows, wraps
+n0_estimate         out  24              last N0 estimate
+n0_estimate_valid   out  1               a window has completed since aresetn
+n0_update           out  1               an N0 estimate is complete, pulse
+n0_update_value     out  24              the estimate
+n0_update_block     out  10              block of its completing pilot
+n0_update_gen       out  3               lock generation of that pilot
 ==================  ===  ==============  ========================================
 
 Control
@@ -614,7 +635,8 @@ pkd_ctrl has the APB4 slave ports of the block, clk, aresetn and presetn. It
 drives cfg_bank0, cfg_bank1, active_epoch, commit_pending, commit_start,
 commit_bank, every live control, the tap window, the row requests and irq. It
 reads epoch_flip, out_epoch, gains_busy, the frame sync status, sf_discard,
-the store's loss_rows (as store_loss) and tap_rdata. The register map is given in the interface document, section
+the store's loss_rows (as store_loss), tap_rdata and the monitor readings,
+and it drives the live controls mon_avg_log2 and n0_feedback. The register map is given in the interface document, section
 Registers.
 
 Latency budget
@@ -704,8 +726,6 @@ release.
   FINE and LOCKED with programmed timeouts, and enables the output from the
   next superframe start in LOCKED. Until it exists, the output is enabled by
   frame lock.
-* The SNR and EVM monitors measure the pilots. A new N0 estimate follows the
-  switch rule of the Kalman smoother chapter.
 
 Units
 =====

@@ -42,6 +42,12 @@
 #define PKD_SEQ_TIMEOUT_CMA           0x0CCu
 #define PKD_SEQ_TIMEOUT_RDE           0x0D0u
 #define PKD_SEQ_TIMEOUT_FINE          0x0D4u
+#define PKD_MON_CTRL                  0x120u
+#define PKD_MON_SNR                   0x124u
+#define PKD_MON_EVM_PILOT             0x128u
+#define PKD_MON_EVM_DATA              0x12Cu
+#define PKD_N0_ESTIMATE               0x130u
+#define PKD_MON_STATUS                0x134u
 
 // ----------------------------------------------------------------------------
 // BUILD
@@ -222,5 +228,23 @@
 #define PKD_SEQ_STATE_FINE            4u
 #define PKD_SEQ_STATE_LOCKED          5u
 #define PKD_SEQ_TIMEOUT_MASK          0x0000FFFFu
+
+// ----------------------------------------------------------------------------
+// Signal monitors
+// ----------------------------------------------------------------------------
+#define PKD_MON_CTRL_AVG_LOG2_SHIFT   0u
+#define PKD_MON_CTRL_AVG_LOG2_MASK    0x0000000Fu
+#define PKD_MON_CTRL_N0_FEEDBACK      0x00000100u
+#define PKD_MON_CTRL_RESET            0x00000008u
+#define PKD_MON_X_SHIFT               0u
+#define PKD_MON_X_MASK                0x0000FFFFu
+#define PKD_MON_Y_SHIFT               16u
+#define PKD_MON_Y_MASK                0xFFFF0000u
+#define PKD_MON_SNR_FRAC_BITS         6u
+#define PKD_MON_EVM_FRAC_BITS         16u
+#define PKD_N0_ESTIMATE_N0_MASK       0x00FFFFFFu
+#define PKD_N0_ESTIMATE_VALID         0x80000000u
+#define PKD_MON_STATUS_COUNT_MASK     0x0000FFFFu
+#define PKD_MON_ES                    262144u
 
 #endif

@@ -48,6 +48,78 @@ flipped from \|y\| and a small constant table, and forms D_j as
 (x_n − x_c)·(2\|y\| − x_n − x_c). It matches the definition above for every
 12-bit y and every format.
 
+Signal monitors
+~~~~~~~~~~~~~~~
+
+The monitors measure the error power of the derotated pilots against their
+known symbols and of the data symbols against their hard decisions, for each
+polarization. They average over a window of 2^A pilots and turn the pilot
+error power into the N0 estimate that the Kalman smoother can use in place of
+n0_default.
+
+A row counts when it arrives at s_valid with TAG_SYNC set and TAG_GEN equal to
+lock_gen. In a counted row the lanes are used as follows.
+
+* The pilot is the lane TAG_GRID_LANE when TAG_GRID is set and that lane is in
+  TAG_LANE_VALID. Its known point x has the I part +362 when bit 0 of the
+  polarization's TAG_GRID_SYM code is 1 and −362 when it is 0, and the Q part
+  likewise from bit 1. Grid points inside the training count as pilots.
+* A data lane is a lane in TAG_LANE_VALID that is neither in TAG_TRAIN_MASK
+  nor the pilot. Its reference is the hard decision of s_decision, which is
+  sliced in the format of the symbol's own bank.
+
+With z the derotated symbol of s_data, each pilot gives ep = (zI − xI)² +
+(zQ − xQ)² and each data lane ed = (zI − dI)² + (zQ − dQ)², both exact
+integers. Every sum below is exact.
+
+The window holds, for each polarization p, the pilot sum SP_p, the data sum
+SD_p and, shared by both polarizations, the pilot count n and the data count C.
+A counted row adds its pilot, if any, and all its data lanes. A = MON_CTRL.AVG_LOG2
+limited to 6 to 12 is sampled at the first pilot of each window. The row whose
+pilot makes n equal to 2^A completes the window, with all its data lanes, and
+the next window starts empty. The results of a window are listed below, where
+satN limits a value to 0 to 2^N − 1 and a quotient with a zero divisor is all
+ones.
+
+=================  ============================================  ===============
+Reading            Value                                         Format
+=================  ============================================  ===============
+mon_evm_pilot_p    sat16(SP_p >> (A + 2))                        U0.16 of Es
+mon_evm_data_p     sat16(⌊SD_p / (4·C)⌋)                         U0.16 of Es
+mon_snr_p          sat16(⌊2^(24 + A) / SP_p⌋)                    U10.6
+n0_estimate        max(1, sat24((SP_X + SP_Y + 2^A) >> (A + 1)))  amplitude²
+=================  ============================================  ===============
+
+Es is 512², so an EVM reading v stands for a mean error power of v·2^−16·Es,
+and software gives the EVM in dB as 10·log10(v / 65536) and in percent as
+100·sqrt(v / 65536). An SNR reading v is Es over the mean pilot error power,
+10·log10(v / 64) dB, which saturates above 30.1 dB. n0_estimate is the mean
+pilot error power of both polarizations in the units of n0_default, and the
+SNR in dB is 10·log10(262144 / n0_estimate). The quotients are formed by
+pkd_seq_div with NUM_W = 45 and DEN_W = 36.
+
+The window completes at its last pilot, and this pilot is the point in the
+stream at which the estimate completes. For a completing row at s_valid in
+cycle t, every reading changes in cycle t + 55, and mon_count, a 16-bit count
+of completed windows that wraps, increments in that cycle. n0_update is high
+in the same cycle for one cycle with n0_update_value equal to the new
+n0_estimate, n0_update_block equal to the block that the pilot starts and
+n0_update_gen equal to the row's TAG_GEN. The block is TAG_BLOCK_SEQ when the
+pilot is in lane 0 and TAG_BLOCK_SEQ + 1 modulo 1,024 otherwise.
+n0_estimate_valid is set by the first completed window.
+
+aresetn clears the window, every reading, mon_count and n0_estimate_valid. A
+change of lock_gen empties the window in progress and keeps the readings and
+the estimate. A commit does not affect the monitors.
+
+Pilot slips
+~~~~~~~~~~~
+
+pilot_slip bit p is high for one cycle when the pilot of a counted row lies in
+another quadrant than its known point, that is when the sign bit of zI equals
+bit 0 of the code or the sign bit of zQ equals bit 1. A zero part counts as
+positive. For a row at s_valid in cycle t the pulse is in cycle t + 5.
+
 Superframe tracking
 ~~~~~~~~~~~~~~~~~~~
 
@@ -132,6 +204,13 @@ the two alternate banks in step. Two registers after the RAM hold the beat on
 m_axis and the next one, so m_axis_tvalid can stay high on consecutive cycles.
 Beats leave in the order they were written, and m_axis_tdata, m_axis_tuser and
 m_axis_tlast hold while m_axis_tvalid is high and m_axis_tready is low.
+
+sf_sent
+~~~~~~~
+
+sf_sent is high for one cycle in the cycle after a beat with tlast set and
+discard clear is taken at m_axis, so it counts the superframes that left the
+output complete.
 
 out_epoch
 ~~~~~~~~~

@@ -232,9 +232,14 @@ windows then launch on consecutive cycles in block order.
 Gain slots and epochs
 ~~~~~~~~~~~~~~~~~~~~~
 
-The live control n0_default gives N0, the complex noise variance per symbol at
-the symbol scale where Es = 512², as an unsigned integer. The reset value
-10436 corresponds to an SNR of 14 dB.
+N0 is the complex noise variance per symbol at the symbol scale where
+Es = 512², as an unsigned integer. It comes from one of two sources. The live
+control n0_default holds a programmed value, whose reset value 10436
+corresponds to an SNR of 14 dB. The signal monitors of the demapper deliver an
+estimate at the end of every averaging window (n0_update). The source is the
+estimate when the live control n0_feedback is high and an estimate has arrived
+since aresetn, and n0_default otherwise. The newest N0 of the source is the
+value of the last n0_update in the first case and n0_default in the second.
 
 Gain sets are held in four slots. Each settings bank is bound to one slot,
 which every pilot of that bank's epoch takes when it enters the register. The
@@ -243,23 +248,68 @@ bound to it, no pending N0 change targets it, and no pilot in the register or
 window in the pipeline uses it.
 
 * After aresetn the engine computes bank 0 with n0_default and binds it.
-* commit_start computes the committed bank with n0_default as sampled in the
-  commit_start cycle, and binds the bank to the new slot when the set is
-  complete. A commit stops an N0 job in progress, which is then redone, and
-  drops a pending N0 change of its own bank, whose N0 it already carries.
-* An N0 job starts at a taken pilot that finds the engine idle, no commit
-  waiting or arriving, no N0 change pending and a free slot, when n0_default
-  differs from the N0 of the set bound to the pilot's epoch. It computes that
-  bank with the n0_default of that cycle. The pilot at which a pending change
-  takes effect finds that change still pending, so it starts no job.
+* commit_start computes the committed bank with the newest N0 of the source as
+  sampled in the commit_start cycle, and binds the bank to the new slot when
+  the set is complete. A commit stops an N0 job in progress and drops a
+  pending N0 change of its own bank, whose N0 it already carries. A stopped
+  change is not redone, because the committed bank carries its N0 from the
+  epoch flip on.
+* A commit counts as open for the smoother from its commit_start until the
+  first taken pilot of the committed bank's epoch. The release of aresetn
+  opens one for bank 0. No N0 job starts while a commit is open.
 
-The new set of an N0 job takes effect at the first taken pilot with pilot_sf
-high that lies at least 12,288 symbols after the pilot that started the job.
-Symbols are counted as the P of each block passed, so the point is fixed in
-stream terms. That pilot's block and every later block of the bank use the new
-set. The engine completes a set within 250 cycles, which is at most 4,000
-symbols, so the new set takes effect at least 8,192 symbols after its gains
-are complete.
+An N0 change is requested in one of two ways, and at most one change is
+pending at a time. It runs as a job into a free slot, and its set then waits
+for its switch pilot.
+
+* With n0_default as the source, a taken pilot requests a change when no
+  change is pending, no commit is open, a slot is free and n0_default differs
+  from the N0 of the set bound to the pilot's epoch. The job computes that
+  bank with the n0_default of that cycle and starts in the cycle of the pilot.
+  The reference point is that pilot and the distance is 12,288 symbols. The
+  pilot at which a pending change takes effect finds that change still
+  pending, so it starts no job.
+* With the estimate as the source, an n0_update in cycle u requests a change
+  when n0_update_gen equals lock_gen, no change is pending, no commit is open,
+  a slot is free, the pilot c of block n0_update_block lies at or after the
+  switch pilot of the last change since aresetn, if there was one, and
+  n0_update_value differs from the N0 of the set bound to the epoch of the
+  last taken pilot. These conditions are taken in cycle u, and the job
+  computes that bank with n0_update_value and starts in cycle u + 3. The reference point is pilot c and the distance is
+  8,192 symbols. An estimate that requests no change still becomes the newest
+  N0 of the source.
+
+Pilot positions count symbols as the P of each block passed. The first pilot
+taken after aresetn is at position 0, and every later taken pilot lies the P
+of the previous taken pilot's epoch after it. Positions are kept modulo 2^20.
+The smoother places pilot c from the last pilot taken before cycle u, at
+block b and position q with P_b of its epoch, as
+q − ((b − n0_update_block) mod 1024)·P_b. When the epoch of the taken pilots changed at a block f after pilot c, so that
+(b − f) mod 1024 is below (b − n0_update_block) mod 1024, it uses
+qf − ((f − n0_update_block) mod 1024)·P_f instead, where qf is the position
+of the pilot of block f and P_f the P of the epoch before it. This is the
+position of c in the stream as long as no pilot is missing between c and the
+last pilot. A commit waits until the older epoch has left the output, so at
+most one epoch change lies between c and the last pilot.
+
+The new set takes effect at the switch pilot, the first taken pilot with
+pilot_sf high whose position lies at least the distance after the reference
+point, judged as the difference of the two positions modulo 2^20 read as
+signed. The test of c against the last switch pilot reads the difference in
+the same way. That pilot's block and every later block of the bank use the new
+set, so the point is fixed in stream terms. A change of lock_gen does not
+cancel a pending change. aresetn drops a pending change, restarts the
+positions and returns the source to n0_default until the next n0_update.
+
+The engine completes a job within 188 cycles of its start. A default change
+therefore takes effect at least 8,192 symbols after its set is complete. An
+estimate request comes 58 cycles after its completing row leaves the phase
+output. By then the smoother can be ahead of pilot c by at most the store's
+128 beats and the rows of the 125 cycles from the store output to the
+request, 16·(128 + 48 + 19 + 58) = 4,048 symbols. At least 4,144 symbols,
+259 cycles at 16 symbols a cycle, therefore separate the request from the
+earliest switch pilot, against 187 cycles for a job at K = 4. The checker
+asserts that every switch pilot finds its set complete.
 
 gains_busy is high while a commit waits for the engine and while a job runs,
 and after aresetn until bank 0 is complete. A commit_start in cycle t of an
@@ -277,8 +327,8 @@ K      Set written, end of cycle   First cycle a pilot can use it
 4      t + 188                     t + 189
 =====  ==========================  =========================================
 
-An N0 job starts in the cycle of its pilot, so for a pilot in cycle t its set
-is written at the end of cycle t + 79 + 27·K. A commit that stops an N0 job
+An N0 job that starts in cycle t writes its set at the end of cycle
+t + 79 + 27·K. A commit that stops an N0 job
 waits up to 43 more cycles for the dividers of the stopped job to finish, so
 its set is written within 231 cycles of commit_start at K = 4.
 

@@ -73,6 +73,12 @@ def register_map(lanes=16):
         Register("SEQ_TIMEOUT_CMA", 0x0CC, RSV, 0, 0),
         Register("SEQ_TIMEOUT_RDE", 0x0D0, RSV, 0, 0),
         Register("SEQ_TIMEOUT_FINE", 0x0D4, RSV, 0, 0),
+        Register("MON_CTRL", 0x120, RW, 0x0000010F, 8),
+        Register("MON_SNR", 0x124, RO, 0xFFFFFFFF, 0),
+        Register("MON_EVM_PILOT", 0x128, RO, 0xFFFFFFFF, 0),
+        Register("MON_EVM_DATA", 0x12C, RO, 0xFFFFFFFF, 0),
+        Register("N0_ESTIMATE", 0x130, RO, 0x80FFFFFF, 0),
+        Register("MON_STATUS", 0x134, RO, 0x0000FFFF, 0),
     ]
     return {register.name: register for register in table}
 
