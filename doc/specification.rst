@@ -344,8 +344,8 @@ REC_J0          24      J at n = 0, v_K / (v_K + P·σ²), U0.24
 REC_J1          24      J step per symbol, σ² / (v_K + P·σ²), U0.24
 REC_V0          24      v_K / R, U5.19
 REC_V1          24      σ² / R, U5.19
-REC_V2          24      (v_K + P·σ² − v_s) / R, U5.19
-REC_LLR_SCALE   24      round(2^34 / N0) of the N0 that the window used
+REC_V2          30      (v_K + P·σ² − v_s) / R, U11.19
+REC_LLR_SCALE   28      round(2^34 / N0) of the N0 that the window used
 ==============  ======  ====================================================
 
 The prior of symbol n of the block is μn = m_K + Jn·Δ with Jn = J0 + n·J1, and
@@ -563,7 +563,7 @@ m_valid             out  1               beat valid
 m_data              out  48·LANES        symbol beat
 m_tag               out  TAG_W           frame tag
 m_phase             out  32·LANES        EM phase per lane and polarization
-m_llr_scale         out  24              REC_LLR_SCALE of the head lane's record
+m_llr_scale         out  24              ⌊REC_LLR_SCALE / 16⌋ of the head record
 ==================  ===  ==============  ========================================
 
 Phase output
@@ -578,7 +578,7 @@ s_valid             in   1               beat valid
 s_data              in   48·LANES        symbol beat
 s_tag               in   TAG_W           frame tag
 s_phase             in   32·LANES        EM phase per lane and polarization
-s_llr_scale         in   24              REC_LLR_SCALE of the head lane's record
+s_llr_scale         in   24              ⌊REC_LLR_SCALE / 16⌋ of the head record
 cfg_bank0           in   CFG_W           settings bank 0
 cfg_bank1           in   CFG_W           settings bank 1
 m_valid             out  1               beat valid
@@ -586,7 +586,7 @@ m_data              out  48·LANES        derotated symbol beat
 m_tag               out  TAG_W           frame tag
 m_phase             out  32·LANES        final phase per lane and polarization
 m_decision          out  48·LANES        hard decisions, symbol beat layout
-m_llr_scale         out  24              REC_LLR_SCALE of the head lane's record
+m_llr_scale         out  24              ⌊REC_LLR_SCALE / 16⌋ of the head record
 ==================  ===  ==============  ========================================
 
 Demapper and output stage
@@ -600,7 +600,7 @@ Port                Dir  Width           Meaning
 s_valid             in   1               beat valid
 s_data              in   48·LANES        derotated symbol beat
 s_tag               in   TAG_W           frame tag
-s_llr_scale         in   24              REC_LLR_SCALE of the head lane's record
+s_llr_scale         in   24              ⌊REC_LLR_SCALE / 16⌋ of the head record
 s_decision          in   48·LANES        hard decisions, symbol beat layout
 cfg_bank0           in   CFG_W           settings bank 0
 cfg_bank1           in   CFG_W           settings bank 1

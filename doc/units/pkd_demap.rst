@@ -27,17 +27,20 @@ first. For bit j of the group the unit forms the exact max-log difference
 
    D_j = min over x with bit j = 1 of (y − x)² − min over x with bit j = 0 of (y − x)²,
 
-whose magnitude is below 2^22. It is then scaled by s_llr_scale,
-which is round(2^34 / N0), and quantized with a step of 0.5:
+whose magnitude is below 2^22. It is then scaled by s_llr_scale, which is
+⌊REC_LLR_SCALE / 16⌋ with REC_LLR_SCALE = round(2^34 / N0), and quantized
+with a step of 0.5:
 
 1. d = sat16(floor(D_j / 32)), clamped to −32768 to 32767.
-2. s = floor(s_llr_scale / 256), 16 bits unsigned.
-3. LLR = sat5(floor((d·s + 2^19) / 2^20)), clamped to −15 to 15.
+2. s = floor(s_llr_scale / 16), which is floor(REC_LLR_SCALE / 256) and
+   takes up to 20 bits.
+3. h = max(0, bitlength(s) − 16) and sm = s >> h, a 16-bit mantissa.
+4. LLR = sat5(floor((d·sm + 2^(19 − h)) / 2^(20 − h))), clamped to −15 to 15.
 
 The LLR is thus round(2·D_j / N0) for unsaturated values, positive when the bit
-is more likely 0. Because d is clamped before it is scaled, an LLR can stop
-short of ±15 when s_llr_scale is below 119,040 (N0 above about 144,300, Es/N0
-below 2.6 dB).
+is more likely 0. For N0 of 1,024 or more, h is 0. s reaches 256,140 at an SNR
+of 30 dB, where h is 2. Because d is clamped before it is scaled, an LLR can
+stop short of ±15 for N0 above about 144,300 (Es/N0 below 2.6 dB).
 
 Bits b0 to b(m − 1) of a symbol come from I and bits bm to b(2m − 1) from Q.
 Label bit k goes to LLR slot k of its lane and polarization, and slots from 2m

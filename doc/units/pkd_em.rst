@@ -8,8 +8,8 @@ expectation-maximization (EM) iterations, following the paper "Two-Stage
 Pilot-Aided Carrier Phase Estimation", section "Processing Stage 2: Estimation
 of Information Symbol Phases". All 2·LANES symbols of a row are processed in
 parallel, a row enters every cycle if one is offered, and the latency is fixed.
-The row, its tag and the head record's REC_LLR_SCALE leave unchanged beside the
-phases.
+The row and its tag leave unchanged beside the phases, with ⌊REC_LLR_SCALE / 16⌋
+of the head record as m_llr_scale.
 
 Algorithm
 ~~~~~~~~~
@@ -85,7 +85,7 @@ s_rec_next with position n = l − TAG_GRID_LANE. Every other lane uses
 s_rec_head with position n = (TAG_BLOCK_OFS + l) mod 256, which is below CFG_P
 in a row built by the store. The split does not depend on CFG_P, so the lanes
 on both sides of an epoch flip are placed correctly when P changes. Lane 0
-always uses s_rec_head, whose REC_LLR_SCALE leaves as m_llr_scale.
+always uses s_rec_head, whose REC_LLR_SCALE gives m_llr_scale.
 
 A superframe start is a grid point, so a row with TAG_SF_START set must also
 have TAG_GRID set and TAG_GRID_LANE equal to TAG_SF_LANE. The store builds
@@ -132,14 +132,14 @@ the unit forms the values below, with D and Mj of the format of the record's
 lanes, which is that of e(0) for s_rec_head and that of TAG_EPOCH for
 s_rec_next. A lane uses the values of its own record.
 
-#. LS = min((REC_LLR_SCALE + 2^7) >> 8, 65535),
-#. K = min((LS·D + 2^5) >> 6, 65535), which is close to 2^20·D/N0,
-#. Kj = Mj·K for every midpoint.
+#. LS = (REC_LLR_SCALE + 2^7) >> 8, up to 20 bits,
+#. K = (LS·D + 2^5) >> 6, up to 24 bits, which is close to 2^20·D/N0,
+#. hK = max(0, bitlength(K) − 16) and Kc = K >> hK, a 16-bit mantissa,
+#. Kj = Mj·Kc for every midpoint.
 
-K saturates once REC_LLR_SCALE exceeds about 2^30/D, which is an Es/N0 of
-13.5 dB for QPSK, 17.0 dB for 16-QAM, 20.2 dB for 64-QAM and 23.2 dB for
-256-QAM. Above these the ratios are flatter than exact, although the soft
-symbols there are already close to hard decisions.
+hK is 0 while N0 is above 16·D, which is an Es/N0 below 13.5 dB for QPSK,
+17.0 dB for 16-QAM, 20.2 dB for 64-QAM and 23.2 dB for 256-QAM. At 30 dB K
+reaches 2.90e6 for QPSK and hK is 6.
 
 Prior
 ~~~~~
@@ -150,13 +150,18 @@ Each lane forms the following from its record, in this order.
 #. μp = (MEAN_p + ((Jq·DELTA_p + 2^14) >> 15)) mod 2^16 for p = X and Y, with
    DELTA_p read as signed.
 #. Jsq = min((Jq·Jq + 2^14) >> 15, 65535), U1.15.
-#. V2q = min((V2 + 2^7) >> 8, 65535), U5.11.
-#. an19 = V0 + n·V1 − ((Jsq·V2q + 2^6) >> 7), exact, in units of 2^−19.
-#. a = min(max((an19 + 2^7) >> 8, 0), 32767), which is an in U4.11.
-#. b = (a·41722 + 2^15) >> 16, which is 2·an/π in U4.11 (41722 is
+#. V2r = (V2 + 2^7) >> 8, U11.11 in up to 22 bits, hV = max(0,
+   bitlength(V2r) − 16) and V2m = V2r >> hV, a 16-bit mantissa.
+#. an19 = V0 + n·V1 − ((((Jsq·V2m) << hV) + 2^6) >> 7), exact, in units of
+   2^−19.
+#. a = min(max((an19 + 2^7) >> 8, 0), 2^20 − 1), which is an in U9.11.
+#. ea = max(0, bitlength(a) − 15) and am = a >> ea, a 15-bit mantissa, so
+   that an is close to am·2^(ea − 11).
+#. b = (am·41722 + 2^15) >> 16, which is 2·am/π in U4.11 (41722 is
    round(2^17/π)).
 
-The variance term a shares one value between the polarizations. The factor 2/π
+hV is 0 while V2 is below 32, and ea is 0 while an is below 16. The variance
+term a shares one value between the polarizations. The factor 2/π
 in b turns the radian numerator into phase units, in which 2^16 is a turn.
 
 Iterations
@@ -166,7 +171,7 @@ Three iteration stages are chained on each polarization. Stage k takes θk and
 gives θk+1, with θ1 = μp. Stage k updates θ only when k ≤ CFG_EM_ITER and
 otherwise passes θk through, so CFG_EM_ITER = 0 returns the prior mean.
 CFG_EM_ITER, like CFG_EM_CAND below, is that of the lane's bank. Every stage
-does the steps below with the lane's own a, b, K, Kj, μp and y.
+does the steps below with the lane's own am, ea, b, Kc, hK, Kj, μp and y.
 
 Derotation
 ''''''''''
@@ -189,8 +194,10 @@ steps and takes x̄ = +2896 on an axis whose code bit is 1 and −2896 where it 
 #. The window and the reference follow from CFG_EM_CAND as listed below. The
    reference is always the nearest level i, so every other weight is at most
    one in exact arithmetic.
-#. Zj = (u·K − Kj) >> 16 for the pairs that the window uses. Zj is
-   64·(log-likelihood of xj+1 − log-likelihood of xj).
+#. Zj = sat17((u·Kc − Kj) >> (16 − hK)) for the pairs that the window uses,
+   limited to −65,536 to 65,535. Zj is 64·(log-likelihood of xj+1 −
+   log-likelihood of xj). Where two values Z are added below they have the
+   same sign, so the limit does not change a clamped t.
 #. Each other candidate ck gets the value tk of the table below, clamped to
    0 to 1023. A candidate that does not exist gets tk = 1023.
 #. wk = E[tk] from the weight table, U0.15.
@@ -225,10 +232,11 @@ Newton step
 #. cr = uI·x̄I + uQ·x̄Q and ci = uQ·x̄I − uI·x̄Q, exact.
 #. r = sat16((cr + 2^11) >> 12) and s = sat16((ci + 2^11) >> 12), both
    S3.12, which are Re(u·x̄*)/Es and Im(u·x̄*)/Es.
-#. Dn = (2^23 + a·max(r, 0) + 2^11) >> 12, U8.11 in 19 bits, at least 2048.
-#. N = b·s − 512·d, exact, in units of 2^−9 phase steps.
-#. {e, R} = pkd_recip(Dn) with IN_W = 19 and OUT_W = 20, so e = floor(log2 Dn)
-   lies between 11 and 18 and R has 15 bits.
+#. Dn = (2^23 + ((am·max(r, 0)) << ea) + 2^11) >> 12, U13.11 in 24 bits, at
+   least 2048.
+#. N = ((b·s) << ea) − 512·d, exact, in units of 2^−9 phase steps.
+#. {e, R} = pkd_recip(Dn) with OUT_W = 20, so e = floor(log2 Dn) lies
+   between 11 and 23 and R has 15 bits.
 #. Ns = sat16(N >> (e − 2)).
 #. θk+1 = (θk + ((Ns·R + 2^14) >> 15)) mod 2^16.
 

@@ -103,7 +103,7 @@ multiplier built from four 15 by 12 products.
 
 The engine first forms the LLR scale, s and q from N0, PN_VAR and P.
 
-#. LLR = sat24((⌊2^35/N0⌋ + 1) >> 1), which is round(2^34/N0).
+#. LLR = sat28((⌊2^35/N0⌋ + 1) >> 1), which is round(2^34/N0).
 #. s29 = sat29(⌊PN_VAR·2^11 / N0⌋), which is s in U5.24.
 #. V1 = sat24((s29 + 16) >> 5), which is s in U5.19.
 #. q19 = sat29((P·s29 + 16) >> 5), which is q in U10.19.
@@ -144,24 +144,40 @@ yi stand for the forward and smoothed variances vi and wi as U5.19 integers.
    c = (C24,i² + 2^23) >> 24, d = max(0, xi + q19 − yi+1), exact in 30 bits,
    and yi = max(0, xi − ((c·d + 2^23) >> 24)).
 #. V0 = xK.
-#. V2 = sat24(max(0, xK + q19 − yK+1)).
+#. V2 = max(0, xK + q19 − yK+1), U11.19 in 30 bits.
 #. J1 = sat24((min(2^24 − J0, 2^24 − 1)·RECIP_P + 2^20) >> 21).
-
-Two record fields saturate inside the engine's range. LLR is held at 2^24 − 1
-for an N0 of 1,024 or less (an SNR of 24.1 dB or more), where it understates
-1/N0, so the soft weights and LLRs that use it are flatter than exact. V2 ends
-at 32 − 2^−19 in U5.19, which vK + q − wK+1 exceeds once q is above about 32
-(P = 256 at Δν·Ts = 1e-4 from about 20 dB, P = 128 from about 23 dB). The
-prior means are unaffected, but the prior variance of symbol n is then too
-large by Jn²·(vK + q − wK+1 − 32) in units of R. The excess grows toward the
-next pilot, where Jn approaches one. At q = 80.8 (P = 256, 24 dB) the last
-37 % of the block has more than twice its true prior variance, and the last
-symbol has about 50 instead of 1.3, so EM leans on those symbols' own samples
-more than the smoother's estimate warrants. V1 saturates only for s of 32 or
-more, which is q of 512 or more even at P = 16.
 
 The window pipeline uses the gains rounded to U0.16, which are
 G = min((g24 + 128) >> 8, 65535) and D = min((C24 + 128) >> 8, 65535).
+
+Fixed-point ranges
+''''''''''''''''''
+
+The operating range is an SNR from 5 to 30 dB, every format, P from 16 to 256
+and Δν·Ts up to 1e-4. The record fields and the values derived from them in
+EM and the demapper are sized so that none saturates in that range. The
+arithmetic is given below, with Es = 512² and R = N0/(2·Es).
+
+=====================  ====================================  ===========================
+Quantity               Largest value in the range            Held in
+=====================  ====================================  ===========================
+N0                     82,897 at 5 dB, 262 at 30 dB          24 bits
+s = σ²/R               6.283e-4 / 5.0e-4 = 1.257             s29, V1 up to 32
+q = P·s                256·1.257 = 321.7                     q19 up to 1,024
+V2 = vK + q − wK+1     below vK + q ≤ 322.7                  U11.19, up to 2,048
+an                     about q/4 + 1 = 81.4                  EM, U9.11, up to 512
+LLR = round(2^34/N0)   2^34/262 = 6.56e7, below 2^26         28 bits, N0 ≥ 64
+2^26/N0 (demapper)     256,140                               16-bit mantissa and shift
+2^20·D/N0 (EM, QPSK)   2^20·724/262 = 2.90e6                 16-bit mantissa and shift
+=====================  ====================================  ===========================
+
+The prior variance an = V0 + n·V1 − Jn²·V2 is largest near the middle of a
+block, where it approaches (vK + q)/4 plus the pilot terms. At P = 256 and
+Δν·Ts = 1e-4 that is about 81 at 30 dB and 9 at 20 dB, so V2 and an are exact
+there. V2 stays below 2^29 + 2^19 for every q19, so its field never
+saturates. LLR saturates only for N0 below 64, an SNR above 36.1 dB. A
+PN_VAR above the operating range (Δν·Ts up to 6.2e-4) can reach the limit of
+q19 at high SNR, where every forward gain is within 0.1 % of one.
 
 Window arithmetic
 ~~~~~~~~~~~~~~~~~
