@@ -58,6 +58,11 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_sync",
     },
+    {
+        "name": "top_lanes4_monitors",
+        "model": "top_lanes4",
+        "module": "test_monitors",
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
@@ -82,7 +87,7 @@ BENCHES = [
         "name": "top_lanes16",
         "top": "pkd_rx",
         "filelists": ["dv/sim_rx.f"],
-        "module": "test_regs,test_resets,test_carrier,test_product",
+        "module": "test_regs,test_resets,test_carrier,test_product,test_monitors",
         "params": {"LANES": 16},
         "testcases": [
             "RegisterResetValues",
@@ -93,6 +98,10 @@ BENCHES = [
             "EndToEnd64Qam",
             "FecReadyDropMidSuperframe",
             "DatapathResetMidTraffic",
+            "MonitorSnr15Db",
+            "N0FeedbackSnrStep",
+            "Range64Qam5Db",
+            "Range256Qam30Db",
         ],
         "opt": "-O1",
         "coverage": False,

@@ -1,0 +1,316 @@
+# =============================================================================
+# test_monitors.py : signal monitors, N0 feedback and soft-output range
+# =============================================================================
+import cocotb
+import numpy as np
+import pyuvm
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from top.rx_env import default_controls, whole_superframes
+from top.test_carrier import CarrierTest, n0_at, pn_var_at
+from pkdmodel.beat import Settings
+
+SNR_TOLERANCE_DB = 0.5
+READ_PERIOD = 1500
+READINGS = ("MON_SNR", "MON_EVM_PILOT", "MON_EVM_DATA", "N0_ESTIMATE")
+N0_VALID = 1 << 31
+N0_FEEDBACK = 1 << 8
+
+
+def reading_db(value, full_scale):
+    return 10.0 * np.log10(max(value, 1) / full_scale)
+
+
+# =============================================================================
+# Base test
+# =============================================================================
+class MonitorTest(CarrierTest):
+    """Carrier traffic with the monitors read during and after it.
+
+    Every set of readings taken between two equal reads of MON_STATUS is
+    compared with the model's window of that count, and the last set with the
+    model's last window. pilot_slip and sf_sent are counted at the pkd_rx
+    wires of the same names.
+    """
+
+    avg_log2 = 8
+    n0_feedback = False
+    measure = False
+    check_latency = False
+    snr_steps = ()
+    min_windows = 2
+
+    def controls(self):
+        return default_controls(n0_default=n0_at(self.snr_db), n0_feedback=self.n0_feedback,
+                                mon_avg_log2=self.avg_log2)
+
+    def mon_ctrl_word(self, controls):
+        return (controls.mon_avg_log2 & 0xF) | (N0_FEEDBACK if controls.n0_feedback else 0)
+
+    async def apply_controls(self, controls):
+        await super().apply_controls(controls)
+        await self.write("MON_CTRL", self.mon_ctrl_word(controls))
+
+    def channel_config(self):
+        config = super().channel_config()
+        config.snr_steps = self.snr_steps
+        return config
+
+    # -------------------------------------------------------------------------
+    # Observation
+    # -------------------------------------------------------------------------
+    async def count_pulses(self):
+        dut = self.dut
+        self.slip_pulses = [0, 0]
+        self.sent_pulses = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if not int(dut.aresetn.value):
+                continue
+            slip = int(dut.pilot_slip.value)
+            self.slip_pulses[0] += slip & 1
+            self.slip_pulses[1] += (slip >> 1) & 1
+            self.sent_pulses += int(dut.sf_sent.value)
+
+    async def read_set(self):
+        """One consistent set of readings, or None when a window completed meanwhile."""
+        before = await self.read("MON_STATUS")
+        values = {name: await self.read(name) for name in READINGS}
+        after = await self.read("MON_STATUS")
+        if before != after:
+            return None
+        values["MON_STATUS"] = after
+        return values
+
+    async def sample_readings(self):
+        while True:
+            await self.cycles(READ_PERIOD)
+            values = await self.read_set()
+            if values is not None:
+                self.samples.append(values)
+
+    async def traffic(self):
+        self.samples = []
+        cocotb.start_soon(self.count_pulses())
+        sampler = cocotb.start_soon(self.sample_readings())
+        await self.stream(self.traffic_output.beats)
+        sampler.cancel()
+        self.final = None
+        for _ in range(4):
+            self.final = await self.read_set()
+            if self.final is not None:
+                break
+
+    async def after_traffic(self):
+        await super().after_traffic()
+        self.mon_ctrl = await self.read("MON_CTRL")
+
+    # -------------------------------------------------------------------------
+    # Checks
+    # -------------------------------------------------------------------------
+    def check_phase(self):
+        super().check_phase()
+        chain = self.env.scoreboard.chain
+        readings = chain.monitor.readings
+        self.logger.info(f"model: {len(readings)} monitor windows, slips {chain.monitor.slips}; "
+                         f"{len(self.samples)} sets read during traffic")
+        assert self.mon_ctrl == self.mon_ctrl_word(self.live_controls), f"MON_CTRL {self.mon_ctrl:#x}"
+        assert len(readings) >= self.min_windows, f"{len(readings)} windows in the model"
+        assert self.final is not None, "no consistent set of readings after the traffic"
+        for values in self.samples + [self.final]:
+            self.check_set(values, readings)
+        last = readings[-1]
+        assert self.final["MON_STATUS"] == last.count, \
+            f"MON_STATUS {self.final['MON_STATUS']} after the traffic, model {last.count}"
+        self.check_pulses(chain)
+
+    def check_set(self, values, readings):
+        count = values["MON_STATUS"]
+        if count == 0:
+            for name in READINGS:
+                assert values[name] == 0, f"{name} {values[name]:#x} before the first window"
+            return
+        assert count <= len(readings), f"MON_STATUS {count}, model {len(readings)} windows"
+        want = readings[count - 1]
+        for name in READINGS:
+            assert values[name] == want.register(name), \
+                f"window {count}: {name} {values[name]:#010x}, model {want.register(name):#010x}"
+
+    def check_pulses(self, chain):
+        slips = chain.monitor.slips
+        assert self.slip_pulses == slips, f"pilot_slip pulses {self.slip_pulses}, model {slips}"
+        sent = len(whole_superframes(self.env.output.received))
+        assert self.sent_pulses == sent, f"sf_sent pulses {self.sent_pulses}, {sent} whole superframes received"
+        if not self.backpressure:
+            model_sent = sum(1 for segment in chain.segments() for item in segment
+                             if item.complete and not item.discarded)
+            assert sent == model_sent, f"{sent} whole superframes, model {model_sent}"
+
+
+# =============================================================================
+# Readings against the channel
+# =============================================================================
+class AccuracyTest(MonitorTest):
+    """Readings within 0.5 dB of the channel's Es/N0 over windows of 1,024 pilots."""
+
+    frame = Settings(format=2, p=16, m=64, k=2, pn_var=pn_var_at(1e-4))
+    avg_log2 = 10
+    symbols = 60_000
+    max_cycles = 400_000
+
+    def check_phase(self):
+        super().check_phase()
+        measured = [item for item in self.samples + [self.final] if item["MON_STATUS"] > 0]
+        seen = {}
+        for values in measured:
+            seen[values["MON_STATUS"]] = values
+        errors = []
+        for count, values in sorted(seen.items()):
+            snr = values["MON_SNR"]
+            estimates = {
+                "X": reading_db(snr & 0xFFFF, 64),
+                "Y": reading_db(snr >> 16, 64),
+                "N0": -reading_db(values["N0_ESTIMATE"] & 0xFFFFFF, 512**2),
+                "EVM X": -reading_db(values["MON_EVM_PILOT"] & 0xFFFF, 65536),
+                "EVM Y": -reading_db(values["MON_EVM_PILOT"] >> 16, 65536),
+            }
+            text = ", ".join(f"{name} {value:.2f}" for name, value in estimates.items())
+            self.logger.info(f"window {count}: {text} dB against {self.snr_db:.1f} dB")
+            for name, value in estimates.items():
+                if abs(value - self.snr_db) > SNR_TOLERANCE_DB:
+                    errors.append(f"window {count}: {name} {value:.2f} dB, channel {self.snr_db:.1f} dB")
+        assert seen, "no window read"
+        assert not errors, "; ".join(errors[:6])
+
+
+@pyuvm.test()
+class MonitorSnr10Db(AccuracyTest):
+    seed = 301
+    snr_db = 10.0
+
+
+@pyuvm.test()
+class MonitorSnr15Db(AccuracyTest):
+    seed = 302
+    snr_db = 15.0
+
+
+@pyuvm.test()
+class MonitorSnr20Db(AccuracyTest):
+    seed = 303
+    snr_db = 20.0
+
+
+# =============================================================================
+# N0 feedback across an SNR step
+# =============================================================================
+@pyuvm.test()
+class N0FeedbackSnrStep(MonitorTest):
+    """N0 from the estimate, 64-pilot windows, and the SNR falling from 17 to 11 dB.
+
+    Every LLR is compared with the model across the switches, and the smoother
+    must switch N0 several times in the run.
+    """
+
+    seed = 311
+    snr_db = 17.0
+    avg_log2 = 6
+    n0_feedback = True
+    symbols = 60_000
+    max_cycles = 400_000
+    min_superframes = 20
+    step_symbol = 30_000
+    low_snr_db = 11.0
+
+    def channel_config(self):
+        config = super().channel_config()
+        config.snr_steps = ((self.step_symbol, self.low_snr_db),)
+        return config
+
+    def check_phase(self):
+        super().check_phase()
+        chain = self.env.scoreboard.chain
+        switches = chain.kalman.switches
+        self.logger.info(f"N0 switches of the smoother (block, gen, bank, N0): {switches}")
+        assert len(switches) >= 3, f"{len(switches)} N0 switches in the model"
+        before = [n0 for _, _, _, n0 in switches[:1]]
+        after = switches[-1][3]
+        assert abs(10 * np.log10(512**2 / after) - self.low_snr_db) < 1.5, \
+            f"last N0 {after} after the step to {self.low_snr_db} dB, first {before}"
+        assert self.final["N0_ESTIMATE"] & N0_VALID, "N0_ESTIMATE.VALID clear"
+        # the LLR scale of the last superframes follows the estimate, not N0_DEFAULT
+        assert chain.kalman.bound[chain.active_epoch].n0 != self.live_controls.n0_default
+
+
+# =============================================================================
+# Each format at the ends of the range
+# =============================================================================
+class RangeTest(MonitorTest):
+    """Every LLR against the model and BER and GMI against the twin."""
+
+    measure = True
+    symbols = 22_000
+    min_windows = 1
+
+
+def range_frame(fmt, linewidth):
+    return Settings(format=fmt, p=32, m=32, k=2, pn_var=pn_var_at(linewidth))
+
+
+@pyuvm.test()
+class RangeQpsk5Db(RangeTest):
+    seed = 321
+    frame = range_frame(0, 1e-4)
+    snr_db = 5.0
+
+
+@pyuvm.test()
+class RangeQpsk30Db(RangeTest):
+    seed = 322
+    frame = range_frame(0, 1e-4)
+    snr_db = 30.0
+
+
+@pyuvm.test()
+class Range16Qam5Db(RangeTest):
+    seed = 323
+    frame = range_frame(1, 1e-4)
+    snr_db = 5.0
+
+
+@pyuvm.test()
+class Range16Qam30Db(RangeTest):
+    seed = 324
+    frame = range_frame(1, 1e-4)
+    snr_db = 30.0
+
+
+@pyuvm.test()
+class Range64Qam5Db(RangeTest):
+    seed = 325
+    frame = range_frame(2, 1e-4)
+    snr_db = 5.0
+
+
+@pyuvm.test()
+class Range64Qam30Db(RangeTest):
+    seed = 326
+    frame = range_frame(2, 1e-4)
+    snr_db = 30.0
+
+
+@pyuvm.test()
+class Range256Qam5Db(RangeTest):
+    seed = 327
+    frame = range_frame(3, 1e-5)
+    linewidth = 1e-5
+    snr_db = 5.0
+
+
+@pyuvm.test()
+class Range256Qam30Db(RangeTest):
+    seed = 328
+    frame = range_frame(3, 1e-5)
+    linewidth = 1e-5
+    snr_db = 30.0
