@@ -19,15 +19,29 @@ module pkd_demap #(
     input  wire [  `PKD_CFG_W-1:0] cfg_bank0,
     input  wire [  `PKD_CFG_W-1:0] cfg_bank1,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [    48*LANES-1:0] s_decision,
     input  wire                    out_enable,
     input  wire [             2:0] lock_gen,
+    input  wire [             3:0] mon_avg_log2,
     output wire [    80*LANES-1:0] m_axis_tdata,
     output wire [`PKD_TUSER_W-1:0] m_axis_tuser,
     output wire                    m_axis_tlast,
     output wire                    m_axis_tvalid,
     input  wire                    m_axis_tready,
     output wire                    out_epoch,
-    output wire                    sf_discard
+    output wire                    sf_discard,
+    output wire                    sf_sent,
+    output wire [             1:0] pilot_slip,
+    output wire [            31:0] mon_snr,
+    output wire [            31:0] mon_evm_pilot,
+    output wire [            31:0] mon_evm_data,
+    output wire [            15:0] mon_count,
+    output wire [            23:0] n0_estimate,
+    output wire                    n0_estimate_valid,
+    output wire                    n0_update,
+    output wire [            23:0] n0_update_value,
+    output wire [ `PKD_BSEQ_W-1:0] n0_update_block,
+    output wire [  `PKD_GEN_W-1:0] n0_update_gen
 );
 
   // --------------------------------------------------------------------------
@@ -322,8 +336,51 @@ module pkd_demap #(
   );
 
   // --------------------------------------------------------------------------
+  // Superframes sent
+  // --------------------------------------------------------------------------
+  reg sf_sent_reg;
+
+  wire out_discard = out_entry[TDATA_W+`PKD_TUSER_DISCARD];
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      sf_sent_reg <= 1'b0;
+    end else begin
+      sf_sent_reg <= m_axis_tvalid && m_axis_tready && out_entry[ENTRY_W-1] && !out_discard;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Monitors
+  // --------------------------------------------------------------------------
+  pkd_demap_mon #(
+      .LANES(LANES)
+  ) u_mon (
+      .clk              (clk),
+      .aresetn          (aresetn),
+      .s_valid          (s_valid),
+      .s_data           (s_data),
+      .s_decision       (s_decision),
+      .s_tag            (s_tag),
+      .lock_gen         (lock_gen),
+      .avg_log2         (mon_avg_log2),
+      .pilot_slip       (pilot_slip),
+      .mon_snr          (mon_snr),
+      .mon_evm_pilot    (mon_evm_pilot),
+      .mon_evm_data     (mon_evm_data),
+      .mon_count        (mon_count),
+      .n0_estimate      (n0_estimate),
+      .n0_estimate_valid(n0_estimate_valid),
+      .n0_update        (n0_update),
+      .n0_update_value  (n0_update_value),
+      .n0_update_block  (n0_update_block),
+      .n0_update_gen    (n0_update_gen)
+  );
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
+  assign sf_sent      = sf_sent_reg;
   assign m_axis_tdata = out_entry[TDATA_W-1:0];
   assign m_axis_tuser = out_entry[TDATA_W+TUSER_W-1:TDATA_W];
   // tlast is held low between beats so that it is known from reset on.

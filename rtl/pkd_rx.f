@@ -6,6 +6,7 @@ pkd_ctrl_commit.v
 pkd_ctrl_regs.v
 pkd_demap.v
 pkd_demap_llr.v
+pkd_demap_mon.v
 pkd_em.v
 pkd_em_exp_rom.v
 pkd_em_iter.v
