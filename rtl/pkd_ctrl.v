@@ -65,7 +65,17 @@ module pkd_ctrl #(
     input wire                  sync_lof,
     input wire [`PKD_GEN_W-1:0] lock_gen,
     input wire                  sf_discard,
-    input wire [           1:0] store_loss
+    input wire [           1:0] store_loss,
+
+    // Signal monitors
+    output wire [ 3:0] mon_avg_log2,
+    output wire        n0_feedback,
+    input  wire [31:0] mon_snr,
+    input  wire [31:0] mon_evm_pilot,
+    input  wire [31:0] mon_evm_data,
+    input  wire [15:0] mon_count,
+    input  wire [23:0] n0_estimate,
+    input  wire        n0_estimate_valid
 );
 
   // ==========================================================================
@@ -156,7 +166,15 @@ module pkd_ctrl #(
       .sync_state       (sync_state),
       .sync_hypothesis  (sync_hypothesis),
       .sync_xy_offset   (sync_xy_offset),
-      .lock_gen         (lock_gen)
+      .lock_gen         (lock_gen),
+      .mon_avg_log2     (mon_avg_log2),
+      .n0_feedback      (n0_feedback),
+      .mon_snr          (mon_snr),
+      .mon_evm_pilot    (mon_evm_pilot),
+      .mon_evm_data     (mon_evm_data),
+      .mon_count        (mon_count),
+      .n0_estimate      (n0_estimate),
+      .n0_estimate_valid(n0_estimate_valid)
   );
 
   // ==========================================================================

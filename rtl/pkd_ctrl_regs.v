@@ -76,7 +76,17 @@ module pkd_ctrl_regs #(
     input wire [           1:0] sync_state,
     input wire [           1:0] sync_hypothesis,
     input wire [           3:0] sync_xy_offset,
-    input wire [`PKD_GEN_W-1:0] lock_gen
+    input wire [`PKD_GEN_W-1:0] lock_gen,
+
+    // Signal monitors
+    output wire [ 3:0] mon_avg_log2,
+    output wire        n0_feedback,
+    input  wire [31:0] mon_snr,
+    input  wire [31:0] mon_evm_pilot,
+    input  wire [31:0] mon_evm_data,
+    input  wire [15:0] mon_count,
+    input  wire [23:0] n0_estimate,
+    input  wire        n0_estimate_valid
 );
 
   // ==========================================================================
@@ -114,6 +124,12 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_LOSS_COUNT = 10'h029;
   localparam [ADDR_W-1:0] ADDR_SEQ_FIRST = 10'h030;
   localparam [ADDR_W-1:0] ADDR_SEQ_LAST = 10'h035;
+  localparam [ADDR_W-1:0] ADDR_MON_CTRL = 10'h048;
+  localparam [ADDR_W-1:0] ADDR_MON_SNR = 10'h049;
+  localparam [ADDR_W-1:0] ADDR_MON_EVM_PILOT = 10'h04A;
+  localparam [ADDR_W-1:0] ADDR_MON_EVM_DATA = 10'h04B;
+  localparam [ADDR_W-1:0] ADDR_N0_ESTIMATE = 10'h04C;
+  localparam [ADDR_W-1:0] ADDR_MON_STATUS = 10'h04D;
 
   // ==========================================================================
   // Reset values and field sizes
@@ -127,6 +143,7 @@ module pkd_ctrl_regs #(
   localparam [31:0] RESET_SYNC_THRESHOLD = 32'h0000_4000;
   localparam [31:0] RESET_FREQ_STEP = 32'h0000_0000;
   localparam [31:0] RESET_N0_DEFAULT = 32'h0000_28C4;
+  localparam [31:0] RESET_MON_CTRL = 32'h0000_0008;
 
   localparam [31:0] MASK_CFG_FRAME = 32'h0FFF_01FF;
   localparam [31:0] MASK_CFG_MODE = 32'h0F1F_3373;
@@ -134,6 +151,7 @@ module pkd_ctrl_regs #(
   localparam [31:0] MASK_16 = 32'h0000_FFFF;
   localparam [31:0] MASK_COND_CTRL = 32'h03FF_FFF7;
   localparam [31:0] MASK_SYNC_CTRL = 32'h000F_1F01;
+  localparam [31:0] MASK_MON_CTRL = 32'h0000_010F;
 
   localparam IRQ_W = 8;
   localparam IRQ_COMMIT_REFUSED = 0;
@@ -187,6 +205,8 @@ module pkd_ctrl_regs #(
   reg  [               31:0] freq_step_next;
   reg  [               31:0] n0_default_reg;
   reg  [               31:0] n0_default_next;
+  reg  [               31:0] mon_ctrl_reg;
+  reg  [               31:0] mon_ctrl_next;
 
   reg  [                5:0] tap_index_reg;
   reg  [                5:0] tap_index_next;
@@ -243,6 +263,12 @@ module pkd_ctrl_regs #(
   wire [                3:0] status_xy_offset = aresetn ? sync_xy_offset : 4'd0;
   wire [     `PKD_GEN_W-1:0] status_lock_gen = aresetn ? lock_gen : {`PKD_GEN_W{1'b0}};
   wire                       status_gains_busy = aresetn && gains_busy;
+  wire [               31:0] status_mon_snr = aresetn ? mon_snr : 32'd0;
+  wire [               31:0] status_evm_pilot = aresetn ? mon_evm_pilot : 32'd0;
+  wire [               31:0] status_evm_data = aresetn ? mon_evm_data : 32'd0;
+  wire [               15:0] status_mon_count = aresetn ? mon_count : 16'd0;
+  wire [               23:0] status_n0_estimate = aresetn ? n0_estimate : 24'd0;
+  wire                       status_n0_valid = aresetn && n0_estimate_valid;
 
   always @* begin
     mapped     = 1'b1;
@@ -341,6 +367,27 @@ module pkd_ctrl_regs #(
         read_value = loss_count_reg;
       end
       ADDR_COUNTER_CLEAR:  read_value = 32'd0;
+      ADDR_MON_CTRL:       read_value = mon_ctrl_reg;
+      ADDR_MON_SNR: begin
+        read_only  = 1'b1;
+        read_value = status_mon_snr;
+      end
+      ADDR_MON_EVM_PILOT: begin
+        read_only  = 1'b1;
+        read_value = status_evm_pilot;
+      end
+      ADDR_MON_EVM_DATA: begin
+        read_only  = 1'b1;
+        read_value = status_evm_data;
+      end
+      ADDR_N0_ESTIMATE: begin
+        read_only  = 1'b1;
+        read_value = {status_n0_valid, 7'd0, status_n0_estimate};
+      end
+      ADDR_MON_STATUS: begin
+        read_only  = 1'b1;
+        read_value = {16'd0, status_mon_count};
+      end
       default: begin
         // Sequencer registers are reserved and read as zero
         mapped = (word >= ADDR_SEQ_FIRST) && (word <= ADDR_SEQ_LAST);
@@ -423,6 +470,7 @@ module pkd_ctrl_regs #(
     sync_threshold_next = sync_threshold_reg;
     freq_step_next      = freq_step_reg;
     n0_default_next     = n0_default_reg;
+    mon_ctrl_next       = mon_ctrl_reg;
     tap_index_next      = tap_index_reg;
     tap_wdata_next      = tap_wdata_reg;
     tap_write_next      = 1'b0;
@@ -446,6 +494,7 @@ module pkd_ctrl_regs #(
         ADDR_SYNC_THRESHOLD: sync_threshold_next = pwdata & MASK_16;
         ADDR_FREQ_STEP:      freq_step_next = pwdata & MASK_16;
         ADDR_N0_DEFAULT:     n0_default_next = pwdata & MASK_24;
+        ADDR_MON_CTRL:       mon_ctrl_next = pwdata & MASK_MON_CTRL;
         ADDR_TAP_INDEX:      tap_index_next = pwdata[5:0];
         ADDR_TAP_DATA: begin
           tap_wdata_next = pwdata;
@@ -499,6 +548,7 @@ module pkd_ctrl_regs #(
       sync_threshold_reg <= RESET_SYNC_THRESHOLD;
       freq_step_reg      <= RESET_FREQ_STEP;
       n0_default_reg     <= RESET_N0_DEFAULT;
+      mon_ctrl_reg       <= RESET_MON_CTRL;
       tap_index_reg      <= 6'd0;
       tap_wdata_reg      <= 32'd0;
       tap_write_reg      <= 1'b0;
@@ -529,6 +579,7 @@ module pkd_ctrl_regs #(
       sync_threshold_reg <= sync_threshold_next;
       freq_step_reg      <= freq_step_next;
       n0_default_reg     <= n0_default_next;
+      mon_ctrl_reg       <= mon_ctrl_next;
       tap_index_reg      <= tap_index_next;
       tap_wdata_reg      <= tap_wdata_next;
       tap_write_reg      <= tap_write_next;
@@ -580,6 +631,8 @@ module pkd_ctrl_regs #(
   assign sync_threshold    = sync_threshold_reg[15:0];
   assign freq_step         = freq_step_reg[15:0];
   assign n0_default        = n0_default_reg[23:0];
+  assign mon_avg_log2      = mon_ctrl_reg[3:0];
+  assign n0_feedback       = mon_ctrl_reg[8];
 
   assign tap_addr          = {2'b00, tap_index_reg};
   assign tap_wdata         = tap_wdata_reg;

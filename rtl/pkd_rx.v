@@ -88,6 +88,8 @@ module pkd_rx #(
   wire [3:0]             sync_miss_limit;
   wire [15:0]            freq_step;
   wire [23:0]            n0_default;
+  wire [3:0]             mon_avg_log2;
+  wire                   n0_feedback;
 
   wire [7:0]             tap_addr;
   wire [31:0]            tap_wdata;
@@ -105,6 +107,23 @@ module pkd_rx #(
   wire [`PKD_GEN_W-1:0]  lock_gen;
   wire                   sf_discard;
   wire [1:0]             store_loss;
+
+  wire [31:0]            mon_snr;
+  wire [31:0]            mon_evm_pilot;
+  wire [31:0]            mon_evm_data;
+  wire [15:0]            mon_count;
+  wire [23:0]            n0_estimate;
+  wire                   n0_estimate_valid;
+  wire                   n0_update;
+  wire [23:0]            n0_update_value;
+  wire [`PKD_BSEQ_W-1:0] n0_update_block;
+  wire [`PKD_GEN_W-1:0]  n0_update_gen;
+
+  // Superframe and pilot slip events for the control block's counters
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                   sf_sent;
+  wire [1:0]             pilot_slip;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [`PKD_CFG_W-1:0]  cfg_active = active_epoch ? cfg_bank1 : cfg_bank0;
 
@@ -160,7 +179,15 @@ module pkd_rx #(
       .sync_lof         (sync_lof),
       .lock_gen         (lock_gen),
       .sf_discard       (sf_discard),
-      .store_loss       (store_loss)
+      .store_loss       (store_loss),
+      .mon_avg_log2     (mon_avg_log2),
+      .n0_feedback      (n0_feedback),
+      .mon_snr          (mon_snr),
+      .mon_evm_pilot    (mon_evm_pilot),
+      .mon_evm_data     (mon_evm_data),
+      .mon_count        (mon_count),
+      .n0_estimate      (n0_estimate),
+      .n0_estimate_valid(n0_estimate_valid)
   );
 
   // ==========================================================================
@@ -343,6 +370,11 @@ module pkd_rx #(
       .commit_start   (commit_start),
       .commit_bank    (commit_bank),
       .n0_default     (n0_default),
+      .n0_feedback    (n0_feedback),
+      .n0_update      (n0_update),
+      .n0_update_value(n0_update_value),
+      .n0_update_block(n0_update_block),
+      .n0_update_gen  (n0_update_gen),
       .lock_gen       (lock_gen),
       .rec_valid      (rec_valid),
       .rec_data       (rec_data),
@@ -413,12 +445,12 @@ module pkd_rx #(
   wire [`PKD_TAG_W-1:0]       out_tag;
   wire [23:0]                 out_llr_scale;
 
-  // The final phases and hard decisions feed the decision-directed error of
-  // equalizer adaptation, which is not built yet.
+  // The final phases feed the decision-directed error of equalizer
+  // adaptation, which is not built yet.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PHASE_BEAT_W-1:0]     out_phase;
-  wire [SYM_BEAT_W-1:0]       out_decision;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [SYM_BEAT_W-1:0]       out_decision;
 
   pkd_phase_out #(
       .LANES(LANES)
@@ -462,15 +494,29 @@ module pkd_rx #(
       .s_llr_scale  (out_llr_scale),
       .cfg_bank0    (cfg_bank0),
       .cfg_bank1    (cfg_bank1),
+      .s_decision   (out_decision),
       .out_enable   (out_enable),
       .lock_gen     (lock_gen),
+      .mon_avg_log2 (mon_avg_log2),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tvalid(demap_tvalid),
       .m_axis_tready(m_axis_tready),
-      .out_epoch    (out_epoch),
-      .sf_discard   (sf_discard)
+      .out_epoch        (out_epoch),
+      .sf_discard       (sf_discard),
+      .sf_sent          (sf_sent),
+      .pilot_slip       (pilot_slip),
+      .mon_snr          (mon_snr),
+      .mon_evm_pilot    (mon_evm_pilot),
+      .mon_evm_data     (mon_evm_data),
+      .mon_count        (mon_count),
+      .n0_estimate      (n0_estimate),
+      .n0_estimate_valid(n0_estimate_valid),
+      .n0_update        (n0_update),
+      .n0_update_value  (n0_update_value),
+      .n0_update_block  (n0_update_block),
+      .n0_update_gen    (n0_update_gen)
   );
 
 endmodule
