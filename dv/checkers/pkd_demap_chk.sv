@@ -15,7 +15,16 @@ module pkd_demap_chk #(
     input logic                    m_axis_tready,
     input logic                    sf_discard,
     input logic                    fifo_valid,
-    input logic [             4:0] fifo_count
+    input logic [             4:0] fifo_count,
+    input logic                    sf_sent,
+    input logic [             1:0] pilot_slip,
+    input logic                    n0_update,
+    input logic [            23:0] n0_update_value,
+    input logic [            23:0] n0_estimate,
+    input logic                    n0_estimate_valid,
+    input logic                    divider_start,
+    input logic [             3:0] divider_busy,
+    input logic                    monitor_pilot
 );
 
   // ==========================================================================
@@ -114,6 +123,33 @@ module pkd_demap_chk #(
   a_invalid_lanes_zero :
   assert property (@(posedge clk) disable iff (!aresetn) m_axis_tvalid |-> !invalid_lane_nonzero);
 
+  // ==========================================================================
+  // Monitors
+  // ==========================================================================
+  a_sf_sent :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      sf_sent == $past(accepted && m_axis_tlast && !discard));
+
+  // A window spans at least 64 pilots, so the dividers are idle at a start.
+  a_divider_idle :
+  assert property (@(posedge clk) disable iff (!aresetn) divider_start |-> divider_busy == '0);
+
+  a_update_spacing :
+  assert property (@(posedge clk) disable iff (!aresetn) n0_update |=> !n0_update [* 63]);
+
+  a_estimate_range :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      n0_update |=> n0_estimate_valid && n0_estimate == $past(n0_update_value) && n0_estimate != '0);
+
+  a_slip_from_pilot :
+  assert property (@(posedge clk) disable iff (!aresetn) pilot_slip != '0 |-> monitor_pilot);
+
+  c_pilot_slip :
+  cover property (@(posedge clk) disable iff (!aresetn) pilot_slip != '0);
+
+  c_n0_update :
+  cover property (@(posedge clk) disable iff (!aresetn) n0_update);
+
 endmodule
 
 bind pkd_demap pkd_demap_chk #(
@@ -127,6 +163,15 @@ bind pkd_demap pkd_demap_chk #(
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .sf_discard   (sf_discard),
-    .fifo_valid   (fifo_valid),
-    .fifo_count   (fifo_count)
+    .fifo_valid       (fifo_valid),
+    .fifo_count       (fifo_count),
+    .sf_sent          (sf_sent),
+    .pilot_slip       (pilot_slip),
+    .n0_update        (n0_update),
+    .n0_update_value  (n0_update_value),
+    .n0_estimate      (n0_estimate),
+    .n0_estimate_valid(n0_estimate_valid),
+    .divider_start    (u_mon.start_reg),
+    .divider_busy     (u_mon.div_busy),
+    .monitor_pilot    (u_mon.r5_pilot_reg)
 );

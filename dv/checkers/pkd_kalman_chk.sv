@@ -22,7 +22,18 @@ module pkd_kalman_chk (
     input logic                   job_n0,
     input logic [            4:0] pilot_avail,
     input logic                   win_valid,
-    input logic [            2:0] win_k
+    input logic [            2:0] win_k,
+    input logic                   pilot_sf,
+    input logic [            8:0] pilot_p,
+    input logic [           19:0] pilot_pos,
+    input logic                   start_n0,
+    input logic                   engine_idle,
+    input logic                   free_found,
+    input logic                   switch_pending,
+    input logic                   switch_ready,
+    input logic                   switch_now,
+    input logic [           19:0] switch_ref,
+    input logic [           13:0] switch_dist
 );
 
   // ==========================================================================
@@ -185,6 +196,52 @@ module pkd_kalman_chk (
   assert property (@(posedge clk) disable iff (!aresetn) !$isunknown(gains_busy));
 
   // ==========================================================================
+  // N0 changes
+  // ==========================================================================
+  // Pilot positions are counted here again, one P of the previous pilot's
+  // epoch per taken pilot, to check the unit's own count.
+  logic        position_valid_reg;
+  logic [19:0] position_reg;
+  logic [ 8:0] position_p_reg;
+  logic [19:0] own_position;
+  logic [19:0] own_gap;
+  logic        switch_qualifies;
+
+  assign own_position = position_valid_reg ? position_reg + 20'(position_p_reg) : '0;
+  assign own_gap = own_position - switch_ref;
+  assign switch_qualifies = pilot_take && switch_pending && pilot_sf && !own_gap[19] &&
+      own_gap >= 20'(switch_dist);
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      position_valid_reg <= 1'b0;
+      position_reg       <= '0;
+      position_p_reg     <= '0;
+    end else if (pilot_take) begin
+      position_valid_reg <= 1'b1;
+      position_reg       <= own_position;
+      position_p_reg     <= pilot_p;
+    end
+  end
+
+  a_pilot_position :
+  assert property (@(posedge clk) disable iff (!aresetn) pilot_take |-> pilot_pos == own_position);
+
+  // The switch pilot is fixed by the stream, so its set must be complete by
+  // then and the switch must not wait for the engine.
+  a_n0_switch_set_ready :
+  assert property (@(posedge clk) disable iff (!aresetn) switch_qualifies |-> switch_ready);
+
+  a_n0_switch_point :
+  assert property (@(posedge clk) disable iff (!aresetn) switch_qualifies |-> switch_now);
+
+  a_n0_switch_only_there :
+  assert property (@(posedge clk) disable iff (!aresetn) switch_now |-> switch_qualifies);
+
+  a_n0_job_engine_idle :
+  assert property (@(posedge clk) disable iff (!aresetn) start_n0 |-> engine_idle && free_found);
+
+  // ==========================================================================
   // Pilot register and launch
   // ==========================================================================
   // A head block waits only while fewer than K + 1 pilots are at or after it,
@@ -211,6 +268,9 @@ module pkd_kalman_chk (
   c_queue_full :
   cover property (@(posedge clk) disable iff (!aresetn) pilot_avail == AVAIL_MAX);
 
+  c_n0_estimate_switch :
+  cover property (@(posedge clk) disable iff (!aresetn) switch_now && switch_dist == 14'd8192);
+
 endmodule
 
 bind pkd_kalman pkd_kalman_chk u_pkd_kalman_chk (
@@ -232,5 +292,16 @@ bind pkd_kalman pkd_kalman_chk u_pkd_kalman_chk (
     .job_n0          (u_slots.job_n0_reg),
     .pilot_avail     (pilot_avail),
     .win_valid       (win_valid),
-    .win_k           (win_k)
+    .win_k           (win_k),
+    .pilot_sf        (pilot_sf),
+    .pilot_p         (u_slots.pilot_p),
+    .pilot_pos       (u_slots.pilot_pos),
+    .start_n0        (u_slots.start_n0),
+    .engine_idle     (u_slots.engine_idle),
+    .free_found      (u_slots.free_found),
+    .switch_pending  (u_slots.switch_pending_reg),
+    .switch_ready    (u_slots.switch_ready_reg),
+    .switch_now      (u_slots.switch_now),
+    .switch_ref      (u_slots.switch_ref_reg),
+    .switch_dist     (u_slots.switch_dist_reg)
 );

@@ -365,6 +365,11 @@ class KalmanTest(uvm_test):
         dut.commit_start.value = 0
         dut.commit_bank.value = 0
         dut.n0_default.value = N0_14DB
+        dut.n0_feedback.value = 0
+        dut.n0_update.value = 0
+        dut.n0_update_value.value = 0
+        dut.n0_update_block.value = 0
+        dut.n0_update_gen.value = 0
         dut.lock_gen.value = 0
         for _ in range(RESET_CYCLES):
             await RisingEdge(dut.clk)
