@@ -60,8 +60,10 @@ polarization. They average over a window of 2^A pilots and turn the pilot
 error power into the N0 estimate that the Kalman smoother can use in place of
 n0_default.
 
-A row counts when it arrives at s_valid with TAG_SYNC set and TAG_GEN equal to
-lock_gen. In a counted row the lanes are used as follows.
+A row counts when it arrives at s_valid in cycle t with TAG_SYNC set and
+TAG_GEN equal to lock_gen, and it is added to the window in cycle t + 5 if
+TAG_GEN still equals lock_gen then. In a counted row the lanes are used as
+follows.
 
 * The pilot is the lane TAG_GRID_LANE when TAG_GRID is set and that lane is in
   TAG_LANE_VALID. Its known point x has the I part +362 when bit 0 of the
@@ -78,7 +80,7 @@ integers. Every sum below is exact.
 The window holds, for each polarization p, the pilot sum SP_p, the data sum
 SD_p and, shared by both polarizations, the pilot count n and the data count C.
 A counted row adds its pilot, if any, and all its data lanes. A = MON_CTRL.AVG_LOG2
-limited to 6 to 12 is sampled at the first pilot of each window. The row whose
+limited to 6 to 12 is sampled when the first pilot of each window is added. The row whose
 pilot makes n equal to 2^A completes the window, with all its data lanes, and
 the next window starts empty. The results of a window are listed below, where
 satN limits a value to 0 to 2^N − 1 and a quotient with a zero divisor is all
@@ -112,8 +114,8 @@ pilot is in lane 0 and TAG_BLOCK_SEQ + 1 modulo 1,024 otherwise.
 n0_estimate_valid is set by the first completed window.
 
 aresetn clears the window, every reading, mon_count and n0_estimate_valid. A
-change of lock_gen empties the window in progress and keeps the readings and
-the estimate. A commit does not affect the monitors.
+change of lock_gen empties the window in progress in the cycle in which
+lock_gen changes, and keeps the readings and the estimate. A commit does not affect the monitors.
 
 Pilot slips
 ~~~~~~~~~~~

@@ -291,9 +291,12 @@ for its switch pilot.
   switch pilot of the last change since aresetn, if there was one, and
   n0_update_value differs from the N0 of the set bound to the epoch of the
   last taken pilot. These conditions are taken in cycle u, and the job
-  computes that bank with n0_update_value and starts in cycle u + 3. The reference point is pilot c and the distance is
-  8,192 symbols. An estimate that requests no change still becomes the newest
-  N0 of the source.
+  computes that bank with n0_update_value and starts in cycle u + 3. A
+  commit_start in cycles u to u + 3 drops the request, and the commit carries
+  the estimate. While a request is on its way, no taken pilot requests a
+  change. The reference point is pilot c and the distance is 8,192 symbols.
+  An estimate that requests no change still becomes the newest N0 of the
+  source.
 
 Pilot positions count symbols as the P of each block passed. The first pilot
 taken after aresetn is at position 0, and every later taken pilot lies the P
