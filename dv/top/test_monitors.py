@@ -234,10 +234,12 @@ class N0FeedbackSnrStep(MonitorTest):
         switches = chain.kalman.switches
         self.logger.info(f"N0 switches of the smoother (block, gen, bank, N0): {switches}")
         assert len(switches) >= 3, f"{len(switches)} N0 switches in the model"
-        before = [n0 for _, _, _, n0 in switches[:1]]
-        after = switches[-1][3]
-        assert abs(10 * np.log10(512**2 / after) - self.low_snr_db) < 1.5, \
-            f"last N0 {after} after the step to {self.low_snr_db} dB, first {before}"
+        # The estimate must follow the step. Its absolute error is the subject of the accuracy tests.
+        first = switches[0][3]
+        last = switches[-1][3]
+        drop = 10 * np.log10(last / first)
+        step = self.snr_db - self.low_snr_db
+        assert abs(drop - step) < 1.0, f"N0 rose by {drop:.2f} dB from {first} to {last}, the step is {step} dB"
         assert self.final["N0_ESTIMATE"] & N0_VALID, "N0_ESTIMATE.VALID clear"
         # the LLR scale of the last superframes follows the estimate, not N0_DEFAULT
         assert chain.kalman.bound[chain.active_epoch].n0 != self.live_controls.n0_default
