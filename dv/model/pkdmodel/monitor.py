@@ -53,6 +53,7 @@ class MonitorReading:
     gen: int
     log2: int
     pilot_sums: tuple = ()
+    inphase_sums: tuple = ()
     data_sums: tuple = ()
     data_count: int = 0
 
@@ -71,13 +72,14 @@ class MonitorReading:
         raise KeyError(name)
 
 
-def window_reading(pilot_sums, data_sums, data_count, log2, count, block, gen):
-    snr = tuple(sat16(quotient(1 << (24 + log2), total)) for total in pilot_sums)
+def window_reading(pilot_sums, inphase_sums, data_sums, data_count, log2, count, block, gen):
+    """Readings of a window; SNR and N0 come from the in-phase pilot error."""
+    snr = tuple(sat16(quotient(1 << (24 + log2), total)) for total in inphase_sums)
     evm_pilot = tuple(sat16(total >> (log2 + 2)) for total in pilot_sums)
     evm_data = tuple(sat16(quotient(total, 4 * data_count)) for total in data_sums)
-    n0 = max(1, min((pilot_sums[0] + pilot_sums[1] + (1 << log2)) >> (log2 + 1), U24_MAX))
+    n0 = max(1, min((inphase_sums[0] + inphase_sums[1] + (1 << log2)) >> (log2 + 1), U24_MAX))
     return MonitorReading(snr, evm_pilot, evm_data, n0, count, block, gen, log2,
-                          tuple(pilot_sums), tuple(data_sums), data_count)
+                          tuple(pilot_sums), tuple(inphase_sums), tuple(data_sums), data_count)
 
 
 # =============================================================================
@@ -93,7 +95,7 @@ class RowEvents:
 
 @dataclass
 class SignalMonitor:
-    """Pilot and data error sums of pkd_demap, one row at a time."""
+    """Pilot, in-phase pilot and data error sums of pkd_demap, one row at a time."""
 
     readings: list = field(default_factory=list)
     slips: list = field(default_factory=lambda: [0, 0])
@@ -111,6 +113,7 @@ class SignalMonitor:
 
     def _empty(self):
         self.pilot_sums = [0, 0]
+        self.inphase_sums = [0, 0]
         self.data_sums = [0, 0]
         self.pilots = 0
         self.data_count = 0
@@ -157,8 +160,13 @@ class SignalMonitor:
             z_i = real[:, tag.grid_lane]
             z_q = imag[:, tag.grid_lane]
             pilot_power = (z_i - known_i) ** 2 + (z_q - known_q) ** 2
+            # error along the known point, whose square has the mean N0
+            sign_known_i = np.where(codes & 1, 1, -1)
+            sign_known_q = np.where(codes & 2, 1, -1)
+            inphase = (sign_known_i * (z_i - known_i) + sign_known_q * (z_q - known_q)) ** 2
             for pol in range(POLS):
                 self.pilot_sums[pol] += int(pilot_power[pol])
+                self.inphase_sums[pol] += int(inphase[pol])
             # the sign bit of a part equal to its code bit puts it in the wrong half
             sign_i = (z_i < 0).astype(np.int64)
             sign_q = (z_q < 0).astype(np.int64)
@@ -170,8 +178,8 @@ class SignalMonitor:
             if self.pilots == 1 << self.log2:
                 self.count = (self.count + 1) % COUNT_MOD
                 block = tag.block_seq if tag.grid_lane == 0 else (tag.block_seq + 1) % BLOCK_MOD
-                reading = window_reading(self.pilot_sums, self.data_sums, self.data_count, self.log2,
-                                         self.count, block, tag.gen)
+                reading = window_reading(self.pilot_sums, self.inphase_sums, self.data_sums, self.data_count,
+                                         self.log2, self.count, block, tag.gen)
                 self.readings.append(reading)
                 self._empty()
         return RowEvents(slip, reading)

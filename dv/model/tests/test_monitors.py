@@ -59,6 +59,7 @@ def noisy_rows(rng, count, n0, fmt=FMT_QAM64, p=16):
 def reference_window(rows, log2):
     """The readings of the first window, from plain Python loops over the rows."""
     pilot = [0, 0]
+    inphase = [0, 0]
     data = [0, 0]
     pilots = 0
     count = 0
@@ -74,6 +75,9 @@ def reference_window(rows, log2):
                     code = (tag.grid_sym_x, tag.grid_sym_y)[pol]
                     x = complex(362 if code & 1 else -362, 362 if code & 2 else -362)
                     pilot[pol] += int(abs(z - x) ** 2 + 0.5)
+                    # twice the squared projection of the error on the unit vector of x
+                    along = ((z - x) * x.conjugate()).real / 362
+                    inphase[pol] += int(round(along**2))
                 else:
                     d = complex(int(row.decision_i[pol, lane]), int(row.decision_q[pol, lane]))
                     data[pol] += int(abs(z - d) ** 2 + 0.5)
@@ -85,10 +89,10 @@ def reference_window(rows, log2):
                 break
     window = 1 << log2
     return {
-        "snr": [min(65535, (window * ES * 64) // total) for total in pilot],
+        "snr": [min(65535, (window * ES * 64) // total) for total in inphase],
         "evm_pilot": [min(65535, total * 65536 // (window * ES)) for total in pilot],
         "evm_data": [min(65535, total * 65536 // (count * ES)) for total in data],
-        "n0": max(1, (pilot[0] + pilot[1] + window) // (2 * window)),
+        "n0": max(1, (inphase[0] + inphase[1] + window) // (2 * window)),
     }
 
 
@@ -121,10 +125,12 @@ def test_readings_follow_the_noise(snr_db):
         unit.row(row, 0, 10)
     reading = unit.latest
     assert reading is not None
+    # 1,024 pilots give a standard deviation of 0.19 dB per polarization for the
+    # in-phase error, which has one degree of freedom a pilot
     for pol in range(2):
-        assert 10 * np.log10(reading.snr[pol] / 64) == pytest.approx(snr_db, abs=0.3)
+        assert 10 * np.log10(reading.snr[pol] / 64) == pytest.approx(snr_db, abs=0.45)
         assert 10 * np.log10(reading.evm_pilot[pol] / 65536) == pytest.approx(-snr_db, abs=0.3)
-    assert 10 * np.log10(ES / reading.n0) == pytest.approx(snr_db, abs=0.2)
+    assert 10 * np.log10(ES / reading.n0) == pytest.approx(snr_db, abs=0.3)
 
 
 def test_window_length_limits_and_sampling():
