@@ -37,8 +37,8 @@ with a step of 0.5:
 3. h = max(0, bitlength(s) − 16) and sm = s >> h, a 16-bit mantissa.
 4. LLR = sat5(floor((d·sm + 2^(19 − h)) / 2^(20 − h))), clamped to −15 to 15.
 
-The LLR is thus round(2·D_j / N0) for unsaturated values, positive when the bit
-is more likely 0. For N0 of 1,024 or more, h is 0. s reaches 256,140 at an SNR
+The LLR is thus 2·D_j / N0 on a step of 0.5, within 0.5 + 64/N0 for
+unsaturated values, and positive when the bit is more likely 0. For N0 of 1,024 or more, h is 0. s reaches 256,140 at an SNR
 of 30 dB, where h is 2. Because d is clamped before it is scaled, an LLR can
 stop short of ±15 for N0 above about 144,300 (Es/N0 below 2.6 dB).
 
@@ -56,9 +56,9 @@ Signal monitors
 
 The monitors measure the error power of the derotated pilots against their
 known symbols and of the data symbols against their hard decisions, for each
-polarization. They average over a window of 2^A pilots and turn the pilot
-error power into the N0 estimate that the Kalman smoother can use in place of
-n0_default.
+polarization. They average over a window of 2^A pilots and turn the in-phase
+part of the pilot error into the N0 estimate that the Kalman smoother can use
+in place of n0_default.
 
 A row counts when it arrives at s_valid in cycle t with TAG_SYNC set and
 TAG_GEN equal to lock_gen, and it is added to the window in cycle t + 5 if
@@ -73,16 +73,25 @@ follows.
   nor the pilot. Its reference is the hard decision of s_decision, which is
   sliced in the format of the symbol's own bank.
 
-With z the derotated symbol of s_data, each pilot gives ep = (zI − xI)² +
-(zQ − xQ)² and each data lane ed = (zI − dI)² + (zQ − dQ)², both exact
-integers. Every sum below is exact.
+With z the derotated symbol of s_data, sI = +1 when bit 0 of the code is 1 and
+−1 when it is 0, and sQ likewise from bit 1, each pilot gives
 
-The window holds, for each polarization p, the pilot sum SP_p, the data sum
-SD_p and, shared by both polarizations, the pilot count n and the data count C.
-A counted row adds its pilot, if any, and all its data lanes. A = MON_CTRL.AVG_LOG2
-limited to 6 to 12 is sampled when the first pilot of each window is added. The row whose
-pilot makes n equal to 2^A completes the window, with all its data lanes, and
-the next window starts empty. The results of a window are listed below, where
+* ep = (zI − xI)² + (zQ − xQ)²,
+* ei = (sI·(zI − xI) + sQ·(zQ − xQ))²,
+
+and each data lane gives ed = (zI − dI)² + (zQ − dQ)². All three are exact
+integers, and every sum below is exact. ei is twice the squared error along
+the known point, whose mean is N0 for a pilot in complex noise of variance N0.
+The in-phase part is used for SNR and N0 because the final phase of a pilot is
+formed partly from its own sample, which removes part of its quadrature noise.
+
+The window holds, for each polarization p, the pilot sums SP_p and SI_p, the
+data sum SD_p and, shared by both polarizations, the pilot count n and the
+data count C.
+A counted row adds its pilot, if any, and all its data lanes. A is
+MON_CTRL.AVG_LOG2 limited to 6 to 12, sampled when the first pilot of each
+window is added. The row whose pilot makes n equal to 2^A completes the
+window, with all its data lanes, and the next window starts empty. The results of a window are listed below, where
 satN limits a value to 0 to 2^N − 1 and a quotient with a zero divisor is all
 ones.
 
@@ -91,17 +100,17 @@ Reading            Value                                         Format
 =================  ============================================  ===============
 mon_evm_pilot_p    sat16(SP_p >> (A + 2))                        U0.16 of Es
 mon_evm_data_p     sat16(⌊SD_p / (4·C)⌋)                         U0.16 of Es
-mon_snr_p          sat16(⌊2^(24 + A) / SP_p⌋)                    U10.6
-n0_estimate        max(1, sat24((SP_X + SP_Y + 2^A) >> (A + 1)))  amplitude²
+mon_snr_p          sat16(⌊2^(24 + A) / SI_p⌋)                    U10.6
+n0_estimate        max(1, sat24((SI_X + SI_Y + 2^A) >> (A + 1)))  amplitude²
 =================  ============================================  ===============
 
 Es is 512², so an EVM reading v stands for a mean error power of v·2^−16·Es,
 and software gives the EVM in dB as 10·log10(v / 65536) and in percent as
-100·sqrt(v / 65536). An SNR reading v is Es over the mean pilot error power,
+100·sqrt(v / 65536). An SNR reading v is Es over the mean of ei,
 10·log10(v / 64) dB, which saturates above 30.1 dB. n0_estimate is the mean
-pilot error power of both polarizations in the units of n0_default, and the
-SNR in dB is 10·log10(262144 / n0_estimate). The quotients are formed by
-pkd_seq_div with NUM_W = 45 and DEN_W = 36.
+of ei over both polarizations in the units of n0_default, and the SNR in dB
+is 10·log10(262144 / n0_estimate). The quotients are formed by pkd_seq_div
+with NUM_W = 45 and DEN_W = 37.
 
 The window completes at its last pilot, and this pilot is the point in the
 stream at which the estimate completes. For a completing row at s_valid in
@@ -115,7 +124,8 @@ n0_estimate_valid is set by the first completed window.
 
 aresetn clears the window, every reading, mon_count and n0_estimate_valid. A
 change of lock_gen empties the window in progress in the cycle in which
-lock_gen changes, and keeps the readings and the estimate. A commit does not affect the monitors.
+lock_gen changes, and keeps the readings and the estimate. A commit does not
+affect the monitors.
 
 Pilot slips
 ~~~~~~~~~~~

@@ -175,7 +175,8 @@ The prior variance an = V0 + n·V1 − Jn²·V2 is largest near the middle of a
 block, where it approaches (vK + q)/4 plus the pilot terms. At P = 256 and
 Δν·Ts = 1e-4 that is about 81 at 30 dB and 9 at 20 dB, so V2 and an are exact
 there. V2 stays below 2^29 + 2^19 for every q19, so its field never
-saturates. LLR saturates only for N0 below 64, an SNR above 36.1 dB. A
+saturates. LLR saturates only for N0 of 64 or less, an SNR of 36.1 dB or
+more. A
 PN_VAR above the operating range (Δν·Ts up to 6.2e-4) can reach the limit of
 q19 at high SNR, where every forward gain is within 0.1 % of one.
 
@@ -271,8 +272,9 @@ window in the pipeline uses it.
   change is not redone, because the committed bank carries its N0 from the
   epoch flip on.
 * A commit counts as open for the smoother from its commit_start until the
-  first taken pilot of the committed bank's epoch. The release of aresetn
-  opens one for bank 0. No N0 job starts while a commit is open.
+  first taken pilot of the committed bank's epoch, and that pilot still finds
+  it open. The release of aresetn opens one for bank 0. No N0 job starts
+  while a commit is open.
 
 An N0 change is requested in one of two ways, and at most one change is
 pending at a time. It runs as a job into a free slot, and its set then waits
@@ -319,6 +321,22 @@ the same way. That pilot's block and every later block of the bank use the new
 set, so the point is fixed in stream terms. A change of lock_gen does not
 cancel a pending change. aresetn drops a pending change, restarts the
 positions and returns the source to n0_default until the next n0_update.
+
+A slot stays in use while any of the last 16 taken pilots or a window in the
+pipeline uses it. At a request no job runs and no change is pending, so the
+two bound slots and the slot left by the last switch or the last epoch flip
+leave one slot free. Only a switch and an epoch flip within 16 taken pilots
+of each other, followed by a request within those 16 pilots, can use all
+four. A request that finds no free slot is not made. A default request is
+then made at a later pilot, and an estimate is not used.
+
+Every condition of a request is fixed by the stream except that an open
+commit, lock_gen and the epoch of the last taken pilot are taken in the
+cycle of the request. An estimate whose pilot c lies after a pending change's
+switch pilot always finds that change taken effect, because the smoother is
+ahead of the demapper. Near a commit, the outcome of an estimate request
+therefore depends on the cycle in which it arrives, so tests that check it
+keep estimates away from the open span of a commit.
 
 The engine completes a job within 188 cycles of its start. A default change
 therefore takes effect at least 8,192 symbols after its set is complete. An
