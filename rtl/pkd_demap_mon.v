@@ -46,11 +46,14 @@ module pkd_demap_mon #(
   localparam ROW_SUM_W = QUAD_SUM_W + 2;
   localparam COUNT_W = 5;
   localparam PILOT_ACC_W = 36;
+  localparam INPHASE_W = ERR_W + 1;
+  localparam INPHASE_SQ_W = 2 * INPHASE_W - 2;
+  localparam INPHASE_ACC_W = 37;
   localparam DATA_ACC_W = 45;
   localparam DATA_COUNT_W = 22;
   localparam WINDOW_W = 13;
   localparam QUOT_W = 45;
-  localparam DEN_W = 36;
+  localparam DEN_W = 37;
   localparam READ_W = 16;
   localparam N0_W = 24;
   localparam QUADS = (LANES + 3) / 4;
@@ -151,6 +154,8 @@ module pkd_demap_mon #(
   reg                      r2_pilot_reg;
   reg [2*LANES*2*SQ_W-1:0] r2_data_sq_reg;
   reg [       4*ERR_W-1:0] r2_pilot_err_reg;
+  reg [               1:0] r2_code_x_reg;
+  reg [               1:0] r2_code_y_reg;
   reg [               1:0] r2_slip_reg;
   reg [       COUNT_W-1:0] r2_data_count_reg;
   reg [        BSEQ_W-1:0] r2_block_reg;
@@ -209,6 +214,8 @@ module pkd_demap_mon #(
     r2_pilot_reg      <= r1_pilot_reg;
     r2_data_sq_reg    <= data_sq;
     r2_pilot_err_reg  <= pilot_err;
+    r2_code_x_reg     <= r1_code_x_reg;
+    r2_code_y_reg     <= r1_code_y_reg;
     r2_slip_reg       <= slip & {2{r1_valid_reg && r1_pilot_reg}};
     r2_data_count_reg <= r1_data_count_reg;
     r2_block_reg      <= r1_block_reg;
@@ -222,6 +229,7 @@ module pkd_demap_mon #(
   reg                              r3_pilot_reg;
   reg [2*LANES*SYMBOL_SUM_W-1:0] r3_symbol_sum_reg;
   reg [               4*SQ_W-1:0] r3_pilot_sq_reg;
+  reg [          2*INPHASE_W-1:0] r3_inphase_reg;
   reg [                      1:0] r3_slip_reg;
   reg [              COUNT_W-1:0] r3_data_count_reg;
   reg [               BSEQ_W-1:0] r3_block_reg;
@@ -229,6 +237,10 @@ module pkd_demap_mon #(
 
   reg [2*LANES*SYMBOL_SUM_W-1:0] symbol_sum;
   reg [4*SQ_W-1:0] pilot_sq;
+  reg [2*INPHASE_W-1:0] inphase;
+  reg signed [INPHASE_W-1:0] inphase_i;
+  reg signed [INPHASE_W-1:0] inphase_q;
+  reg [1:0] pilot_code;
   integer symbol;
 
   always @* begin
@@ -244,6 +256,20 @@ module pkd_demap_mon #(
       pilot_err_square = pilot_err_part * pilot_err_part;
       pilot_sq[part*SQ_W+:SQ_W] = pilot_err_square[SQ_W-1:0];
     end
+
+    // error along the known point, its sign taken from the code bits
+    inphase_i  = {INPHASE_W{1'b0}};
+    inphase_q  = {INPHASE_W{1'b0}};
+    pilot_code = 2'b00;
+    for (pol = 0; pol < 2; pol = pol + 1) begin
+      pilot_code = (pol == 0) ? r2_code_x_reg : r2_code_y_reg;
+      inphase_i = $signed({r2_pilot_err_reg[(pol*2)*ERR_W+ERR_W-1],
+                           r2_pilot_err_reg[(pol*2)*ERR_W+:ERR_W]});
+      inphase_q = $signed({r2_pilot_err_reg[(pol*2+1)*ERR_W+ERR_W-1],
+                           r2_pilot_err_reg[(pol*2+1)*ERR_W+:ERR_W]});
+      inphase[pol*INPHASE_W+:INPHASE_W] = (pilot_code[0] ? inphase_i : -inphase_i) +
+          (pilot_code[1] ? inphase_q : -inphase_q);
+    end
   end
 
   always @(posedge clk) begin
@@ -258,6 +284,7 @@ module pkd_demap_mon #(
     r3_pilot_reg      <= r2_pilot_reg;
     r3_symbol_sum_reg <= symbol_sum;
     r3_pilot_sq_reg   <= pilot_sq;
+    r3_inphase_reg    <= inphase;
     r3_slip_reg       <= r2_slip_reg;
     r3_data_count_reg <= r2_data_count_reg;
     r3_block_reg      <= r2_block_reg;
@@ -271,6 +298,7 @@ module pkd_demap_mon #(
   reg                            r4_pilot_reg;
   reg [2*QUADS*QUAD_SUM_W-1:0] r4_quad_sum_reg;
   reg [     2*SYMBOL_SUM_W-1:0] r4_pilot_power_reg;
+  reg [       2*INPHASE_SQ_W-1:0] r4_inphase_sq_reg;
   reg [                    1:0] r4_slip_reg;
   reg [            COUNT_W-1:0] r4_data_count_reg;
   reg [             BSEQ_W-1:0] r4_block_reg;
@@ -297,6 +325,15 @@ module pkd_demap_mon #(
     end
   end
 
+  // An in-phase error stays within 4,820 in magnitude, so its square fits
+  // 25 bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [2*INPHASE_W-1:0] inphase_square_x = $signed(r3_inphase_reg[0+:INPHASE_W]) *
+      $signed(r3_inphase_reg[0+:INPHASE_W]);
+  wire signed [2*INPHASE_W-1:0] inphase_square_y = $signed(r3_inphase_reg[INPHASE_W+:INPHASE_W]) *
+      $signed(r3_inphase_reg[INPHASE_W+:INPHASE_W]);
+  /* verilator lint_on UNUSEDSIGNAL */
+
   wire [SYMBOL_SUM_W-1:0] pilot_power_x = {1'b0, r3_pilot_sq_reg[0*SQ_W+:SQ_W]} +
       {1'b0, r3_pilot_sq_reg[1*SQ_W+:SQ_W]};
   wire [SYMBOL_SUM_W-1:0] pilot_power_y = {1'b0, r3_pilot_sq_reg[2*SQ_W+:SQ_W]} +
@@ -314,6 +351,7 @@ module pkd_demap_mon #(
     r4_pilot_reg       <= r3_pilot_reg;
     r4_quad_sum_reg    <= quad_sum;
     r4_pilot_power_reg <= {pilot_power_y, pilot_power_x};
+    r4_inphase_sq_reg  <= {inphase_square_y[INPHASE_SQ_W-1:0], inphase_square_x[INPHASE_SQ_W-1:0]};
     r4_slip_reg        <= r3_slip_reg;
     r4_data_count_reg  <= r3_data_count_reg;
     r4_block_reg       <= r3_block_reg;
@@ -327,6 +365,7 @@ module pkd_demap_mon #(
   reg                      r5_pilot_reg;
   reg [   2*ROW_SUM_W-1:0] r5_row_sum_reg;
   reg [2*SYMBOL_SUM_W-1:0] r5_pilot_power_reg;
+  reg [2*INPHASE_SQ_W-1:0] r5_inphase_sq_reg;
   reg [               1:0] r5_slip_reg;
   reg [       COUNT_W-1:0] r5_data_count_reg;
   reg [        BSEQ_W-1:0] r5_block_reg;
@@ -360,6 +399,7 @@ module pkd_demap_mon #(
     r5_pilot_reg       <= r4_pilot_reg;
     r5_row_sum_reg     <= row_sum;
     r5_pilot_power_reg <= r4_pilot_power_reg;
+    r5_inphase_sq_reg  <= r4_inphase_sq_reg;
     r5_data_count_reg  <= r4_data_count_reg;
     r5_block_reg       <= r4_block_reg;
     r5_gen_reg         <= r4_gen_reg;
@@ -370,6 +410,8 @@ module pkd_demap_mon #(
   // ==========================================================================
   reg  [PILOT_ACC_W-1:0] pilot_acc_x_reg;
   reg  [PILOT_ACC_W-1:0] pilot_acc_y_reg;
+  reg  [INPHASE_ACC_W-1:0] inphase_acc_x_reg;
+  reg  [INPHASE_ACC_W-1:0] inphase_acc_y_reg;
   reg  [ DATA_ACC_W-1:0] data_acc_x_reg;
   reg  [ DATA_ACC_W-1:0] data_acc_y_reg;
   reg  [DATA_COUNT_W-1:0] data_count_reg;
@@ -380,6 +422,8 @@ module pkd_demap_mon #(
   reg                     final_valid_reg;
   reg  [PILOT_ACC_W-1:0] final_pilot_x_reg;
   reg  [PILOT_ACC_W-1:0] final_pilot_y_reg;
+  reg  [INPHASE_ACC_W-1:0] final_inphase_x_reg;
+  reg  [INPHASE_ACC_W-1:0] final_inphase_y_reg;
   reg  [ DATA_ACC_W-1:0] final_data_x_reg;
   reg  [ DATA_ACC_W-1:0] final_data_y_reg;
   reg  [DATA_COUNT_W-1:0] final_count_reg;
@@ -404,6 +448,12 @@ module pkd_demap_mon #(
   wire [PILOT_ACC_W-1:0] pilot_sum_y = pilot_acc_y_reg +
       (pilot_add ? {{(PILOT_ACC_W - SYMBOL_SUM_W) {1'b0}}, r5_pilot_power_reg[SYMBOL_SUM_W+:SYMBOL_SUM_W]} :
        {PILOT_ACC_W{1'b0}});
+  wire [INPHASE_ACC_W-1:0] inphase_sum_x = inphase_acc_x_reg +
+      (pilot_add ? {{(INPHASE_ACC_W - INPHASE_SQ_W) {1'b0}}, r5_inphase_sq_reg[0+:INPHASE_SQ_W]} :
+       {INPHASE_ACC_W{1'b0}});
+  wire [INPHASE_ACC_W-1:0] inphase_sum_y = inphase_acc_y_reg +
+      (pilot_add ? {{(INPHASE_ACC_W - INPHASE_SQ_W) {1'b0}}, r5_inphase_sq_reg[INPHASE_SQ_W+:INPHASE_SQ_W]} :
+       {INPHASE_ACC_W{1'b0}});
   wire [DATA_ACC_W-1:0] data_sum_x = data_acc_x_reg +
       (row_add ? {{(DATA_ACC_W - ROW_SUM_W) {1'b0}}, r5_row_sum_reg[0+:ROW_SUM_W]} :
        {DATA_ACC_W{1'b0}});
@@ -417,6 +467,8 @@ module pkd_demap_mon #(
     if (!aresetn) begin
       pilot_acc_x_reg <= {PILOT_ACC_W{1'b0}};
       pilot_acc_y_reg <= {PILOT_ACC_W{1'b0}};
+      inphase_acc_x_reg <= {INPHASE_ACC_W{1'b0}};
+      inphase_acc_y_reg <= {INPHASE_ACC_W{1'b0}};
       data_acc_x_reg  <= {DATA_ACC_W{1'b0}};
       data_acc_y_reg  <= {DATA_ACC_W{1'b0}};
       data_count_reg  <= {DATA_COUNT_W{1'b0}};
@@ -430,6 +482,8 @@ module pkd_demap_mon #(
       if (gen_change || window_done) begin
         pilot_acc_x_reg <= {PILOT_ACC_W{1'b0}};
         pilot_acc_y_reg <= {PILOT_ACC_W{1'b0}};
+        inphase_acc_x_reg <= {INPHASE_ACC_W{1'b0}};
+        inphase_acc_y_reg <= {INPHASE_ACC_W{1'b0}};
         data_acc_x_reg  <= {DATA_ACC_W{1'b0}};
         data_acc_y_reg  <= {DATA_ACC_W{1'b0}};
         data_count_reg  <= {DATA_COUNT_W{1'b0}};
@@ -437,6 +491,8 @@ module pkd_demap_mon #(
       end else begin
         pilot_acc_x_reg <= pilot_sum_x;
         pilot_acc_y_reg <= pilot_sum_y;
+        inphase_acc_x_reg <= inphase_sum_x;
+        inphase_acc_y_reg <= inphase_sum_y;
         data_acc_x_reg  <= data_sum_x;
         data_acc_y_reg  <= data_sum_y;
         data_count_reg  <= count_sum;
@@ -454,6 +510,8 @@ module pkd_demap_mon #(
     if (window_done) begin
       final_pilot_x_reg <= pilot_sum_x;
       final_pilot_y_reg <= pilot_sum_y;
+      final_inphase_x_reg <= inphase_sum_x;
+      final_inphase_y_reg <= inphase_sum_y;
       final_data_x_reg  <= data_sum_x;
       final_data_y_reg  <= data_sum_y;
       final_count_reg   <= count_sum;
@@ -475,10 +533,10 @@ module pkd_demap_mon #(
   reg [  BSEQ_W-1:0] block_reg;
   reg [   GEN_W-1:0] update_gen_reg;
 
-  wire [PILOT_ACC_W:0] pilot_total = {1'b0, final_pilot_x_reg} + {1'b0, final_pilot_y_reg} +
-      ({{PILOT_ACC_W{1'b0}}, 1'b1} << final_log2_reg);
-  wire [PILOT_ACC_W:0] n0_shifted = pilot_total >> (final_log2_reg + 1'b1);
-  wire n0_over = |n0_shifted[PILOT_ACC_W:N0_W];
+  wire [INPHASE_ACC_W:0] inphase_total = {1'b0, final_inphase_x_reg} + {1'b0, final_inphase_y_reg} +
+      ({{INPHASE_ACC_W{1'b0}}, 1'b1} << final_log2_reg);
+  wire [INPHASE_ACC_W:0] n0_shifted = inphase_total >> (final_log2_reg + 1'b1);
+  wire n0_over = |n0_shifted[INPHASE_ACC_W:N0_W];
   wire n0_zero = ~|n0_shifted[N0_W-1:0];
   wire [N0_W-1:0] n0_value = n0_over ? {N0_W{1'b1}} :
       n0_zero ? {{(N0_W - 1) {1'b0}}, 1'b1} : n0_shifted[N0_W-1:0];
@@ -533,7 +591,7 @@ module pkd_demap_mon #(
       .aresetn(aresetn),
       .start  (start_reg),
       .numer  (snr_numer_reg),
-      .denom  (final_pilot_x_reg),
+      .denom  (final_inphase_x_reg),
       .busy   (div_busy[0]),
       .done   (div_done[0]),
       .quot   (snr_quot_x)
@@ -547,7 +605,7 @@ module pkd_demap_mon #(
       .aresetn(aresetn),
       .start  (start_reg),
       .numer  (snr_numer_reg),
-      .denom  (final_pilot_y_reg),
+      .denom  (final_inphase_y_reg),
       .busy   (div_busy[1]),
       .done   (div_done[1]),
       .quot   (snr_quot_y)
