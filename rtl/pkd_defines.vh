@@ -111,9 +111,12 @@
 `define PKD_REC_J1           125:102
 `define PKD_REC_V0           149:126
 `define PKD_REC_V1           173:150
-`define PKD_REC_V2           197:174
-`define PKD_REC_LLR_SCALE    221:198
-`define PKD_REC_W            222
+`define PKD_REC_V2           203:174
+`define PKD_REC_LLR_SCALE    231:204
+`define PKD_REC_W            232
+`define PKD_REC_V2_W         30
+`define PKD_REC_LLR_W        28
+`define PKD_COEF_W           154
 
 // ----------------------------------------------------------------------------
 // Output tuser

@@ -47,7 +47,7 @@ module pkd_kalman #(
   wire [447:0] slot_fwd_gain;
   wire [191:0] slot_back_gain;
   wire [ 11:0] slot_back_on;
-  wire [575:0] slot_coef;
+  wire [4*`PKD_COEF_W-1:0] slot_coef;
   // The slot write, binding and queue depth are read by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire         slot_write;

@@ -12,7 +12,7 @@ module pkd_kalman_bwd (
     input  wire [          18:0] fwd_meta,
     input  wire [         191:0] slot_back_gain,
     input  wire [          11:0] slot_back_on,
-    input  wire [         575:0] slot_coef,
+    input  wire [4*`PKD_COEF_W-1:0] slot_coef,
     input  wire [`PKD_GEN_W-1:0] lock_gen,
     output wire                  rec_valid,
     output wire [`PKD_REC_W-1:0] rec_data,
@@ -31,7 +31,9 @@ module pkd_kalman_bwd (
   localparam SLOTS = 4;
   localparam SLOT_W = 2;
   localparam VAL_W = 24;
-  localparam COEF_W = 6 * VAL_W;
+  localparam COEF_W = `PKD_COEF_W;
+  localparam V2_W = `PKD_REC_V2_W;
+  localparam LLR_W = `PKD_REC_LLR_W;
   localparam SLOT_LSB = 17;
   localparam K_LSB = 14;
   localparam K_W = 3;
@@ -207,8 +209,8 @@ module pkd_kalman_bwd (
     rec_data_reg[`PKD_REC_J1] <= end_coef[1*VAL_W+:VAL_W];
     rec_data_reg[`PKD_REC_V0] <= end_coef[2*VAL_W+:VAL_W];
     rec_data_reg[`PKD_REC_V1] <= end_coef[3*VAL_W+:VAL_W];
-    rec_data_reg[`PKD_REC_V2] <= end_coef[4*VAL_W+:VAL_W];
-    rec_data_reg[`PKD_REC_LLR_SCALE] <= end_coef[5*VAL_W+:VAL_W];
+    rec_data_reg[`PKD_REC_V2] <= end_coef[4*VAL_W+:V2_W];
+    rec_data_reg[`PKD_REC_LLR_SCALE] <= end_coef[4*VAL_W+V2_W+:LLR_W];
   end
 
   // ==========================================================================

@@ -18,7 +18,7 @@ module pkd_kalman_gain (
     output wire [111:0] set_fwd_gain,
     output wire [ 47:0] set_back_gain,
     output wire [  2:0] set_back_on,
-    output wire [143:0] set_coef,
+    output wire [`PKD_COEF_W-1:0] set_coef,
     output wire [  2:0] set_k
 );
 
@@ -56,6 +56,10 @@ module pkd_kalman_gain (
   localparam [VAL_W-1:0] ONE_U519 = 24'h080000;
   localparam [VAL_W-1:0] AB_START = 24'h800000;
   localparam [NUM_W-1:0] LLR_NUMER = 40'h08_0000_0000;
+  localparam LLR_W = `PKD_REC_LLR_W;
+  localparam V2_W = `PKD_REC_V2_W;
+  localparam COEF_W = `PKD_COEF_W;
+  localparam [LLR_W-1:0] LLR_MAX = {LLR_W{1'b1}};
 
   // ==========================================================================
   // States
@@ -84,6 +88,13 @@ module pkd_kalman_gain (
     input [PROD_W-1:0] value;
     begin
       sat24 = (|value[PROD_W-1:VAL_W]) ? VAL_MAX : value[VAL_W-1:0];
+    end
+  endfunction
+
+  function [LLR_W-1:0] sat_llr;
+    input [PROD_W-1:0] value;
+    begin
+      sat_llr = (|value[PROD_W-1:LLR_W]) ? LLR_MAX : value[LLR_W-1:0];
     end
   endfunction
 
@@ -154,8 +165,8 @@ module pkd_kalman_gain (
   reg  [          17:0] recip_p_next;
   reg  [    STEP_W-1:0] step_reg;
   reg  [    STEP_W-1:0] step_next;
-  reg  [     VAL_W-1:0] llr_reg;
-  reg  [     VAL_W-1:0] llr_next;
+  reg  [     LLR_W-1:0] llr_reg;
+  reg  [     LLR_W-1:0] llr_next;
   reg  [       S_W-1:0] s_reg;
   reg  [       S_W-1:0] s_next;
   reg  [       Q_W-1:0] q_reg;
@@ -188,8 +199,8 @@ module pkd_kalman_gain (
   reg  [          47:0] back_gain_next;
   reg  [           2:0] back_on_reg;
   reg  [           2:0] back_on_next;
-  reg  [         143:0] coef_reg;
-  reg  [         143:0] coef_next;
+  reg  [    COEF_W-1:0] coef_reg;
+  reg  [    COEF_W-1:0] coef_next;
   reg                   done_reg;
   reg                   done_next;
 
@@ -358,9 +369,8 @@ module pkd_kalman_gain (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [Q_W+1:0] v2_sum = {{(Q_W + 2 - VAL_W) {1'b0}}, vk_reg} + {2'b00, q_reg} -
       {{(Q_W + 2 - VAL_W) {1'b0}}, w_reg};
-  wire [VAL_W-1:0] v2_value = v2_sum[Q_W+1] ? {VAL_W{1'b0}} : sat24(
-      {{(PROD_W - Q_W - 1) {1'b0}}, v2_sum[Q_W:0]}
-  );
+  // V2 holds every q19 below 1024, so it needs no limit.
+  wire [V2_W-1:0] v2_value = v2_sum[Q_W+1] ? {V2_W{1'b0}} : v2_sum[V2_W-1:0];
   wire [S_W:0] v1_rounded = {1'b0, s_reg} + 30'd16;
   wire [VAL_W-1:0] v1_value = v1_rounded[S_W] ? VAL_MAX : v1_rounded[S_W-1:5];
 
@@ -427,7 +437,7 @@ module pkd_kalman_gain (
       // llr and s
       ST_DIV: begin
         if (div_done[0]) begin
-          llr_next = sat24(({14'd0, div_quot[0+:NUM_W]} + 54'd1) >> 1);
+          llr_next = sat_llr(({14'd0, div_quot[0+:NUM_W]} + 54'd1) >> 1);
           s_next = sat_s(div_quot[NUM_W+:NUM_W]);
           mul_issue = 1'b1;
           mul_a = {1'b0, sat_s(div_quot[NUM_W+:NUM_W])};

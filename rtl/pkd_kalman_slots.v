@@ -27,7 +27,7 @@ module pkd_kalman_slots (
     output wire [         447:0] slot_fwd_gain,
     output wire [         191:0] slot_back_gain,
     output wire [          11:0] slot_back_on,
-    output wire [         575:0] slot_coef,
+    output wire [4*`PKD_COEF_W-1:0] slot_coef,
     output wire                  slot_write,
     output wire [           1:0] slot_write_index,
     output wire [           3:0] slot_bound,
@@ -42,7 +42,7 @@ module pkd_kalman_slots (
   localparam FWD_W = 112;
   localparam BACK_W = 48;
   localparam ON_W = 3;
-  localparam COEF_W = 144;
+  localparam COEF_W = `PKD_COEF_W;
   localparam K_W = 3;
   localparam N0_W = 24;
   localparam P_W = 9;
