@@ -41,6 +41,10 @@ module pkd_em #(
   localparam FIRST_ITER = 3;
   localparam ITER_STAGES = 15;
   localparam MK_LEAD = 3;
+  localparam LLR_W = `PKD_REC_LLR_W;
+  localparam LS_W = LLR_W - 8;
+  localparam K_W = 24;
+  localparam SHIFT_W = 4;
   localparam ROW_W = `PKD_TAG_W + 24;
 
   // ==========================================================================
@@ -126,11 +130,11 @@ module pkd_em #(
   // ==========================================================================
   // Stage 1: LLR scales, known lanes and training indices
   // ==========================================================================
-  wire [23:0] llr_head = s_rec_head[`PKD_REC_LLR_SCALE];
-  wire [23:0] llr_next = s_rec_next[`PKD_REC_LLR_SCALE];
+  wire [LLR_W-1:0] llr_head = s_rec_head[`PKD_REC_LLR_SCALE];
+  wire [LLR_W-1:0] llr_next = s_rec_next[`PKD_REC_LLR_SCALE];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [24:0] llr_head_rounded = {1'b0, llr_head} + 25'd128;
-  wire [24:0] llr_next_rounded = {1'b0, llr_next} + 25'd128;
+  wire [LLR_W:0] llr_head_rounded = {1'b0, llr_head} + 29'd128;
+  wire [LLR_W:0] llr_next_rounded = {1'b0, llr_next} + 29'd128;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [15:0] train_mask = s_tag[`PKD_TAG_TRAIN_MASK];
@@ -151,8 +155,8 @@ module pkd_em #(
   reg [2*LANES-1:0] format_1_reg;
   reg [2*LANES-1:0] cand_1_reg;
   reg [2*LANES-1:0] iter_1_reg;
-  reg [15:0] ls_head_1_reg;
-  reg [15:0] ls_next_1_reg;
+  reg [LS_W-1:0] ls_head_1_reg;
+  reg [LS_W-1:0] ls_next_1_reg;
   reg [LANES-1:0] train_1_reg;
   reg [LANES-1:0] grid_1_reg;
   reg [6*LANES-1:0] train_index_1_reg;
@@ -162,8 +166,8 @@ module pkd_em #(
   always @(posedge clk) begin
     format_head_1_reg <= format_head;
     format_next_1_reg <= format_next;
-    ls_head_1_reg     <= llr_head_rounded[24] ? 16'hffff : llr_head_rounded[23:8];
-    ls_next_1_reg     <= llr_next_rounded[24] ? 16'hffff : llr_next_rounded[23:8];
+    ls_head_1_reg     <= llr_head_rounded[LLR_W] ? {LS_W{1'b1}} : llr_head_rounded[LLR_W-1:8];
+    ls_next_1_reg     <= llr_next_rounded[LLR_W] ? {LS_W{1'b1}} : llr_next_rounded[LLR_W-1:8];
     grid_code_x_1_reg <= s_tag[`PKD_TAG_GRID_SYM_X];
     grid_code_y_1_reg <= s_tag[`PKD_TAG_GRID_SYM_Y];
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
@@ -189,13 +193,14 @@ module pkd_em #(
   // ==========================================================================
   wire [LEVEL_W-1:0] spacing_head = SPACING_TABLE[format_head_1_reg*LEVEL_W+:LEVEL_W];
   wire [LEVEL_W-1:0] spacing_next = SPACING_TABLE[format_next_1_reg*LEVEL_W+:LEVEL_W];
+  // LS is below 2^20 and D below 2^10, so K fits 24 bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [26:0] scale_head_full = ls_head_1_reg * spacing_head + 27'd32;
-  wire [26:0] scale_next_full = ls_next_1_reg * spacing_next + 27'd32;
+  wire [LS_W+LEVEL_W-1:0] scale_head_full = ls_head_1_reg * spacing_head + 31'd32;
+  wire [LS_W+LEVEL_W-1:0] scale_next_full = ls_next_1_reg * spacing_next + 31'd32;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [15:0] scale_head_2_reg;
-  reg [15:0] scale_next_2_reg;
+  reg [K_W-1:0] scale_head_2_reg;
+  reg [K_W-1:0] scale_next_2_reg;
   reg [1:0] format_head_2_reg;
   reg [1:0] format_next_2_reg;
   reg [2*LANES-1:0] format_2_reg;
@@ -206,8 +211,8 @@ module pkd_em #(
   reg [2*LANES-1:0] code_y_2_reg;
 
   always @(posedge clk) begin
-    scale_head_2_reg  <= (|scale_head_full[26:22]) ? 16'hffff : scale_head_full[21:6];
-    scale_next_2_reg  <= (|scale_next_full[26:22]) ? 16'hffff : scale_next_full[21:6];
+    scale_head_2_reg  <= scale_head_full[6+:K_W];
+    scale_next_2_reg  <= scale_next_full[6+:K_W];
     format_head_2_reg <= format_head_1_reg;
     format_next_2_reg <= format_next_1_reg;
     format_2_reg      <= format_1_reg;
@@ -234,12 +239,43 @@ module pkd_em #(
   localparam CTX_DEPTH = FIRST_ITER + 2 * ITER_STAGES + MK_LEAD - 1;
 
   reg [CTX_W-1:0] ctx_reg[FIRST_ITER:CTX_DEPTH];
+  reg [SHIFT_W-1:0] shift_head_reg;
+  reg [SHIFT_W-1:0] shift_next_reg;
   integer stage;
+
+  // K as a 16-bit mantissa Kc and a shift hK
+  function [SHIFT_W+15:0] normalize;
+    input [K_W-1:0] value;
+    integer position;
+    // A normalized value leaves the top bits zero.
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer shift_value;
+    reg [SHIFT_W-1:0] shift;
+    reg [K_W-1:0] shifted;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      shift = {SHIFT_W{1'b0}};
+      shift_value = 0;
+      for (position = 16; position < K_W; position = position + 1) begin
+        if (value[position]) begin
+          shift_value = position - 15;
+          shift = shift_value[SHIFT_W-1:0];
+        end
+      end
+      shifted   = value >> shift;
+      normalize = {shift, shifted[15:0]};
+    end
+  endfunction
+
+  wire [SHIFT_W+15:0] norm_head = normalize(scale_head_2_reg);
+  wire [SHIFT_W+15:0] norm_next = normalize(scale_next_2_reg);
 
   always @(posedge clk) begin
     ctx_reg[FIRST_ITER] <= {
-      scale_head_2_reg, scale_next_2_reg, format_head_2_reg, format_next_2_reg
+      norm_head[15:0], norm_next[15:0], format_head_2_reg, format_next_2_reg
     };
+    shift_head_reg <= norm_head[SHIFT_W+15:16];
+    shift_next_reg <= norm_next[SHIFT_W+15:16];
     for (stage = FIRST_ITER + 1; stage <= CTX_DEPTH; stage = stage + 1) begin
       ctx_reg[stage] <= ctx_reg[stage-1];
     end
@@ -325,8 +361,8 @@ module pkd_em #(
           .known       (known_2_reg[lane]),
           .known_code_x(code_x_2_reg[2*lane+:2]),
           .known_code_y(code_y_2_reg[2*lane+:2]),
-          .scale_head  (scale_head_2_reg),
-          .scale_next  (scale_next_2_reg),
+          .scale_head  ({shift_head_reg, ctx_reg[FIRST_ITER][CTX_W-1-:16]}),
+          .scale_next  ({shift_next_reg, ctx_reg[FIRST_ITER][19:4]}),
           .format      (format_3_reg[2*lane+:2]),
           .cand        (cand_3_reg[2*lane+:2]),
           .iter        (iter_3_reg[2*lane+:2]),
@@ -364,7 +400,7 @@ module pkd_em #(
   end
 
   always @(posedge clk) begin
-    row_reg[0] <= {s_tag, llr_head};
+    row_reg[0] <= {s_tag, llr_head[LLR_W-1:4]};
     for (stage = 1; stage < LATENCY; stage = stage + 1) begin
       row_reg[stage] <= row_reg[stage-1];
     end

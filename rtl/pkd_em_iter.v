@@ -16,10 +16,10 @@ module pkd_em_iter #(
     input  wire [`PKD_SYM_CPX_W-1:0] s_symbol,
     input  wire                      s_known,
     input  wire [               1:0] s_known_code,
-    input  wire [              15:0] s_scale,
+    input  wire [              19:0] s_scale,
     input  wire                      s_use_next,
     // due eleven cycles after the other inputs, passed on 15 cycles later
-    input  wire [              14:0] s_var,
+    input  wire [              17:0] s_var,
     input  wire [              14:0] s_var_turn,
     input  wire [       15*MK_W-1:0] mk_head,
     input  wire [       15*MK_W-1:0] mk_next,
@@ -31,9 +31,9 @@ module pkd_em_iter #(
     output wire [`PKD_SYM_CPX_W-1:0] m_symbol,
     output wire                      m_known,
     output wire [               1:0] m_known_code,
-    output wire [              15:0] m_scale,
+    output wire [              19:0] m_scale,
     output wire                      m_use_next,
-    output wire [              14:0] m_var,
+    output wire [              17:0] m_var,
     output wire [              14:0] m_var_turn
 );
 
@@ -48,8 +48,10 @@ module pkd_em_iter #(
   localparam PROD_W = ROT_W + MAG_W + 1;
   localparam U_W = 16;
   localparam CROSS_W = 2 * U_W + 1;
-  localparam DEN_W = 19;
-  localparam NUM_W = 32;
+  localparam DEN_W = 31;
+  localparam PRE_W = 32;
+  localparam NUM_W = 38;
+  localparam EA_W = 3;
   localparam SHIFT_W = 5;
   localparam RECIP_W = 20;
   localparam MANT_W = RECIP_W - SHIFT_W;
@@ -61,7 +63,7 @@ module pkd_em_iter #(
   localparam TAP_STEP = 10;
   localparam TAP_UPDATE = 13;
 
-  localparam CTX_W = 2 + 2 + 2 + PHASE_W + PHASE_W + `PKD_SYM_CPX_W + 1 + 2 + 16 + 1 + PHASE_W;
+  localparam CTX_W = 2 + 2 + 2 + PHASE_W + PHASE_W + `PKD_SYM_CPX_W + 1 + 2 + 20 + 1 + PHASE_W;
 
   localparam [1:0] QUAD_0 = 2'd0;
   localparam [1:0] QUAD_1 = 2'd1;
@@ -103,7 +105,7 @@ module pkd_em_iter #(
   localparam OFS_OFFSET = 0;
   localparam OFS_USE_NEXT = OFS_OFFSET + PHASE_W;
   localparam OFS_SCALE = OFS_USE_NEXT + 1;
-  localparam OFS_KNOWN_CODE = OFS_SCALE + 16;
+  localparam OFS_KNOWN_CODE = OFS_SCALE + 20;
   localparam OFS_KNOWN = OFS_KNOWN_CODE + 2;
   localparam OFS_SYMBOL = OFS_KNOWN + 1;
   localparam OFS_MU = OFS_SYMBOL + `PKD_SYM_CPX_W;
@@ -226,7 +228,7 @@ module pkd_em_iter #(
       .prod_second(m_q_sin_reg),
       .format     (ctx_soft[OFS_FORMAT+:2]),
       .cand       (ctx_soft[OFS_CAND+:2]),
-      .scale      (ctx_soft[OFS_SCALE+:16]),
+      .scale      (ctx_soft[OFS_SCALE+:20]),
       .use_next   (ctx_soft[OFS_USE_NEXT]),
       .known      (ctx_soft[OFS_KNOWN]),
       .known_bit  (ctx_soft[OFS_KNOWN_CODE]),
@@ -246,7 +248,7 @@ module pkd_em_iter #(
       .prod_second(m_i_sin_reg),
       .format     (ctx_soft[OFS_FORMAT+:2]),
       .cand       (ctx_soft[OFS_CAND+:2]),
-      .scale      (ctx_soft[OFS_SCALE+:16]),
+      .scale      (ctx_soft[OFS_SCALE+:20]),
       .use_next   (ctx_soft[OFS_USE_NEXT]),
       .known      (ctx_soft[OFS_KNOWN]),
       .known_bit  (ctx_soft[OFS_KNOWN_CODE+1]),
@@ -324,7 +326,7 @@ module pkd_em_iter #(
   // Stage N3: denominator and numerator
   // ==========================================================================
   // The variance terms arrive at this stage and wait for the next iteration.
-  reg [29:0] var_reg[0:STAGES-1];
+  reg [32:0] var_reg[0:STAGES-1];
 
   always @(posedge clk) begin
     var_reg[0] <= {s_var, s_var_turn};
@@ -333,27 +335,37 @@ module pkd_em_iter #(
     end
   end
 
-  wire [14:0] step_var = s_var;
+  // an is am·2^(ea − 11). Dn is kept unshifted as
+  // 2^(23 − ea) + am·r + 2^(11 − ea), which is Dn·2^(12 − ea) plus bits
+  // below the reciprocal's table index, so pkd_recip reads the same mantissa.
+  wire [14:0] step_var = s_var[14:0];
+  wire [EA_W-1:0] step_shift = s_var[17:15];
   wire [14:0] step_var_turn = s_var_turn;
   wire signed [PHASE_W-1:0] step_offset = ctx_step[OFS_OFFSET+:PHASE_W];
 
   wire [29:0] den_product = step_var * n2_real_pos_reg;
+  wire [PRE_W-1:0] den_bias = (32'h0080_0800 >> step_shift);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] den_full = {2'b00, den_product} + 32'h0080_0800;
+  wire [PRE_W-1:0] den_full = {2'b00, den_product} + den_bias;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire signed [15:0] var_turn_signed = {1'b0, step_var_turn};
-  wire signed [NUM_W-1:0] numerator = var_turn_signed * n2_imag_reg - $signed(
-      {{(NUM_W - PHASE_W - 9) {step_offset[PHASE_W-1]}}, step_offset, 9'd0}
-  );
+  wire signed [31:0] turn_product = var_turn_signed * n2_imag_reg;
 
   reg [DEN_W-1:0] n3_den_reg;
-  reg signed [NUM_W-1:0] n3_num_reg;
+  reg [EA_W-1:0] n3_shift_reg;
+  reg signed [31:0] n3_product_reg;
+  reg signed [PHASE_W-1:0] n3_offset_reg;
 
   always @(posedge clk) begin
-    n3_den_reg <= den_full[12+:DEN_W];
-    n3_num_reg <= numerator;
+    n3_den_reg     <= den_full[DEN_W-1:0];
+    n3_shift_reg   <= step_shift;
+    n3_product_reg <= turn_product;
+    n3_offset_reg  <= step_offset;
   end
+
+  wire signed [NUM_W-1:0] numerator = ({{(NUM_W - 32) {n3_product_reg[31]}}, n3_product_reg} <<<
+      n3_shift_reg) - $signed({{(NUM_W - PHASE_W - 9) {n3_offset_reg[PHASE_W-1]}}, n3_offset_reg, 9'd0});
 
   // ==========================================================================
   // Stages N4 and N5: reciprocal and numerator shift
@@ -390,9 +402,10 @@ module pkd_em_iter #(
   reg [SHIFT_W-1:0] n4_shift_reg;
   reg signed [NUM_W-1:0] n4_num_reg;
 
+  // e − 2, with e = lead − (12 − ea) the leading one of Dn itself
   always @(posedge clk) begin
-    n4_shift_reg <= lead - 5'd2;
-    n4_num_reg   <= n3_num_reg;
+    n4_shift_reg <= lead - 5'd14 + {2'b00, n3_shift_reg};
+    n4_num_reg   <= numerator;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -442,9 +455,9 @@ module pkd_em_iter #(
   assign m_symbol     = ctx_out[OFS_SYMBOL+:`PKD_SYM_CPX_W];
   assign m_known      = ctx_out[OFS_KNOWN];
   assign m_known_code = ctx_out[OFS_KNOWN_CODE+:2];
-  assign m_scale      = ctx_out[OFS_SCALE+:16];
+  assign m_scale      = ctx_out[OFS_SCALE+:20];
   assign m_use_next   = ctx_out[OFS_USE_NEXT];
-  assign m_var        = var_reg[STAGES-1][29:15];
+  assign m_var        = var_reg[STAGES-1][32:15];
   assign m_var_turn   = var_reg[STAGES-1][14:0];
 
 endmodule

@@ -19,8 +19,8 @@ module pkd_em_lane #(
     input  wire                      known,
     input  wire [               1:0] known_code_x,
     input  wire [               1:0] known_code_y,
-    input  wire [              15:0] scale_head,
-    input  wire [              15:0] scale_next,
+    input  wire [              19:0] scale_head,
+    input  wire [              19:0] scale_next,
     // due three cycles after the record
     input  wire [               1:0] format,
     input  wire [               1:0] cand,
@@ -44,7 +44,8 @@ module pkd_em_lane #(
   // ==========================================================================
   localparam PHASE_W = `PKD_PHASE_W;
   localparam CPX_W = `PKD_SYM_CPX_W;
-  localparam VAR_W = 15;
+  localparam VAR_W = 18;
+  localparam TURN_W = 15;
   localparam SYMBOL_DELAY = 3;
   localparam VAR_DELAY = 7;
   localparam ITERATIONS = 3;
@@ -56,7 +57,7 @@ module pkd_em_lane #(
   wire [PHASE_W-1:0] mean_x;
   wire [PHASE_W-1:0] mean_y;
   wire [VAR_W-1:0] var_norm;
-  wire [VAR_W-1:0] var_turn;
+  wire [TURN_W-1:0] var_turn;
 
   pkd_em_prior #(
       .LANE(LANE)
@@ -78,7 +79,7 @@ module pkd_em_lane #(
   // Alignment to the first iteration
   // ==========================================================================
   reg [2*CPX_W-1:0] symbol_reg[0:SYMBOL_DELAY-1];
-  reg [2*VAR_W-1:0] var_reg[0:VAR_DELAY-1];
+  reg [VAR_W+TURN_W-1:0] var_reg[0:VAR_DELAY-1];
   integer stage;
 
   always @(posedge clk) begin
@@ -95,20 +96,17 @@ module pkd_em_lane #(
   reg known_reg;
   reg [1:0] known_code_x_reg;
   reg [1:0] known_code_y_reg;
-  reg [15:0] scale_head_reg;
-  reg [15:0] scale_next_reg;
 
   always @(posedge clk) begin
     known_reg        <= known;
     known_code_x_reg <= known_code_x;
     known_code_y_reg <= known_code_y;
-    scale_head_reg   <= scale_head;
-    scale_next_reg   <= scale_next;
   end
 
-  wire [15:0] scale = use_next ? scale_next_reg : scale_head_reg;
+  // The top registers the scales in the same stage as the codes above.
+  wire [19:0] scale = use_next ? scale_next : scale_head;
   wire [2*CPX_W-1:0] symbol_first = symbol_reg[SYMBOL_DELAY-1];
-  wire [2*VAR_W-1:0] var_first = var_reg[VAR_DELAY-1];
+  wire [VAR_W+TURN_W-1:0] var_first = var_reg[VAR_DELAY-1];
 
   // ==========================================================================
   // Iteration chains, one per polarization
@@ -142,10 +140,10 @@ module pkd_em_lane #(
       wire in_known;
       wire [1:0] in_code_x;
       wire [1:0] in_code_y;
-      wire [15:0] in_scale;
+      wire [19:0] in_scale;
       wire in_use_next;
       wire [VAR_W-1:0] in_var;
-      wire [VAR_W-1:0] in_var_turn;
+      wire [TURN_W-1:0] in_var_turn;
 
       // Both chains carry the same lane context, so the Y chain's copy is
       // left unread.
@@ -161,14 +159,14 @@ module pkd_em_lane #(
       wire out_known_y;
       wire [1:0] out_code_x;
       wire [1:0] out_code_y;
-      wire [15:0] out_scale;
-      wire [15:0] out_scale_y;
+      wire [19:0] out_scale;
+      wire [19:0] out_scale_y;
       wire out_use_next;
       wire out_use_next_y;
       wire [VAR_W-1:0] out_var;
       wire [VAR_W-1:0] out_var_y;
-      wire [VAR_W-1:0] out_var_turn;
-      wire [VAR_W-1:0] out_var_turn_y;
+      wire [TURN_W-1:0] out_var_turn;
+      wire [TURN_W-1:0] out_var_turn_y;
       wire [1:0] out_iter_y;
       wire [1:0] out_format_y;
       wire [1:0] out_cand_y;
@@ -187,8 +185,8 @@ module pkd_em_lane #(
         assign in_code_y   = known_code_y_reg;
         assign in_scale    = scale;
         assign in_use_next = use_next;
-        assign in_var      = var_first[2*VAR_W-1:VAR_W];
-        assign in_var_turn = var_first[VAR_W-1:0];
+        assign in_var      = var_first[VAR_W+TURN_W-1:TURN_W];
+        assign in_var_turn = var_first[TURN_W-1:0];
       end else begin : g_later
         assign in_iter     = g_pass[pass-1].out_iter;
         assign in_format   = g_pass[pass-1].out_format;

@@ -15,7 +15,7 @@ module pkd_em_prior #(
     output wire                    use_next,
     output wire [`PKD_PHASE_W-1:0] mean_x,
     output wire [`PKD_PHASE_W-1:0] mean_y,
-    output wire [            14:0] var_norm,
+    output wire [            17:0] var_norm,
     output wire [            14:0] var_turn
 );
 
@@ -29,6 +29,11 @@ module pkd_em_prior #(
   localparam A_W = 33;
   localparam Q_W = 16;
   localparam VAR_W = 15;
+  localparam V2_W = `PKD_REC_V2_W;
+  localparam V2R_W = V2_W - 8;
+  localparam HV_W = 3;
+  localparam A11_W = 20;
+  localparam EA_W = 3;
 
   localparam [POS_W-1:0] LANE_POS = LANE;
   localparam [3:0] LANE_INDEX = LANE;
@@ -63,7 +68,7 @@ module pkd_em_prior #(
   reg [COEF_W-1:0] p1_j1_reg;
   reg [COEF_W-1:0] p1_v0_reg;
   reg [COEF_W-1:0] p1_v1_reg;
-  reg [COEF_W-1:0] p1_v2_reg;
+  reg [V2_W-1:0] p1_v2_reg;
 
   // A lane of the head block lies below P, so 8 bits hold its position.
   always @(posedge clk) begin
@@ -91,13 +96,38 @@ module pkd_em_prior #(
 
   wire [A_W-1:0] linear_var = p1_pos_reg * p1_v1_reg + {9'd0, p1_v0_reg};
 
-  wire [COEF_W:0] v2_rounded = {1'b0, p1_v2_reg} + 25'd128;
-  wire [Q_W-1:0] v2_q = v2_rounded[COEF_W] ? {Q_W{1'b1}} : v2_rounded[8+:Q_W];
+  // V2 rounded to U11.11 and split into a 16-bit mantissa and a shift hV
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [V2_W:0] v2_rounded = {1'b0, p1_v2_reg} + 31'd128;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [V2R_W-1:0] v2_r = v2_rounded[8+:V2R_W];
+  reg [HV_W-1:0] v2_shift;
+  // A normalized value leaves the top bits zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [V2R_W-1:0] v2_shifted;
+  integer v2_position;
+  integer v2_shift_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    v2_shift = {HV_W{1'b0}};
+    v2_shift_value = 0;
+    for (v2_position = Q_W; v2_position < V2R_W; v2_position = v2_position + 1) begin
+      if (v2_r[v2_position]) begin
+        v2_shift_value = v2_position - Q_W + 1;
+        v2_shift = v2_shift_value[HV_W-1:0];
+      end
+    end
+    v2_shifted = v2_r >> v2_shift;
+  end
+
+  wire [Q_W-1:0] v2_q = v2_shifted[Q_W-1:0];
 
   reg p2_next_reg;
   reg [Q_W-1:0] p2_gain_reg;
   reg [A_W-1:0] p2_linear_reg;
   reg [Q_W-1:0] p2_v2_reg;
+  reg [HV_W-1:0] p2_v2_shift_reg;
   reg [PHASE_W-1:0] p2_mean_x_reg;
   reg [PHASE_W-1:0] p2_delta_x_reg;
   reg [PHASE_W-1:0] p2_mean_y_reg;
@@ -108,6 +138,7 @@ module pkd_em_prior #(
     p2_gain_reg    <= gain_q;
     p2_linear_reg  <= linear_var;
     p2_v2_reg      <= v2_q;
+    p2_v2_shift_reg <= v2_shift;
     p2_mean_x_reg  <= p1_mean_x_reg;
     p2_delta_x_reg <= p1_delta_x_reg;
     p2_mean_y_reg  <= p1_mean_y_reg;
@@ -138,6 +169,7 @@ module pkd_em_prior #(
   reg [PHASE_W-1:0] p3_mean_y_reg;
   reg [Q_W-1:0] p3_gain_sq_reg;
   reg [Q_W-1:0] p3_v2_reg;
+  reg [HV_W-1:0] p3_v2_shift_reg;
   reg [A_W-1:0] p3_linear_reg;
 
   always @(posedge clk) begin
@@ -146,6 +178,7 @@ module pkd_em_prior #(
     p3_mean_y_reg  <= mean_y_full[15+:PHASE_W];
     p3_gain_sq_reg <= gain_sq;
     p3_v2_reg      <= p2_v2_reg;
+    p3_v2_shift_reg <= p2_v2_shift_reg;
     p3_linear_reg  <= p2_linear_reg;
   end
 
@@ -153,20 +186,23 @@ module pkd_em_prior #(
   // Stage 4: quadratic variance term
   // ==========================================================================
   reg [31:0] p4_quad_reg;
+  reg [HV_W-1:0] p4_v2_shift_reg;
   reg [A_W-1:0] p4_linear_reg;
 
   always @(posedge clk) begin
-    p4_quad_reg   <= p3_gain_sq_reg * p3_v2_reg;
-    p4_linear_reg <= p3_linear_reg;
+    p4_quad_reg     <= p3_gain_sq_reg * p3_v2_reg;
+    p4_v2_shift_reg <= p3_v2_shift_reg;
+    p4_linear_reg   <= p3_linear_reg;
   end
 
   // ==========================================================================
   // Stage 5: normalized variance in units of 2^-19
   // ==========================================================================
+  // Jsq·V2m·2^hV is below 2^38, so 39 bits hold it with the rounding term.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [32:0] quad_rounded = {1'b0, p4_quad_reg} + 33'd64;
+  wire [38:0] quad_rounded = ({7'd0, p4_quad_reg} << p4_v2_shift_reg) + 39'd64;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [A_W:0] var_19 = $signed({1'b0, p4_linear_reg}) - $signed({8'd0, quad_rounded[32:7]});
+  wire signed [A_W:0] var_19 = $signed({1'b0, p4_linear_reg}) - $signed({2'd0, quad_rounded[38:7]});
 
   reg signed [A_W:0] p5_var_reg;
 
@@ -184,18 +220,43 @@ module pkd_em_prior #(
   wire signed [A_W-8:0] var_11 = var_rounded[A_W:8];
   /* verilator lint_on UNUSEDSIGNAL */
   wire var_negative = var_11[A_W-8];
-  wire var_over = |var_11[A_W-9:VAR_W];
+  wire var_over = |var_11[A_W-9:A11_W];
+
+  // a in U9.11, then a 15-bit mantissa am and a shift ea
+  reg [A11_W-1:0] var_limited;
+  reg [EA_W-1:0] var_shift;
+  // A normalized value leaves the top bits zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [A11_W-1:0] var_shifted;
+  integer var_position;
+  integer var_shift_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    if (var_negative) begin
+      var_limited = {A11_W{1'b0}};
+    end else if (var_over) begin
+      var_limited = {A11_W{1'b1}};
+    end else begin
+      var_limited = var_11[A11_W-1:0];
+    end
+    var_shift = {EA_W{1'b0}};
+    var_shift_value = 0;
+    for (var_position = VAR_W; var_position < A11_W; var_position = var_position + 1) begin
+      if (var_limited[var_position]) begin
+        var_shift_value = var_position - VAR_W + 1;
+        var_shift = var_shift_value[EA_W-1:0];
+      end
+    end
+    var_shifted = var_limited >> var_shift;
+  end
 
   reg [VAR_W-1:0] p6_var_reg;
+  reg [EA_W-1:0] p6_shift_reg;
 
   always @(posedge clk) begin
-    if (var_negative) begin
-      p6_var_reg <= {VAR_W{1'b0}};
-    end else if (var_over) begin
-      p6_var_reg <= {VAR_W{1'b1}};
-    end else begin
-      p6_var_reg <= var_11[VAR_W-1:0];
-    end
+    p6_var_reg   <= var_shifted[VAR_W-1:0];
+    p6_shift_reg <= var_shift;
   end
 
   // ==========================================================================
@@ -206,11 +267,13 @@ module pkd_em_prior #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [VAR_W-1:0] p7_var_reg;
+  reg [EA_W-1:0] p7_shift_reg;
   reg [VAR_W-1:0] p7_turn_reg;
 
   always @(posedge clk) begin
-    p7_var_reg  <= p6_var_reg;
-    p7_turn_reg <= turn_full[16+:VAR_W];
+    p7_var_reg   <= p6_var_reg;
+    p7_shift_reg <= p6_shift_reg;
+    p7_turn_reg  <= turn_full[16+:VAR_W];
   end
 
   // ==========================================================================
@@ -219,7 +282,7 @@ module pkd_em_prior #(
   assign use_next = p3_next_reg;
   assign mean_x   = p3_mean_x_reg;
   assign mean_y   = p3_mean_y_reg;
-  assign var_norm = p7_var_reg;
+  assign var_norm = {p7_shift_reg, p7_var_reg};
   assign var_turn = p7_turn_reg;
 
 endmodule

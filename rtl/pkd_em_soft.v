@@ -13,7 +13,7 @@ module pkd_em_soft #(
     input  wire signed [ PROD_W-1:0] prod_second,
     input  wire        [        1:0] format,
     input  wire        [        1:0] cand,
-    input  wire        [       15:0] scale,
+    input  wire        [       19:0] scale,
     input  wire                      use_next,
     input  wire                      known,
     input  wire                      known_bit,
@@ -34,8 +34,13 @@ module pkd_em_soft #(
   localparam THRESH_N = 31;
   localparam SUM_W = PROD_W + 1;
   localparam UK_W = U_W + 17;
-  localparam DIFF_W = UK_W + 1;
-  localparam Z_W = DIFF_W - 16;
+  localparam SHIFT_W = 4;
+  localparam SHIFT_MAX = 8;
+  localparam UKS_W = UK_W + SHIFT_MAX;
+  localparam MKS_W = MK_W + SHIFT_MAX;
+  localparam DIFF_W = UKS_W + 1;
+  localparam RATIO_W = DIFF_W - 16;
+  localparam Z_W = 18;
   localparam T_W = Z_W + 1;
   localparam WEIGHT_IDX_W = 10;
   localparam WEIGHT_W = 15;
@@ -47,6 +52,22 @@ module pkd_em_soft #(
 
   localparam signed [U_W-1:0] KNOWN_HIGH = 16'sd2896;
   localparam signed [U_W-1:0] KNOWN_LOW = -16'sd2896;
+
+  localparam signed [RATIO_W-1:0] RATIO_HIGH = 65535;
+  localparam signed [RATIO_W-1:0] RATIO_LOW = -65536;
+
+  function signed [Z_W-1:0] limit_ratio;
+    input signed [RATIO_W-1:0] value;
+    begin
+      if (value > RATIO_HIGH) begin
+        limit_ratio = RATIO_HIGH[Z_W-1:0];
+      end else if (value < RATIO_LOW) begin
+        limit_ratio = RATIO_LOW[Z_W-1:0];
+      end else begin
+        limit_ratio = value[Z_W-1:0];
+      end
+    end
+  endfunction
 
   // which pair ratios form the weight of the first candidate
   localparam [1:0] A_POS_Z1 = 2'd0;
@@ -192,7 +213,7 @@ module pkd_em_soft #(
   reg [THRESH_N-1:0] a_above_reg;
   reg [1:0] a_format_reg;
   reg [1:0] a_cand_reg;
-  reg [15:0] a_scale_reg;
+  reg [19:0] a_scale_reg;
   reg a_use_next_reg;
   reg a_known_reg;
   reg a_known_bit_reg;
@@ -317,12 +338,19 @@ module pkd_em_soft #(
   wire signed [MK_W-1:0] mk_first = mk_row[pair_first*MK_W+:MK_W];
   wire signed [MK_W-1:0] mk_second = mk_row[pair_second*MK_W+:MK_W];
 
-  wire signed [16:0] scale_signed = {1'b0, a_scale_reg};
+  // The shift hK is applied to both terms here, so that stage Z only
+  // subtracts and drops 16 bits.
+  wire signed [16:0] scale_signed = {1'b0, a_scale_reg[15:0]};
+  wire [SHIFT_W-1:0] scale_shift = a_scale_reg[19:16];
   wire signed [UK_W-1:0] u_scaled = a_u_reg * scale_signed;
+  wire signed [UKS_W-1:0] u_shifted = {{SHIFT_MAX{u_scaled[UK_W-1]}}, u_scaled} <<< scale_shift;
+  wire signed [MKS_W-1:0] mk_first_shifted = {{SHIFT_MAX{mk_first[MK_W-1]}}, mk_first} <<< scale_shift;
+  wire signed [MKS_W-1:0] mk_second_shifted = {{SHIFT_MAX{mk_second[MK_W-1]}}, mk_second} <<<
+      scale_shift;
 
-  reg signed [UK_W-1:0] l_u_scaled_reg;
-  reg signed [MK_W-1:0] l_mk_first_reg;
-  reg signed [MK_W-1:0] l_mk_second_reg;
+  reg signed [UKS_W-1:0] l_u_scaled_reg;
+  reg signed [MKS_W-1:0] l_mk_first_reg;
+  reg signed [MKS_W-1:0] l_mk_second_reg;
   reg [1:0] l_combo_a_reg;
   reg [1:0] l_combo_b_reg;
   reg l_valid_a_reg;
@@ -335,9 +363,9 @@ module pkd_em_soft #(
   reg l_known_bit_reg;
 
   always @(posedge clk) begin
-    l_u_scaled_reg  <= u_scaled;
-    l_mk_first_reg  <= mk_first;
-    l_mk_second_reg <= mk_second;
+    l_u_scaled_reg  <= u_shifted;
+    l_mk_first_reg  <= mk_first_shifted;
+    l_mk_second_reg <= mk_second_shifted;
     l_combo_a_reg   <= combo_a;
     l_combo_b_reg   <= combo_b;
     l_valid_a_reg   <= valid_a;
@@ -353,15 +381,18 @@ module pkd_em_soft #(
   // ==========================================================================
   // Stage Z: pair ratios and weight indices
   // ==========================================================================
-  // The low 16 bits are dropped, so each ratio is floored.
+  // The low 16 bits are dropped, so each ratio is floored, and a ratio is
+  // then limited to 17 bits, which leaves every clamped weight index as it is.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [DIFF_W-1:0] diff_first = {l_u_scaled_reg[UK_W-1], l_u_scaled_reg}
-                                      - {{(DIFF_W - MK_W) {l_mk_first_reg[MK_W-1]}}, l_mk_first_reg};
-  wire signed [DIFF_W-1:0] diff_second = {l_u_scaled_reg[UK_W-1], l_u_scaled_reg}
-                                       - {{(DIFF_W - MK_W) {l_mk_second_reg[MK_W-1]}}, l_mk_second_reg};
-  wire signed [Z_W-1:0] ratio_first = diff_first[DIFF_W-1:16];
-  wire signed [Z_W-1:0] ratio_second = diff_second[DIFF_W-1:16];
+  wire signed [DIFF_W-1:0] diff_first = {l_u_scaled_reg[UKS_W-1], l_u_scaled_reg}
+                                      - {{(DIFF_W - MKS_W) {l_mk_first_reg[MKS_W-1]}}, l_mk_first_reg};
+  wire signed [DIFF_W-1:0] diff_second = {l_u_scaled_reg[UKS_W-1], l_u_scaled_reg}
+                                       - {{(DIFF_W - MKS_W) {l_mk_second_reg[MKS_W-1]}}, l_mk_second_reg};
+  wire signed [RATIO_W-1:0] ratio_first_full = diff_first[DIFF_W-1:16];
+  wire signed [RATIO_W-1:0] ratio_second_full = diff_second[DIFF_W-1:16];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [Z_W-1:0] ratio_first = limit_ratio(ratio_first_full);
+  wire signed [Z_W-1:0] ratio_second = limit_ratio(ratio_second_full);
   wire signed [T_W-1:0] first_wide_z = {ratio_first[Z_W-1], ratio_first};
   wire signed [T_W-1:0] second_wide_z = {ratio_second[Z_W-1], ratio_second};
 
