@@ -58,8 +58,8 @@ module pkd_demap #(
   localparam LANE_W = `PKD_LANE_W;
   localparam GEN_W = `PKD_GEN_W;
   localparam LENGTH_W = 16;
-  localparam SCALE_W = 16;
-  localparam SCALE_SHIFT = 8;
+  localparam SCALE_W = 19;
+  localparam S_W = 20;
   localparam MAG_W = 12;
 
   // Stages from the input register to the output stage decision
@@ -121,6 +121,33 @@ module pkd_demap #(
   wire [LENGTH_W-1:0] row_length = row_epoch ? length_bank1_reg : length_bank0_reg;
 
   // --------------------------------------------------------------------------
+  // Row scale as a 16-bit mantissa and a shift
+  // --------------------------------------------------------------------------
+  // s = s_llr_scale / 16 takes up to 20 bits, sm = s >> h and h is at most 4.
+  wire [S_W-1:0] scale_full = s_llr_scale[23:4];
+  reg [2:0] scale_shift;
+  // A normalized value leaves the top bits zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [S_W-1:0] scale_shifted;
+  integer scale_bit;
+  integer scale_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @* begin
+    scale_shift = 3'd0;
+    scale_value = 0;
+    for (scale_bit = 16; scale_bit < S_W; scale_bit = scale_bit + 1) begin
+      if (scale_full[scale_bit]) begin
+        scale_value = scale_bit - 15;
+        scale_shift = scale_value[2:0];
+      end
+    end
+    scale_shifted = scale_full >> scale_shift;
+  end
+
+  wire [SCALE_W-1:0] scale_normalized = {scale_shift, scale_shifted[15:0]};
+
+  // --------------------------------------------------------------------------
   // Stage 1: input register
   // --------------------------------------------------------------------------
   reg in_valid_reg;
@@ -177,7 +204,7 @@ module pkd_demap #(
   end
 
   always @(posedge clk) begin
-    in_scale_reg     <= s_llr_scale[SCALE_SHIFT+SCALE_W-1:SCALE_SHIFT];
+    in_scale_reg     <= scale_normalized;
     in_carry_reg     <= carry;
     in_format_reg    <= lane_format;
     in_magnitude_reg <= magnitude;

@@ -8,8 +8,8 @@ module pkd_demap_llr (
     input  wire [            11:0] magnitude,
     input  wire                    negative,
     input  wire [             1:0] format,
-    // Row scale, presented six cycles after its magnitude
-    input  wire [            15:0] scale,
+    // Row scale {h, sm}, presented six cycles after its magnitude
+    input  wire [            18:0] scale,
     output wire [4*`PKD_LLR_W-1:0] llr
 );
 
@@ -29,6 +29,9 @@ module pkd_demap_llr (
   localparam CLAMP_SHIFT = 5;
   localparam SCALED_W = CLAMP_W + 17;
   localparam SCALE_SHIFT = 20;
+  localparam H_W = 3;
+  localparam H_MAX = 4;
+  localparam SHIFTED_W = SCALED_W + H_MAX;
   localparam LLR_MAX = `PKD_LLR_MAX;
 
   // Table entry: {label, threshold, diff low, sum low, diff high, sum high}
@@ -327,14 +330,26 @@ module pkd_demap_llr (
       /* verilator lint_off UNUSEDSIGNAL */
       reg signed [SCALED_W-1:0] scaled_7_reg;
       /* verilator lint_on UNUSEDSIGNAL */
+      reg [H_W-1:0] shift_7_reg;
+
+      // The mantissa sm stands for s >> h, so the product is rounded at
+      // bit 19 - h and shifted by 20 - h.
+      wire [H_W-1:0] scale_shift = scale[18:16];
+      wire signed [SCALED_W-1:0] round_half = $signed(
+          {{(SCALED_W - SCALE_SHIFT) {1'b0}}, 1'b1, {(SCALE_SHIFT - 1) {1'b0}}}
+      ) >>> scale_shift;
 
       always @(posedge clk) begin
-        scaled_7_reg <= clamped_6_reg * $signed({1'b0, scale}) +
-            $signed({{(SCALED_W - SCALE_SHIFT) {1'b0}}, 1'b1, {(SCALE_SHIFT - 1) {1'b0}}});
+        scaled_7_reg <= clamped_6_reg * $signed({1'b0, scale[15:0]}) + round_half;
+        shift_7_reg  <= scale_shift;
       end
 
       // Stage 8: clamp to the LLR range, zero past the format's bits
-      wire signed [SCALED_W-SCALE_SHIFT-1:0] rounded = scaled_7_reg[SCALED_W-1:SCALE_SHIFT];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [SHIFTED_W-1:0] scaled_shifted = {{H_MAX{scaled_7_reg[SCALED_W-1]}}, scaled_7_reg} <<<
+          shift_7_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [SHIFTED_W-SCALE_SHIFT-1:0] rounded = scaled_shifted[SHIFTED_W-1:SCALE_SHIFT];
       // A format has format + 1 bits per dimension.
       wire in_format;
       if (bit_number == 0) begin : g_always
