@@ -148,6 +148,12 @@ module pkd_em_chk #(
   // ==========================================================================
   logic [LATENCY-1:0] valid_pipe;
   logic [ROW_W-1:0] rows_in[0:DEPTH-1];
+  // The low four bits of the record's scale are below the output's step.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [`PKD_REC_LLR_W-1:0] head_llr_scale;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign head_llr_scale = s_rec_head[`PKD_REC_LLR_SCALE];
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
 
@@ -159,7 +165,7 @@ module pkd_em_chk #(
     end else begin
       valid_pipe <= {valid_pipe[LATENCY-2:0], s_valid};
       if (s_valid) begin
-        rows_in[write_ptr] <= {s_tag, s_data, s_rec_head[`PKD_REC_LLR_SCALE]};
+        rows_in[write_ptr] <= {s_tag, s_data, head_llr_scale[`PKD_REC_LLR_W-1:4]};
         write_ptr <= write_ptr + 1'b1;
       end
       if (m_valid) begin
@@ -167,6 +173,16 @@ module pkd_em_chk #(
       end
     end
   end
+
+  // an is at most V0 + 255·V1 with V0 at most 1, so a V1 below 2 keeps the
+  // U9.11 prior variance clear of its limit.
+  localparam logic [23:0] V1_LIMIT = 24'h10_0000;
+
+  prior_variance_in_range :
+  assert property (disable iff (!aresetn || !reset_seen)
+    s_valid |-> s_rec_head[`PKD_REC_V1] < V1_LIMIT &&
+    (!s_tag[`PKD_TAG_GRID] || s_tag[`PKD_TAG_GRID_LANE] == '0 ||
+     s_rec_next[`PKD_REC_V1] < V1_LIMIT));
 
   valid_after_fixed_latency :
   assert property (disable iff (!aresetn || !reset_seen) m_valid == valid_pipe[LATENCY-1]);
@@ -194,3 +210,4 @@ bind pkd_em pkd_em_chk #(
     .m_tag      (m_tag),
     .m_llr_scale(m_llr_scale)
 );
+

@@ -242,6 +242,15 @@ module pkd_kalman_chk (
   assert property (@(posedge clk) disable iff (!aresetn) start_n0 |-> engine_idle && free_found);
 
   // ==========================================================================
+  // Record ranges
+  // ==========================================================================
+  // REC_LLR_SCALE holds round(2^34 / N0) down to N0 = 65, below the range of
+  // the specification, so a limited value flags an N0 outside it.
+  a_llr_scale_unsaturated :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      rec_valid |-> rec_data[`PKD_REC_LLR_SCALE] != {`PKD_REC_LLR_W{1'b1}});
+
+  // ==========================================================================
   // Pilot register and launch
   // ==========================================================================
   // A head block waits only while fewer than K + 1 pilots are at or after it,
