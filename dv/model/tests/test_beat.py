@@ -42,10 +42,15 @@ def test_layout_matches_include(record, prefix, width_name):
     assert record.width() == int(defines[width_name])
     offsets = record.offsets()
     named = {key[len(prefix):].lower(): value for key, value in defines.items()
-             if key.startswith(prefix) and key != width_name}
+             if key.startswith(prefix) and not key.endswith("_W")}
     assert set(named) == set(offsets)
     for name, text in named.items():
         assert offsets[name] == field_range(text), name
+    # a field width macro, where the include has one, agrees with its range
+    for key, value in defines.items():
+        if key.startswith(prefix) and key.endswith("_W") and key != width_name:
+            matches = [name for name in offsets if (prefix + name.upper()).startswith(key[:-2])]
+            assert any(offsets[name][0] - offsets[name][1] + 1 == int(value) for name in matches), key
 
 
 def test_scalar_constants_match_include():
