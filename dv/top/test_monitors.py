@@ -172,11 +172,12 @@ class AccuracyTest(MonitorTest):
                 "X": reading_db(snr & 0xFFFF, 64),
                 "Y": reading_db(snr >> 16, 64),
                 "N0": -reading_db(values["N0_ESTIMATE"] & 0xFFFFFF, 512**2),
-                "EVM X": -reading_db(values["MON_EVM_PILOT"] & 0xFFFF, 65536),
-                "EVM Y": -reading_db(values["MON_EVM_PILOT"] >> 16, 65536),
             }
+            # The pilot EVM keeps the whole error after derotation, so it is logged and not held to the channel
+            evm = [-reading_db((values["MON_EVM_PILOT"] >> shift) & 0xFFFF, 65536) for shift in (0, 16)]
             text = ", ".join(f"{name} {value:.2f}" for name, value in estimates.items())
-            self.logger.info(f"window {count}: {text} dB against {self.snr_db:.1f} dB")
+            self.logger.info(f"window {count}: SNR {text} dB against {self.snr_db:.1f} dB, "
+                             f"pilot EVM {evm[0]:.2f} and {evm[1]:.2f} dB")
             for name, value in estimates.items():
                 if abs(value - self.snr_db) > SNR_TOLERANCE_DB:
                     errors.append(f"window {count}: {name} {value:.2f} dB, channel {self.snr_db:.1f} dB")
