@@ -132,7 +132,7 @@ the unit forms the values below, with D and Mj of the format of the record's
 lanes, which is that of e(0) for s_rec_head and that of TAG_EPOCH for
 s_rec_next. A lane uses the values of its own record.
 
-#. LS = (REC_LLR_SCALE + 2^7) >> 8, up to 20 bits,
+#. LS = min((REC_LLR_SCALE + 2^7) >> 8, 2^20 − 1),
 #. K = (LS·D + 2^5) >> 6, up to 24 bits, which is close to 2^20·D/N0,
 #. hK = max(0, bitlength(K) − 16) and Kc = K >> hK, a 16-bit mantissa,
 #. Kj = Mj·Kc for every midpoint.
