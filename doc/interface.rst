@@ -289,13 +289,13 @@ Register        Bits    Field         Reset    Meaning
 ==============  ======  ============  =======  ==========================================
 MON_CTRL        3:0     AVG_LOG2      8        A, 2^A pilots a window, 6 to 12
 MON_CTRL        8       N0_FEEDBACK   0        the smoother uses the N0 estimate
-MON_SNR         15:0    X             0        Es over the pilot error power of X, U10.6
+MON_SNR         15:0    X             0        Es over the N0 measured on X pilots, U10.6
 MON_SNR         31:16   Y             0        the same for Y
 MON_EVM_PILOT   15:0    X             0        pilot error power of X over Es, U0.16
 MON_EVM_PILOT   31:16   Y             0        the same for Y
 MON_EVM_DATA    15:0    X             0        data error power of X over Es, U0.16
 MON_EVM_DATA    31:16   Y             0        the same for Y
-N0_ESTIMATE     23:0    N0            0        mean pilot error power, units of N0_DEFAULT
+N0_ESTIMATE     23:0    N0            0        N0 of both polarizations, units of N0_DEFAULT
 N0_ESTIMATE     31      VALID         0        a window has completed since aresetn
 MON_STATUS      15:0    COUNT         0        completed windows, wraps
 ==============  ======  ============  =======  ==========================================
