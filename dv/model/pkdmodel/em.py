@@ -136,7 +136,7 @@ def mantissa(value, width):
 # =============================================================================
 def ratio_scale(llr_scale, fmt):
     """Mantissa Kc and shift hK of K, which is close to 2^20·D/N0."""
-    ls = (np.asarray(llr_scale, dtype=np.int64) + 128) >> 8
+    ls = np.minimum((np.asarray(llr_scale, dtype=np.int64) + 128) >> 8, (1 << 20) - 1)
     return mantissa((ls * SPACING[fmt] + 32) >> 6, 16)
 
 

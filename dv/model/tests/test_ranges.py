@@ -92,3 +92,10 @@ def test_llr_is_twice_d_over_n0(fmt, snr_db):
     # Rounding gives half a unit, and the floor of D_j / 32 up to 64 / N0 more
     assert np.abs(got - exact).max() <= 0.5 + 64 / n0 + 2e-3 * np.abs(exact).max()
     assert np.abs(got).max() == 15
+
+
+def test_ratio_scale_limit():
+    # LS is held at 2^20 - 1 for the largest record scales
+    top, shift = em.ratio_scale((1 << 28) - 1, 0)
+    assert (top << shift) >> shift == top
+    assert top == (((1 << 20) - 1) * em.SPACING[0] + 32) >> 6 >> shift
