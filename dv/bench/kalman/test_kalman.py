@@ -79,6 +79,15 @@ def reset_pulse():
     return KalmanItem(kind="reset")
 
 
+def set_feedback(value):
+    return KalmanItem(kind="feedback", value=value)
+
+
+def estimate(value, block, gen=0):
+    """One n0_update of the monitors for the pilot of a block."""
+    return KalmanItem(kind="estimate", value=value, block_seq=block % 1024, gen=gen)
+
+
 @dataclass
 class PilotPlan:
     """A run of pilots of one epoch and generation, with its true phases."""
@@ -162,6 +171,7 @@ class KalmanDriver(uvm_driver):
             await RisingEdge(dut.clk)
             dut.pilot_valid.value = 0
             dut.commit_start.value = 0
+            dut.n0_update.value = 0
             if item.kind == "commit":
                 getattr(dut, f"cfg_bank{item.bank}").value = item.settings.pack()
                 await RisingEdge(dut.clk)
@@ -177,6 +187,13 @@ class KalmanDriver(uvm_driver):
                 dut.pilot_gen.value = item.gen
             elif item.kind == "n0":
                 dut.n0_default.value = item.value
+            elif item.kind == "feedback":
+                dut.n0_feedback.value = item.value
+            elif item.kind == "estimate":
+                dut.n0_update.value = 1
+                dut.n0_update_value.value = item.value
+                dut.n0_update_block.value = item.block_seq
+                dut.n0_update_gen.value = item.gen
             elif item.kind == "lock_gen":
                 dut.lock_gen.value = item.gen
             elif item.kind == "reset":
@@ -191,6 +208,7 @@ class KalmanDriver(uvm_driver):
                 await RisingEdge(dut.clk)
                 dut.pilot_valid.value = 0
                 dut.commit_start.value = 0
+                dut.n0_update.value = 0
             self.seq_item_port.item_done()
 
 
@@ -231,6 +249,7 @@ class KalmanScoreboard(uvm_component):
         self.driven_export = self.driven.analysis_export
         self.seen_export = self.seen.analysis_export
         self.n0_value = N0_14DB
+        self.feedback = 0
         self.model = kalman.KalmanModel(n0_default=self.n0_value)
         self.expected = []
         self.last_launch = -1
@@ -243,6 +262,10 @@ class KalmanScoreboard(uvm_component):
             self.model.commit(item.bank, item.settings, self.n0_value, item.cycle)
         elif item.kind == "n0":
             self.n0_value = item.value
+        elif item.kind == "feedback":
+            self.feedback = item.value
+        elif item.kind == "estimate":
+            self.model.n0_update(item.value, item.block_seq, item.gen, bool(self.feedback), item.cycle)
         elif item.kind == "lock_gen":
             self.model.set_lock_gen(item.gen)
             self.gen_changes.append((item.cycle, item.gen))
@@ -251,7 +274,7 @@ class KalmanScoreboard(uvm_component):
         elif item.kind == "pilot":
             records = self.model.pilot(
                 item.phase_x, item.phase_y, item.block_seq, item.sf, item.epoch, item.gen,
-                self.n0_value, item.cycle,
+                self.n0_value, item.cycle, n0_feedback=bool(self.feedback),
             )
             for record in records:
                 launch = max(item.cycle, self.last_launch + 1)
@@ -616,6 +639,51 @@ class NoiseChange(KalmanTest):
         plan += items[:2 * 70] + [set_n0(n0_at(12.0))] + items[2 * 70:2 * 160]
         plan += [set_n0(n0_at(16.0))] + items[2 * 160:]
         return plan
+
+
+@pyuvm.test()
+class NoiseEstimates(KalmanTest):
+    """N0 estimates of the monitors switch at the first superframe 8,192 symbols after their pilot.
+
+    P = 16 and a superframe every 64 blocks. The estimate of block 60 switches
+    at block 576, the first start at or after 60 + 512. Estimates while it is
+    pending, of a pilot before its switch pilot, or of another lock generation
+    request nothing. The estimate of block 600 switches at block 1,152, and the
+    one of block 1,160 is still pending at the end.
+    """
+
+    minimum_records = 1400
+
+    def make_plan(self, rng):
+        settings = Settings(p=16, m=64, k=2, pn_var=pn_var_at(1e-4)).with_recip()
+        plan = [set_n0(n0_at(14.0)), commit(1, settings), idle(SETTLE_CYCLES), set_feedback(1)]
+        pilots = PilotPlan(settings, n0_at(14.0), 1e-4, count=1500, epoch=1, sf_every=64,
+                           max_gap=1, seed=41)
+        items, _ = pilots.build()
+        estimates = {
+            100: estimate(n0_at(12.0), 60),
+            200: estimate(n0_at(13.0), 150),
+            600: estimate(n0_at(16.0), 575),
+            620: estimate(n0_at(16.0), 580, gen=1),
+            640: estimate(n0_at(16.0), 600),
+            700: estimate(n0_at(12.0), 650),
+            1200: estimate(n0_at(10.0), 1160),
+        }
+        for index in range(pilots.count):
+            plan += items[2 * index:2 * index + 2]
+            if index in estimates:
+                plan.append(estimates[index])
+        return plan
+
+    def check_phase(self):
+        super().check_phase()
+        model = self.env.scoreboard.model
+        switches = [(block, n0) for block, _, _, n0 in model.switches]
+        expected = [(576, n0_at(12.0)), (1152 % 1024, n0_at(16.0))]
+        if switches != expected:
+            raise AssertionError(f"switches {switches}, expected {expected}")
+        if model.pending is None or model.pending.gains.n0 != n0_at(10.0):
+            raise AssertionError("the last estimate is not pending at the end")
 
 
 @pyuvm.test()
