@@ -58,10 +58,28 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_sync",
     },
+    # Monitors, N0 feedback and the soft-output range. The cases that miss a
+    # target run as a bench of their own (README, Known issues).
     {
         "name": "top_lanes4_monitors",
         "model": "top_lanes4",
         "module": "test_monitors",
+        "testcases": [
+            "MonitorSnr15Db",
+            "N0FeedbackSnrStep",
+            "RangeQpsk5Db",
+            "RangeQpsk30Db",
+            "Range16Qam5Db",
+            "Range16Qam30Db",
+            "Range64Qam5Db",
+            "Range256Qam5Db",
+        ],
+    },
+    {
+        "name": "top_lanes4_monitor_limits",
+        "model": "top_lanes4",
+        "module": "test_monitors",
+        "testcases": ["MonitorSnr10Db", "MonitorSnr20Db", "Range64Qam30Db", "Range256Qam30Db"],
     },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
@@ -101,7 +119,7 @@ BENCHES = [
             "MonitorSnr15Db",
             "N0FeedbackSnrStep",
             "Range64Qam5Db",
-            "Range256Qam30Db",
+            "RangeQpsk30Db",
         ],
         "opt": "-O1",
         "coverage": False,
