@@ -81,6 +81,13 @@ BENCHES = [
         "module": "test_monitors",
         "testcases": ["MonitorSnr10Db", "MonitorSnr20Db", "Range64Qam30Db", "Range256Qam30Db"],
     },
+    {
+        # PILOT_SLIP_COUNT and SF_SENT_COUNT belong to the control unit's counters
+        "name": "top_lanes4_monitor_counters",
+        "model": "top_lanes4",
+        "module": "test_monitors",
+        "testcases": ["CounterSlipsAndSent"],
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {

@@ -317,3 +317,30 @@ class Range256Qam30Db(RangeTest):
     frame = range_frame(3, 1e-5)
     linewidth = 1e-5
     snr_db = 30.0
+
+
+# =============================================================================
+# Counters of the control unit
+# =============================================================================
+@pyuvm.test()
+class CounterSlipsAndSent(RangeTest):
+    """PILOT_SLIP_COUNT and SF_SENT_COUNT against the pulses and the model at 5 dB."""
+
+    seed = 331
+    frame = range_frame(0, 1e-4)
+    snr_db = 5.0
+    measure = False
+
+    async def after_traffic(self):
+        await super().after_traffic()
+        self.slip_count = await self.read("PILOT_SLIP_COUNT")
+        self.sent_count = await self.read("SF_SENT_COUNT")
+
+    def check_phase(self):
+        super().check_phase()
+        slips = sum(self.env.scoreboard.chain.monitor.slips)
+        self.logger.info(f"PILOT_SLIP_COUNT {self.slip_count}, SF_SENT_COUNT {self.sent_count}")
+        assert slips > 0, "no pilot slip in the model, so the count is not tested"
+        assert self.slip_count == sum(self.slip_pulses) == slips, \
+            f"PILOT_SLIP_COUNT {self.slip_count}, pulses {self.slip_pulses}, model {slips}"
+        assert self.sent_count == self.sent_pulses, f"SF_SENT_COUNT {self.sent_count}, pulses {self.sent_pulses}"
