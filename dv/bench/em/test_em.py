@@ -126,7 +126,7 @@ def random_record(rng, block, epoch, gen):
         mean_y=int(rng.integers(-32768, 32768)), delta_y=int(rng.integers(-32768, 32768)),
         j0=int(rng.integers(0, 1 << 24)), j1=int(rng.integers(0, 1 << 20)),
         v0=int(rng.integers(0, 1 << 24)), v1=int(rng.integers(0, 1 << 20)),
-        v2=int(rng.integers(0, 1 << 24)), llr_scale=int(rng.integers(0, 1 << 24)),
+        v2=int(rng.integers(0, 1 << 30)), llr_scale=int(rng.integers(0, 1 << 28)),
     )
 
 
@@ -260,7 +260,8 @@ class EmScoreboard(uvm_component):
                 self.fail(f"row of cycle {item.cycle} left in cycle {got['cycle']}, expected {cycle}")
             if got["data"] != item.row.pack() or got["tag"] != item.row.tag.pack():
                 self.fail(f"row of cycle {item.cycle}: data or tag changed")
-            if got["llr_scale"] != item.rec_head.llr_scale:
+            # the unit passes the head record's scale on in sixteenths
+            if got["llr_scale"] != item.rec_head.llr_scale >> 4:
                 self.fail(f"row of cycle {item.cycle}: m_llr_scale {got['llr_scale']}")
             wrong = np.argwhere(got["phase"] != out.phase)
             if len(wrong):
