@@ -86,14 +86,13 @@ The in-phase part is used for SNR and N0 because the final phase of a pilot is
 formed partly from its own sample, which removes part of its quadrature noise.
 
 The window holds, for each polarization p, the pilot sums SP_p and SI_p, the
-data sum SD_p and, shared by both polarizations, the pilot count n and the
-data count C.
-A counted row adds its pilot, if any, and all its data lanes. A is
+data sum SD_p and, shared by both polarizations, the pilot count n and the data
+count C. A counted row adds its pilot, if any, and all its data lanes. A is
 MON_CTRL.AVG_LOG2 limited to 6 to 12, sampled when the first pilot of each
-window is added. The row whose pilot makes n equal to 2^A completes the
-window, with all its data lanes, and the next window starts empty. The results of a window are listed below, where
-satN limits a value to 0 to 2^N − 1 and a quotient with a zero divisor is all
-ones.
+window is added. The row whose pilot makes n equal to 2^A completes the window,
+with all its data lanes, and the next window starts empty. The results of a
+window are listed below, where satN limits a value to 0 to 2^N − 1 and a
+quotient with a zero divisor is all ones.
 
 =================  ============================================  ===============
 Reading            Value                                         Format
