@@ -260,7 +260,8 @@ class EmScoreboard(uvm_component):
                 self.fail(f"row of cycle {item.cycle} left in cycle {got['cycle']}, expected {cycle}")
             if got["data"] != item.row.pack() or got["tag"] != item.row.tag.pack():
                 self.fail(f"row of cycle {item.cycle}: data or tag changed")
-            if got["llr_scale"] != out.llr_scale:
+            # the unit passes the head record's scale on in sixteenths
+            if got["llr_scale"] != item.rec_head.llr_scale >> 4:
                 self.fail(f"row of cycle {item.cycle}: m_llr_scale {got['llr_scale']}")
             wrong = np.argwhere(got["phase"] != out.phase)
             if len(wrong):
