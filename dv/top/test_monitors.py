@@ -221,13 +221,8 @@ class N0FeedbackSnrStep(MonitorTest):
     symbols = 60_000
     max_cycles = 400_000
     min_superframes = 20
-    step_symbol = 30_000
     low_snr_db = 11.0
-
-    def channel_config(self):
-        config = super().channel_config()
-        config.snr_steps = ((self.step_symbol, self.low_snr_db),)
-        return config
+    snr_steps = ((30_000, low_snr_db),)
 
     def check_phase(self):
         super().check_phase()
