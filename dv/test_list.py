@@ -67,6 +67,7 @@ BENCHES = [
         "testcases": [
             "MonitorSnr15Db",
             "N0FeedbackSnrStep",
+            "MonitorsAcrossLossOfFrame",
             "RangeQpsk5Db",
             "RangeQpsk30Db",
             "Range16Qam5Db",

@@ -242,6 +242,43 @@ class N0FeedbackSnrStep(MonitorTest):
 
 
 # =============================================================================
+# Loss of frame
+# =============================================================================
+@pyuvm.test()
+class MonitorsAcrossLossOfFrame(MonitorTest):
+    """Loss of frame at P = 16 and K = 4 empties the window and keeps the readings.
+
+    Windows complete before and after the relock, and the count goes on
+    across it.
+    """
+
+    seed = 341
+    frame = Settings(format=2, p=16, m=64, k=4, pn_var=pn_var_at(1e-4))
+    symbols = 40_000
+    max_cycles = 300_000
+    min_superframes = 4
+    backpressure = True
+
+    def channel_config(self):
+        config = super().channel_config()
+        config.frame_offset = 0
+        config.scrambled_trainings = (13, 14, 15)
+        return config
+
+    async def after_traffic(self):
+        await super().after_traffic()
+        assert await self.read("LOF_COUNT") == 1, "one loss of frame expected"
+
+    def check_phase(self):
+        super().check_phase()
+        chain = self.env.scoreboard.chain
+        kinds = [event.kind for event in chain.sync.events]
+        assert kinds.count("lof") == 1 and kinds.count("lock") == 2, kinds
+        generations = sorted({reading.gen for reading in chain.monitor.readings})
+        assert len(generations) == 2, f"windows of generations {generations}, both locks expected"
+
+
+# =============================================================================
 # Each format at the ends of the range
 # =============================================================================
 class RangeTest(MonitorTest):
