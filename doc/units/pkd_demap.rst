@@ -111,6 +111,15 @@ of ei over both polarizations in the units of n0_default, and the SNR in dB
 is 10·log10(262144 / n0_estimate). The quotients are formed by pkd_seq_div
 with NUM_W = 45 and DEN_W = 37.
 
+The readings give the SNR at the demapper against the nominal constellation
+scale, which is the scale the demapper and EM assume. Two effects set them
+apart from the Es/N0 of the channel. The AGC holds signal plus noise at its
+target, so the constellation arrives scaled by sqrt(snr/(1 + snr)) and the
+readings lie up to 10·log10(1 + 1/snr) above the channel's value (0.4 dB at
+10 dB). At high SNR the datapath's own noise, about 27 dB below the signal in
+the model, lowers them (about 0.8 dB at 20 dB), and there they read the
+effective SNR.
+
 The window completes at its last pilot, and this pilot is the point in the
 stream at which the estimate completes. For a completing row at s_valid in
 cycle t, every reading changes in cycle t + 55, and mon_count, a 16-bit count
