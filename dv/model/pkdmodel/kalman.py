@@ -191,7 +191,12 @@ class KalmanModel:
 
     The N0 source is n0_default, or the monitors' estimate once one has
     arrived while n0_feedback is set. The switch point of every change is a
-    pilot position, which follows from the stream alone.
+    pilot position, which follows from the stream alone. An estimate is taken
+    with the state of the smoother when its window completes in stream order.
+    The conditions that the unit takes in the cycle of the estimate (an open
+    commit, lock_gen, the epoch of the last pilot, a commit in the three cycles
+    after it) can differ from that state near a commit or a loss of frame, so
+    tests keep estimates away from both.
     """
 
     def __init__(self, bank0=None, bank1=None, n0_default=10436):
