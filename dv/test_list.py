@@ -97,6 +97,37 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_timing",
     },
+    # Monitors, N0 feedback and the soft-output range. The cases that miss a
+    # target run as a bench of their own (README, Known issues).
+    {
+        "name": "top_lanes4_monitors",
+        "model": "top_lanes4",
+        "module": "test_monitors",
+        "testcases": [
+            "MonitorSnr15Db",
+            "N0FeedbackSnrStep",
+            "MonitorsAcrossLossOfFrame",
+            "RangeQpsk5Db",
+            "RangeQpsk30Db",
+            "Range16Qam5Db",
+            "Range16Qam30Db",
+            "Range64Qam5Db",
+            "Range256Qam5Db",
+        ],
+    },
+    {
+        "name": "top_lanes4_monitor_limits",
+        "model": "top_lanes4",
+        "module": "test_monitors",
+        "testcases": ["MonitorSnr10Db", "MonitorSnr20Db", "Range64Qam30Db", "Range256Qam30Db"],
+    },
+    {
+        # PILOT_SLIP_COUNT and SF_SENT_COUNT belong to the control unit's counters
+        "name": "top_lanes4_monitor_counters",
+        "model": "top_lanes4",
+        "module": "test_monitors",
+        "testcases": ["CounterSlipsAndSent"],
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
@@ -131,7 +162,7 @@ BENCHES = [
         "name": "top_lanes16",
         "top": "pkd_rx",
         "filelists": ["dv/sim_rx.f"],
-        "module": "test_regs,test_resets,test_carrier,test_product",
+        "module": "test_regs,test_resets,test_carrier,test_product,test_monitors",
         "params": {"LANES": 16},
         "testcases": [
             "RegisterResetValues",
@@ -142,6 +173,10 @@ BENCHES = [
             "EndToEnd64Qam",
             "FecReadyDropMidSuperframe",
             "DatapathResetMidTraffic",
+            "MonitorSnr15Db",
+            "N0FeedbackSnrStep",
+            "Range64Qam5Db",
+            "RangeQpsk30Db",
         ],
         "opt": "-O1",
         "coverage": False,

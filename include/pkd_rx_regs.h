@@ -61,6 +61,12 @@
 #define PKD_EQ_BLOCK                  0x108u
 #define PKD_EQ_SING                   0x10Cu
 #define PKD_EQ_STATUS                 0x110u
+#define PKD_MON_CTRL                  0x120u
+#define PKD_MON_SNR                   0x124u
+#define PKD_MON_EVM_PILOT             0x128u
+#define PKD_MON_EVM_DATA              0x12Cu
+#define PKD_N0_ESTIMATE               0x130u
+#define PKD_MON_STATUS                0x134u
 
 // ----------------------------------------------------------------------------
 // BUILD
@@ -358,5 +364,23 @@
 #define PKD_EQ_STATUS_RULE            0x00001000u
 #define PKD_EQ_STATUS_UPDATES_SHIFT   16u
 #define PKD_EQ_STATUS_UPDATES_MASK    0xFFFF0000u
+
+// ----------------------------------------------------------------------------
+// Signal monitors
+// ----------------------------------------------------------------------------
+#define PKD_MON_CTRL_AVG_LOG2_SHIFT   0u
+#define PKD_MON_CTRL_AVG_LOG2_MASK    0x0000000Fu
+#define PKD_MON_CTRL_N0_FEEDBACK      0x00000100u
+#define PKD_MON_CTRL_RESET            0x00000008u
+#define PKD_MON_X_SHIFT               0u
+#define PKD_MON_X_MASK                0x0000FFFFu
+#define PKD_MON_Y_SHIFT               16u
+#define PKD_MON_Y_MASK                0xFFFF0000u
+#define PKD_MON_SNR_FRAC_BITS         6u
+#define PKD_MON_EVM_FRAC_BITS         16u
+#define PKD_N0_ESTIMATE_N0_MASK       0x00FFFFFFu
+#define PKD_N0_ESTIMATE_VALID         0x80000000u
+#define PKD_MON_STATUS_COUNT_MASK     0x0000FFFFu
+#define PKD_MON_ES                    262144u
 
 #endif

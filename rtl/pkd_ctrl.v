@@ -110,7 +110,16 @@ module pkd_ctrl #(
     output wire       seq_restart,
     output wire       seq_out_enable,
     output wire       alias_step,
-    output wire       alias_step_down
+    output wire       alias_step_down,
+    // Signal monitors
+    output wire [ 3:0] mon_avg_log2,
+    output wire        n0_feedback,
+    input  wire [31:0] mon_snr,
+    input  wire [31:0] mon_evm_pilot,
+    input  wire [31:0] mon_evm_data,
+    input  wire [15:0] mon_count,
+    input  wire [23:0] n0_estimate,
+    input  wire        n0_estimate_valid
 );
 
   // ==========================================================================
@@ -280,7 +289,15 @@ module pkd_ctrl #(
       .seq_locked       (seq_locked),
       .seq_timeout      (seq_timeout),
       .seq_lock_loss    (seq_lock_loss),
-      .seq_alias_fix    (seq_alias_fix)
+      .seq_alias_fix    (seq_alias_fix),
+      .mon_avg_log2     (mon_avg_log2),
+      .n0_feedback      (n0_feedback),
+      .mon_snr          (mon_snr),
+      .mon_evm_pilot    (mon_evm_pilot),
+      .mon_evm_data     (mon_evm_data),
+      .mon_count        (mon_count),
+      .n0_estimate      (n0_estimate),
+      .n0_estimate_valid(n0_estimate_valid)
   );
 
   // ==========================================================================

@@ -133,7 +133,17 @@ module pkd_ctrl_regs #(
     input  wire        seq_locked,
     input  wire        seq_timeout,
     input  wire        seq_lock_loss,
-    input  wire        seq_alias_fix
+    input  wire        seq_alias_fix,
+
+    // Signal monitors
+    output wire [ 3:0] mon_avg_log2,
+    output wire        n0_feedback,
+    input  wire [31:0] mon_snr,
+    input  wire [31:0] mon_evm_pilot,
+    input  wire [31:0] mon_evm_data,
+    input  wire [15:0] mon_count,
+    input  wire [23:0] n0_estimate,
+    input  wire        n0_estimate_valid
 );
 
   // ==========================================================================
@@ -194,6 +204,12 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_EQ_BLOCK = 10'h042;
   localparam [ADDR_W-1:0] ADDR_EQ_SING = 10'h043;
   localparam [ADDR_W-1:0] ADDR_EQ_STATUS = 10'h044;
+  localparam [ADDR_W-1:0] ADDR_MON_CTRL = 10'h048;
+  localparam [ADDR_W-1:0] ADDR_MON_SNR = 10'h049;
+  localparam [ADDR_W-1:0] ADDR_MON_EVM_PILOT = 10'h04A;
+  localparam [ADDR_W-1:0] ADDR_MON_EVM_DATA = 10'h04B;
+  localparam [ADDR_W-1:0] ADDR_N0_ESTIMATE = 10'h04C;
+  localparam [ADDR_W-1:0] ADDR_MON_STATUS = 10'h04D;
 
   // ==========================================================================
   // Reset values and field sizes
@@ -214,6 +230,7 @@ module pkd_ctrl_regs #(
   localparam [31:0] RESET_EQ_STEP = 32'h0007_0504;
   localparam [31:0] RESET_EQ_BLOCK = 32'h0000_000F;
   localparam [31:0] RESET_EQ_SING = 32'h0000_8083;
+  localparam [31:0] RESET_MON_CTRL = 32'h0000_0008;
 
   localparam [31:0] MASK_CFG_FRAME = 32'h0FFF_01FF;
   localparam [31:0] MASK_CFG_MODE = 32'h0F1F_3373;
@@ -229,6 +246,7 @@ module pkd_ctrl_regs #(
   localparam [31:0] MASK_EQ_STEP = 32'h031F_1F1F;
   localparam [31:0] MASK_EQ_BLOCK = 32'h0000_03FF;
   localparam [31:0] MASK_EQ_SING = 32'h0000_FFF3;
+  localparam [31:0] MASK_MON_CTRL = 32'h0000_010F;
 
   localparam IRQ_W = 11;
   localparam IRQ_COMMIT_REFUSED = 0;
@@ -315,6 +333,8 @@ module pkd_ctrl_regs #(
   reg  [               31:0] eq_block_next;
   reg  [               31:0] eq_sing_reg;
   reg  [               31:0] eq_sing_next;
+  reg  [               31:0] mon_ctrl_reg;
+  reg  [               31:0] mon_ctrl_next;
 
   reg  [                5:0] tap_index_reg;
   reg  [                5:0] tap_index_next;
@@ -467,6 +487,12 @@ module pkd_ctrl_regs #(
   wire                       status_tim_lock = aresetn && tim_lock;
   wire [               15:0] status_tim_integral = aresetn ? tim_integral : 16'd0;
   wire [               31:0] status_eq = aresetn ? eq_status : 32'd0;
+  wire [               31:0] status_mon_snr = aresetn ? mon_snr : 32'd0;
+  wire [               31:0] status_evm_pilot = aresetn ? mon_evm_pilot : 32'd0;
+  wire [               31:0] status_evm_data = aresetn ? mon_evm_data : 32'd0;
+  wire [               15:0] status_mon_count = aresetn ? mon_count : 16'd0;
+  wire [               23:0] status_n0_estimate = aresetn ? n0_estimate : 24'd0;
+  wire                       status_n0_valid = aresetn && n0_estimate_valid;
 
   always @* begin
     mapped     = 1'b1;
@@ -564,6 +590,27 @@ module pkd_ctrl_regs #(
       ADDR_LOSS_COUNT: begin
         read_only  = 1'b1;
         read_value = read_counts[COUNT_LOSS*COUNT_W+:COUNT_W];
+      end
+      ADDR_MON_CTRL:       read_value = mon_ctrl_reg;
+      ADDR_MON_SNR: begin
+        read_only  = 1'b1;
+        read_value = status_mon_snr;
+      end
+      ADDR_MON_EVM_PILOT: begin
+        read_only  = 1'b1;
+        read_value = status_evm_pilot;
+      end
+      ADDR_MON_EVM_DATA: begin
+        read_only  = 1'b1;
+        read_value = status_evm_data;
+      end
+      ADDR_N0_ESTIMATE: begin
+        read_only  = 1'b1;
+        read_value = {status_n0_valid, 7'd0, status_n0_estimate};
+      end
+      ADDR_MON_STATUS: begin
+        read_only  = 1'b1;
+        read_value = {16'd0, status_mon_count};
       end
       ADDR_EQ_CTRL:        read_value = eq_ctrl_reg;
       ADDR_EQ_STEP:        read_value = eq_step_reg;
@@ -708,6 +755,7 @@ module pkd_ctrl_regs #(
     eq_step_next        = eq_step_reg;
     eq_block_next       = eq_block_reg;
     eq_sing_next        = eq_sing_reg;
+    mon_ctrl_next       = mon_ctrl_reg;
     tap_index_next      = tap_index_reg;
     tap_wdata_next      = tap_wdata_reg;
     tap_write_next      = 1'b0;
@@ -751,6 +799,7 @@ module pkd_ctrl_regs #(
           alias_step_next = pwdata[FREQ_STEP_ALIAS];
         end
         ADDR_FREQ_LOOP:      freq_loop_next = pwdata & MASK_FREQ_LOOP;
+        ADDR_MON_CTRL:       mon_ctrl_next = pwdata & MASK_MON_CTRL;
         ADDR_TAP_INDEX:      tap_index_next = pwdata[5:0];
         ADDR_TAP_DATA: begin
           tap_wdata_next = pwdata;
@@ -833,6 +882,7 @@ module pkd_ctrl_regs #(
       eq_step_reg        <= RESET_EQ_STEP;
       eq_block_reg       <= RESET_EQ_BLOCK;
       eq_sing_reg        <= RESET_EQ_SING;
+      mon_ctrl_reg       <= RESET_MON_CTRL;
       tap_index_reg      <= 6'd0;
       tap_wdata_reg      <= 32'd0;
       tap_write_reg      <= 1'b0;
@@ -885,6 +935,7 @@ module pkd_ctrl_regs #(
       eq_step_reg        <= eq_step_next;
       eq_block_reg       <= eq_block_next;
       eq_sing_reg        <= eq_sing_next;
+      mon_ctrl_reg       <= mon_ctrl_next;
       tap_index_reg      <= tap_index_next;
       tap_wdata_reg      <= tap_wdata_next;
       tap_write_reg      <= tap_write_next;
@@ -967,6 +1018,8 @@ module pkd_ctrl_regs #(
   assign eq_step           = eq_step_reg[`PKD_EQ_STEP_W-1:0];
   assign eq_block          = eq_block_reg[`PKD_EQ_BLOCK_W-1:0];
   assign eq_sing           = eq_sing_reg[`PKD_EQ_SING_W-1:0];
+  assign mon_avg_log2      = mon_ctrl_reg[3:0];
+  assign n0_feedback       = mon_ctrl_reg[8];
 
   assign tap_addr          = {2'b00, tap_index_reg};
   assign tap_wdata         = tap_wdata_reg;

@@ -27,17 +27,20 @@ first. For bit j of the group the unit forms the exact max-log difference
 
    D_j = min over x with bit j = 1 of (y − x)² − min over x with bit j = 0 of (y − x)²,
 
-whose magnitude is below 2^22. It is then scaled by s_llr_scale,
-which is round(2^34 / N0), and quantized with a step of 0.5:
+whose magnitude is below 2^22. It is then scaled by s_llr_scale, which is
+⌊REC_LLR_SCALE / 16⌋ with REC_LLR_SCALE = round(2^34 / N0), and quantized
+with a step of 0.5:
 
 1. d = sat16(floor(D_j / 32)), clamped to −32768 to 32767.
-2. s = floor(s_llr_scale / 256), 16 bits unsigned.
-3. LLR = sat5(floor((d·s + 2^19) / 2^20)), clamped to −15 to 15.
+2. s = floor(s_llr_scale / 16), which is floor(REC_LLR_SCALE / 256) and
+   takes up to 20 bits.
+3. h = max(0, bitlength(s) − 16) and sm = s >> h, a 16-bit mantissa.
+4. LLR = sat5(floor((d·sm + 2^(19 − h)) / 2^(20 − h))), clamped to −15 to 15.
 
-The LLR is thus round(2·D_j / N0) for unsaturated values, positive when the bit
-is more likely 0. Because d is clamped before it is scaled, an LLR can stop
-short of ±15 when s_llr_scale is below 119,040 (N0 above about 144,300, Es/N0
-below 2.6 dB).
+The LLR is thus 2·D_j / N0 on a step of 0.5, within 0.5 + 64/N0 for
+unsaturated values, and positive when the bit is more likely 0. For N0 of 1,024 or more, h is 0. s reaches 256,140 at an SNR
+of 30 dB, where h is 2. Because d is clamped before it is scaled, an LLR can
+stop short of ±15 for N0 above about 144,300 (Es/N0 below 2.6 dB).
 
 Bits b0 to b(m − 1) of a symbol come from I and bits bm to b(2m − 1) from Q.
 Label bit k goes to LLR slot k of its lane and polarization, and slots from 2m
@@ -47,6 +50,98 @@ The implementation finds the nearest level and the nearest level with bit j
 flipped from \|y\| and a small constant table, and forms D_j as
 (x_n − x_c)·(2\|y\| − x_n − x_c). It matches the definition above for every
 12-bit y and every format.
+
+Signal monitors
+~~~~~~~~~~~~~~~
+
+The monitors measure the error power of the derotated pilots against their
+known symbols and of the data symbols against their hard decisions, for each
+polarization. They average over a window of 2^A pilots and turn the in-phase
+part of the pilot error into the N0 estimate that the Kalman smoother can use
+in place of n0_default.
+
+A row counts when it arrives at s_valid in cycle t with TAG_SYNC set and
+TAG_GEN equal to lock_gen, and it is added to the window in cycle t + 5 if
+TAG_GEN still equals lock_gen then. In a counted row the lanes are used as
+follows.
+
+* The pilot is the lane TAG_GRID_LANE when TAG_GRID is set and that lane is in
+  TAG_LANE_VALID. Its known point x has the I part +362 when bit 0 of the
+  polarization's TAG_GRID_SYM code is 1 and −362 when it is 0, and the Q part
+  likewise from bit 1. Grid points inside the training count as pilots.
+* A data lane is a lane in TAG_LANE_VALID that is neither in TAG_TRAIN_MASK
+  nor the pilot. Its reference is the hard decision of s_decision, which is
+  sliced in the format of the symbol's own bank.
+
+With z the derotated symbol of s_data, sI = +1 when bit 0 of the code is 1 and
+−1 when it is 0, and sQ likewise from bit 1, each pilot gives
+
+* ep = (zI − xI)² + (zQ − xQ)²,
+* ei = (sI·(zI − xI) + sQ·(zQ − xQ))²,
+
+and each data lane gives ed = (zI − dI)² + (zQ − dQ)². All three are exact
+integers, and every sum below is exact. ei is twice the squared error along
+the known point, whose mean is N0 for a pilot in complex noise of variance N0.
+The in-phase part is used for SNR and N0 because the final phase of a pilot is
+formed partly from its own sample, which removes part of its quadrature noise.
+
+The window holds, for each polarization p, the pilot sums SP_p and SI_p, the
+data sum SD_p and, shared by both polarizations, the pilot count n and the data
+count C. A counted row adds its pilot, if any, and all its data lanes. A is
+MON_CTRL.AVG_LOG2 limited to 6 to 12, sampled when the first pilot of each
+window is added. The row whose pilot makes n equal to 2^A completes the window,
+with all its data lanes, and the next window starts empty. The results of a
+window are listed below, where satN limits a value to 0 to 2^N − 1 and a
+quotient with a zero divisor is all ones.
+
+=================  ============================================  ===============
+Reading            Value                                         Format
+=================  ============================================  ===============
+mon_evm_pilot_p    sat16(SP_p >> (A + 2))                        U0.16 of Es
+mon_evm_data_p     sat16(⌊SD_p / (4·C)⌋)                         U0.16 of Es
+mon_snr_p          sat16(⌊2^(24 + A) / SI_p⌋)                    U10.6
+n0_estimate        max(1, sat24((SI_X + SI_Y + 2^A) >> (A + 1)))  amplitude²
+=================  ============================================  ===============
+
+Es is 512², so an EVM reading v stands for a mean error power of v·2^−16·Es,
+and software gives the EVM in dB as 10·log10(v / 65536) and in percent as
+100·sqrt(v / 65536). An SNR reading v is Es over the mean of ei,
+10·log10(v / 64) dB, which saturates above 30.1 dB. n0_estimate is the mean
+of ei over both polarizations in the units of n0_default, and the SNR in dB
+is 10·log10(262144 / n0_estimate). The quotients are formed by pkd_seq_div
+with NUM_W = 45 and DEN_W = 37.
+
+The readings give the SNR at the demapper against the nominal constellation
+scale, which is the scale the demapper and EM assume. Two effects set them
+apart from the Es/N0 of the channel. The AGC holds signal plus noise at its
+target, so the constellation arrives scaled by sqrt(snr/(1 + snr)) and the
+readings lie up to 10·log10(1 + 1/snr) above the channel's value (0.4 dB at
+10 dB). At high SNR the datapath's own noise, about 27 dB below the signal in
+the model, lowers them (about 0.8 dB at 20 dB), and there they read the
+effective SNR.
+
+The window completes at its last pilot, and this pilot is the point in the
+stream at which the estimate completes. For a completing row at s_valid in
+cycle t, every reading changes in cycle t + 55, and mon_count, a 16-bit count
+of completed windows that wraps, increments in that cycle. n0_update is high
+in the same cycle for one cycle with n0_update_value equal to the new
+n0_estimate, n0_update_block equal to the block that the pilot starts and
+n0_update_gen equal to the row's TAG_GEN. The block is TAG_BLOCK_SEQ when the
+pilot is in lane 0 and TAG_BLOCK_SEQ + 1 modulo 1,024 otherwise.
+n0_estimate_valid is set by the first completed window.
+
+aresetn clears the window, every reading, mon_count and n0_estimate_valid. A
+change of lock_gen empties the window in progress in the cycle in which
+lock_gen changes, and keeps the readings and the estimate. A commit does not
+affect the monitors.
+
+Pilot slips
+~~~~~~~~~~~
+
+pilot_slip bit p is high for one cycle when the pilot of a counted row lies in
+another quadrant than its known point, that is when the sign bit of zI equals
+bit 0 of the code or the sign bit of zQ equals bit 1. A zero part counts as
+positive. For a row at s_valid in cycle t the pulse is in cycle t + 5.
 
 Superframe tracking
 ~~~~~~~~~~~~~~~~~~~
@@ -132,6 +227,13 @@ the two alternate banks in step. Two registers after the RAM hold the beat on
 m_axis and the next one, so m_axis_tvalid can stay high on consecutive cycles.
 Beats leave in the order they were written, and m_axis_tdata, m_axis_tuser and
 m_axis_tlast hold while m_axis_tvalid is high and m_axis_tready is low.
+
+sf_sent
+~~~~~~~
+
+sf_sent is high for one cycle in the cycle after a beat with tlast set and
+discard clear is taken at m_axis, so it counts the superframes that left the
+output complete.
 
 out_epoch
 ~~~~~~~~~

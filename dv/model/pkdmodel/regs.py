@@ -117,6 +117,12 @@ def register_map(lanes=16):
         Register("EQ_BLOCK", 0x108, RW, 0x000003FF, 15),
         Register("EQ_SING", 0x10C, RW, 0x0000FFF3, EQ_SING_RESET),
         Register("EQ_STATUS", 0x110, RO, 0xFFFF1F03, 0),
+        Register("MON_CTRL", 0x120, RW, 0x0000010F, 8),
+        Register("MON_SNR", 0x124, RO, 0xFFFFFFFF, 0),
+        Register("MON_EVM_PILOT", 0x128, RO, 0xFFFFFFFF, 0),
+        Register("MON_EVM_DATA", 0x12C, RO, 0xFFFFFFFF, 0),
+        Register("N0_ESTIMATE", 0x130, RO, 0x80FFFFFF, 0),
+        Register("MON_STATUS", 0x134, RO, 0x0000FFFF, 0),
     ]
     return {register.name: register for register in table}
 
