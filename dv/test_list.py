@@ -7,7 +7,9 @@ SETTINGS_CASES = [
     "PilotSpacingFall", "FormatFall", "FormatRise", "StoreDrainReduced", "CommitNearSuperframe", "CommitWithoutHold",
 ] + LATENCY_CASES
 
-SYNC_CASES = ["ConfirmFailsOnYPilots", "LockMissOnYTraining", "StaleExpectationAfterOutage"]
+SYNC_CASES = [
+    "ConfirmFailsOnYPilots", "LockMissOnYTraining", "StaleExpectationAfterOutage", "LockAfterOutageWithoutEarlierLock",
+]
 BENCHES = [
     {
         "name": "eq_lanes16",
@@ -59,13 +61,6 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_sync",
         "testcases": SYNC_CASES,
-    },
-    {
-        # relock after the symbol count wraps, with no lock before the outage
-        "name": "sync_wrap_lanes4",
-        "model": "top_lanes4",
-        "module": "test_sync",
-        "testcases": ["LockAfterOutageWithoutEarlierLock"],
     },
     {
         "name": "top_lanes4_accuracy",

@@ -2,6 +2,7 @@
 # test_sync.py : frame sync confirmation and lock checks at the top level
 # =============================================================================
 from collections import Counter
+from math import gcd
 
 import cocotb
 import numpy as np
@@ -257,6 +258,12 @@ class StaleExpectationAfterOutage(SyncTest):
         missed_peak = self.lead_symbols + self.first_span * length + frame.TRAIN_LEN
         resume_start = missed_peak + self.outage_wrap - self.resume_ahead * length // 2
         outage_beats = round((resume_start - self.resume_lead_symbols) / symbols_per_beat - len(first.beats))
+        # Shorten the outage so that the input before the second segment is a
+        # whole number of 15-symbol NCO periods. The NCO runs at the programmed
+        # step without a loop, and the channel assumes the sampling instant of
+        # reset.
+        period_beats = 16 // gcd(16, self.lanes)
+        outage_beats -= (len(first.beats) + outage_beats) % period_beats
         self.dut.s_axis_tdata.value = 0
         self.dut.s_axis_tvalid.value = 1
         await self.env.counter.run_unsampled(outage_beats)
