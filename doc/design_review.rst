@@ -31,7 +31,7 @@ those of make test.
      - L = 65,536 was legal and its acquisition schedule took 246,608 symbols.
      - High
      - L is limited to 32,768, the frame hunt starts in CMA, and confirmation uses the pilots of the same superframe.
-     - test_regs CommitCheckRandom compares every commit error bit and passes. The acquisition time test needs the sequencer, which is not built.
+     - test_regs CommitCheckRandom compares every commit error bit and passes. The sequencer is built, and no test of the acquisition time from reset has run yet.
    * - R3
      - Loss of frame at P = 16 and K = 4 left windows and pilots of the old lock in flight, which paired with new beats after relock.
      - High
@@ -66,7 +66,7 @@ those of make test.
      - An N0 update paired waiting records with new coefficients.
      - Medium
      - Records carry their own coefficients, and a new N0 applies at a superframe start a stated number of symbols after its job starts.
-     - test_carrier NoiseChanges and test_kalman NoiseChange pass.
+     - test_carrier NoiseChanges and test_kalman NoiseChange pass, and test_monitors N0FeedbackSnrStep compares every LLR with the model across the switches of the N0 estimate after an SNR step.
    * - R10
      - LANES = 4, K = 4 and P = 62 to K = 1 and P = 249 overran the 128-beat store.
      - Medium
