@@ -50,6 +50,11 @@ class ChannelConfig:
     scrambled_trainings: tuple = ()
     lanes: int = 16
     change: "FrameChange" = None
+    dgd: float = 0.0
+    dgd_states: np.ndarray = None
+    sop_rate: float = 0.0
+    sop_axis: tuple = None
+    sop_start: int = 0
 
 
 @dataclass
@@ -103,6 +108,9 @@ class ChannelOutput:
                 found.append((int(start), segment))
         return found
 
+    def packed_beats(self):
+        return [one_beat.pack() for one_beat in self.beats]
+
 
 # =============================================================================
 # Frame segments
@@ -146,9 +154,6 @@ def frame_segments(config):
         config.m if change.m is None else change.m,
     )
     return [first, second]
-
-    def packed_beats(self):
-        return [one_beat.pack() for one_beat in self.beats]
 
 
 # =============================================================================
@@ -238,6 +243,90 @@ def random_jones(rng):
     return unitary * (diagonal / np.abs(diagonal))
 
 
+# =============================================================================
+# Polarization
+# =============================================================================
+# Draws for DGD and drift come from their own generator, so that a config
+# without them keeps the data, noise and rotation of earlier runs.
+FIBRE_STREAM = 7
+
+# Pauli matrices in the Stokes order s1 (X against Y), s2 (+45), s3 (circular)
+PAULI = np.array([
+    [[1, 0], [0, -1]],
+    [[0, 1], [1, 0]],
+    [[0, -1j], [1j, 0]],
+], dtype=complex)
+
+
+def uniform_stokes(rng):
+    """Unit Stokes vector uniform on the Poincaré sphere."""
+    vector = rng.standard_normal(3)
+    return vector / np.linalg.norm(vector)
+
+
+def stokes_of(field):
+    """Normalized Stokes vector of a Jones vector."""
+    field = np.asarray(field, dtype=complex)
+    power = np.vdot(field, field).real
+    return np.array([np.vdot(field, PAULI[k] @ field).real for k in range(3)]) / power
+
+
+def sphere_rotation(axis, angle):
+    """Jones matrix that turns the Poincaré sphere by angle about a Stokes axis."""
+    axis = np.asarray(axis, dtype=float)
+    axis = axis / np.linalg.norm(axis)
+    generator = np.tensordot(axis, PAULI, axes=1)
+    return np.cos(angle / 2.0) * np.eye(2) - 1j * np.sin(angle / 2.0) * generator
+
+
+def jones_to_stokes(stokes, phase=0.0):
+    """Unitary matrix that sends X to the state of a Stokes vector.
+
+    phase sets the retardance that the matrix adds about that state, which
+    decides where Y lands on the great circle orthogonal to it.
+    """
+    stokes = np.asarray(stokes, dtype=float)
+    stokes = stokes / np.linalg.norm(stokes)
+    polar = np.arccos(np.clip(stokes[0], -1.0, 1.0))
+    azimuth = np.arctan2(stokes[2], stokes[1])
+    first = np.array([np.cos(polar / 2.0), np.sin(polar / 2.0) * np.exp(1j * azimuth)])
+    second = np.array([-np.conj(first[1]), np.conj(first[0])])
+    return np.stack([first, second * np.exp(1j * phase)], axis=1)
+
+
+def apply_dgd(waveform, dgd, states):
+    """First-order PMD: the first principal state leads the second by dgd symbols.
+
+    states is a unitary matrix whose columns are the principal states in the
+    frame of waveform.
+    """
+    count = waveform.shape[1]
+    pad = 64 * TX_OVERSAMPLE
+    padded = np.concatenate([np.zeros((2, pad), dtype=complex), waveform,
+                             np.zeros((2, pad), dtype=complex)], axis=1)
+    states = np.asarray(states, dtype=complex)
+    spectrum = np.fft.fft(states.conj().T @ padded, axis=1)
+    omega = 2.0 * np.pi * np.fft.fftfreq(padded.shape[1], d=1.0 / TX_OVERSAMPLE)
+    spectrum[0] *= np.exp(1j * omega * dgd / 2.0)
+    spectrum[1] *= np.exp(-1j * omega * dgd / 2.0)
+    delayed = states @ np.fft.ifft(spectrum, axis=1)
+    return delayed[:, pad:pad + count]
+
+
+def apply_sop_drift(waveform, rate, axis, start_symbol=0):
+    """Polarization that turns about a Stokes axis at rate radians per symbol from start_symbol on."""
+    count = waveform.shape[1]
+    time = np.maximum(np.arange(count) / TX_OVERSAMPLE - start_symbol, 0.0)
+    angle = rate * time
+    axis = np.asarray(axis, dtype=float)
+    axis = axis / np.linalg.norm(axis)
+    generator = np.tensordot(axis, PAULI, axes=1)
+    cosine = np.cos(angle / 2.0)
+    sine = np.sin(angle / 2.0)
+    turned = cosine[None, :] * waveform - 1j * sine[None, :] * (generator @ waveform)
+    return turned
+
+
 def wiener_phase(rng, count, variance_per_step):
     steps = rng.standard_normal(count) * np.sqrt(variance_per_step)
     return np.cumsum(steps)
@@ -284,6 +373,17 @@ def generate(config):
     if jones is None:
         jones = random_jones(rng) if config.random_jones else np.eye(2)
     waveform = np.asarray(jones) @ waveform
+    fibre_rng = np.random.default_rng([config.seed, FIBRE_STREAM])
+    if config.dgd:
+        states = config.dgd_states
+        if states is None:
+            states = random_jones(fibre_rng)
+        waveform = apply_dgd(waveform, config.dgd, states)
+    if config.sop_rate:
+        axis = config.sop_axis
+        if axis is None:
+            axis = uniform_stokes(fibre_rng)
+        waveform = apply_sop_drift(waveform, config.sop_rate, axis, config.sop_start)
 
     # phase noise and frequency offset
     sample_count = waveform.shape[1]
