@@ -202,3 +202,15 @@ def symbols_of(sym_beat):
     return np.array([[complex(sym_beat.i[pol, lane], sym_beat.q[pol, lane]) for lane in order]
                      for pol in range(2)])
 
+
+
+# =============================================================================
+# Equalizer input
+# =============================================================================
+def front_half_beats(beats, lanes=16, cond_controls=None, tim_step=None):
+    """T/2 beats that conditioning and timing recovery make of input beats."""
+    cond = InputCond(lanes)
+    timing = TimingRec(lanes)
+    controls = cond_controls or CondControls()
+    step = STEP_NOMINAL if tim_step is None else tim_step
+    return [timing.step(cond.step(in_beat, controls), step) for in_beat in beats]
