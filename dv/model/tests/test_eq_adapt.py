@@ -1,0 +1,371 @@
+# =============================================================================
+# test_eq_adapt.py : equalizer adaptation model
+# =============================================================================
+from fractions import Fraction
+
+import numpy as np
+import pytest
+
+from pkdmodel import beat, chain, channel, eq_adapt, frame
+from pkdmodel.eq_adapt import CMA, DD, FROZEN, RDE
+
+# CMA constants as the specification's table gives them
+CMA_TABLE = {0: 262088, 1: 346421, 2: 361978, 3: 365523}
+RING_COUNTS = {0: 1, 1: 3, 2: 9, 3: 36}
+LENGTH_ONE = 0
+
+
+def half_beats_of(config, lanes=16):
+    output = channel.generate(config)
+    return output, chain.front_half_beats(output.beats, lanes)
+
+
+def run_model(model, half_beats, first_cycle=10):
+    outputs = []
+    for number, half_beat in enumerate(half_beats):
+        outputs.append(model.beat(first_cycle + number, half_beat))
+    return outputs
+
+
+# =============================================================================
+# Error arithmetic
+# =============================================================================
+@pytest.mark.parametrize("fmt", [0, 1, 2, 3])
+def test_cma_constant_from_levels(fmt):
+    levels = frame.FIXED_LEVELS[fmt]
+    points = [(a, b) for a in levels + tuple(-level for level in levels)
+              for b in levels + tuple(-level for level in levels)]
+    fourth = sum(Fraction((a * a + b * b) ** 2) for a, b in points)
+    second = sum(Fraction(a * a + b * b) for a, b in points)
+    ratio = fourth / second
+    assert int(ratio + Fraction(1, 2)) == CMA_TABLE[fmt]
+    assert eq_adapt.cma_radius(fmt) == CMA_TABLE[fmt]
+
+
+@pytest.mark.parametrize("fmt", [0, 1, 2, 3])
+def test_rde_rings_and_ties(fmt):
+    rings = eq_adapt.rde_rings(fmt)
+    assert len(rings) == RING_COUNTS[fmt]
+    for lower, upper in zip(rings[:-1], rings[1:]):
+        middle = -(-(lower + upper) // 2)
+        assert eq_adapt.nearest_ring(np.array([middle - 1]), rings)[0] == lower
+        assert eq_adapt.nearest_ring(np.array([middle]), rings)[0] == upper
+    assert eq_adapt.nearest_ring(np.array([0]), rings)[0] == rings[0]
+    assert eq_adapt.nearest_ring(np.array([8 * 2048**2]), rings)[0] == rings[-1]
+
+
+def test_blind_error_against_integers():
+    rng = np.random.default_rng(1)
+    values = np.concatenate([rng.integers(-2048, 2048, (2, 2000)), [[-2048, 2047, 0, -2048], [-2048, 2047, 0, 2047]]],
+                            axis=1)
+    radius = 361978
+    err_i, err_q = eq_adapt.blind_error(values[0], values[1], radius)
+    for y_i, y_q, got_i, got_q in zip(values[0], values[1], err_i, err_q):
+        power = int(y_i) ** 2 + int(y_q) ** 2
+        distance = (power - radius + 512) // 1024
+        assert -(1 << 14) <= distance < (1 << 14)
+        assert got_i == (int(y_i) * distance + 512) // 1024
+        assert got_q == (int(y_q) * distance + 512) // 1024
+        assert -(1 << 15) <= got_i < (1 << 15) and -(1 << 15) <= got_q < (1 << 15)
+
+
+def test_regressor_and_error_words_round_trip():
+    rng = np.random.default_rng(2)
+    reg_i = rng.integers(-32, 32, (2, 15))
+    reg_q = rng.integers(-32, 32, (2, 15))
+    word = eq_adapt.pack_regressor(reg_i, reg_q)
+    assert word < (1 << 360)
+    # r_i[k] at (i * 15 + k) * 12, I in the low six bits
+    assert (word >> ((1 * 15 + 4) * 12)) & 0x3F == reg_i[1, 4] & 0x3F
+    assert (word >> ((1 * 15 + 4) * 12 + 6)) & 0x3F == reg_q[1, 4] & 0x3F
+    back_i, back_q = eq_adapt.unpack_regressor(word)
+    assert np.array_equal(back_i, reg_i) and np.array_equal(back_q, reg_q)
+    err_i = np.array([-32768, 1234])
+    err_q = np.array([32767, -5])
+    word = eq_adapt.pack_error(err_i, err_q)
+    assert word & 0xFFFF == 0x8000 and (word >> 48) & 0xFFFF == (-5) & 0xFFFF
+    back_i, back_q = eq_adapt.unpack_error(word)
+    assert np.array_equal(back_i, err_i) and np.array_equal(back_q, err_q)
+
+
+def test_regressor_quantization():
+    samples = np.array([-512, -521, -520, -9, -8, -7, 0, 7, 8, 495, 496, 511])
+    expected = [max(min((int(value) + 8) // 16, 31), -32) for value in samples]
+    assert eq_adapt.quantize_regressor(samples).tolist() == expected
+
+
+def test_gradient_is_error_times_conjugate_regressor():
+    rng = np.random.default_rng(3)
+    err_i, err_q = rng.integers(-32768, 32768, 2), rng.integers(-32768, 32768, 2)
+    reg_i, reg_q = rng.integers(-32, 32, (2, 15)), rng.integers(-32, 32, (2, 15))
+    g_re, g_im = eq_adapt.gradient(err_i, err_q, reg_i, reg_q)
+    for output in range(2):
+        for source in range(2):
+            for tap in range(15):
+                value = complex(err_i[output], err_q[output]) * complex(reg_i[source, tap], -reg_q[source, tap])
+                assert g_re[output, source, tap] == value.real and g_im[output, source, tap] == value.imag
+    assert np.abs(g_re).max() < (1 << 22)
+
+
+@pytest.mark.parametrize("shift", [0, 1, 4, 13])
+def test_update_rounding(shift):
+    values = np.array([-(1 << 33), -7, -1, 0, 1, 7, 8, (1 << 33) - 1])
+    got = eq_adapt.update_step(values, shift)
+    for value, step in zip(values, got):
+        expected = int(value) if shift == 0 else (int(value) + (1 << (shift - 1))) // (1 << shift)
+        assert step == expected
+
+
+@pytest.mark.parametrize("ctrl, state, mode", [
+    (0, 0, FROZEN), (0, 1, CMA), (0, 2, RDE), (0, 3, RDE), (0, 4, RDE), (0, 5, DD), (0, 6, FROZEN), (0, 7, FROZEN),
+    (1, 7, CMA), (2, 0, RDE), (3, 1, DD), (0x11, 1, FROZEN), (0x13, 5, FROZEN), (0x10, 5, FROZEN),
+])
+def test_mode_table(ctrl, state, mode):
+    assert eq_adapt.effective_mode(ctrl, state) == mode
+
+
+# =============================================================================
+# Timing
+# =============================================================================
+def small_stream(seed=4, symbols=3000, lanes=16):
+    config = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=20.0, timing_offset=15.0 / 16.0,
+                                   random_jones=True, lanes=lanes)
+    return half_beats_of(config, lanes)
+
+
+def test_update_shows_eighteen_cycles_after_its_beat():
+    _, half_beats = small_stream()
+    model = eq_adapt.EqAdapt(16)
+    model.set_eq_ctrl(0, CMA)
+    model.set_eq_block(0, LENGTH_ONE)
+    model.set_eq_sing(0, 0)
+    first = 10
+    # one beat with a term, then quiet
+    model.beat(first, half_beats[0])
+    before = model.bus(first + 17)
+    after = model.bus(first + 18)
+    assert model.taps_load(first + 18) == 1
+    assert not any(model.taps_load(cycle) for cycle in range(first + 1, first + 18))
+    # the beat's gradient symbol is lane 0, whose regressor and output give the step
+    lane = 0
+    order = half_beats[0].symbol_order()
+    position = order.index(lane)
+    mimo = eq_adapt.TapBank().bus(0)
+    from pkdmodel.mimo import MimoEq
+    filt = MimoEq(16)
+    filt.load(*mimo)
+    out = filt.step(half_beats[0])
+    y = [complex(out.i[pol, lane], out.q[pol, lane]) for pol in range(2)]
+    history = np.zeros((2, 13), dtype=complex)
+    stream = np.concatenate([history, np.stack([
+        (half_beats[0].i[:, order, :] + 1j * half_beats[0].q[:, order, :]).reshape(2, -1)]).reshape(2, -1)], axis=1)
+    newest = 13 + 2 * position + 1
+    shift = 4
+    for output in range(2):
+        power = int(y[output].real) ** 2 + int(y[output].imag) ** 2
+        distance = (power - 361978 + 512) // 1024
+        error = complex((int(y[output].real) * distance + 512) // 1024, (int(y[output].imag) * distance + 512) // 1024)
+        for source in range(2):
+            for tap in range(15):
+                sample = stream[source, newest - tap]
+                quantized = complex(min(max((int(sample.real) + 8) // 16, -32), 31),
+                                    min(max((int(sample.imag) + 8) // 16, -32), 31))
+                value = error * quantized.conjugate()
+                step = complex((int(value.real) + 8) // 16, (int(value.imag) + 8) // 16)
+                old = complex(before[0][output, source, tap], before[1][output, source, tap])
+                new = complex(after[0][output, source, tap], after[1][output, source, tap])
+                want = old - step
+                want = complex(min(max(want.real, -32768), 32767), min(max(want.imag, -32768), 32767))
+                assert new == want, (output, source, tap)
+    assert (model.status(first + 18) >> 16) == 1 and model.status(first + 18) & 3 == CMA
+
+
+def test_block_of_sixteen_terms_and_lane_choice():
+    _, half_beats = small_stream()
+    model = eq_adapt.EqAdapt(16)
+    model.set_eq_ctrl(0, CMA)
+    model.set_eq_sing(0, 0)
+    first = 10
+    run_model(model, half_beats[:40], first)
+    model.advance(first + 60)
+    # beat n has a term when lane n mod 16 is valid
+    with_term = [number for number, half_beat in enumerate(half_beats[:40]) if (half_beat.lane_valid >> (number % 16)) & 1]
+    updates = [cycle for cycle in range(first, first + 60) if model.taps_load(cycle)]
+    expected = [first + with_term[15] + 18, first + with_term[31] + 18]
+    assert updates == expected
+
+
+def test_mode_change_clears_and_cancels():
+    _, half_beats = small_stream()
+    model = eq_adapt.EqAdapt(16)
+    model.set_eq_ctrl(0, CMA)
+    model.set_eq_block(0, LENGTH_ONE)
+    model.set_eq_sing(0, 0)
+    first = 10
+    # RDE from cycle first + 14 on, so the mode changes in first + 16
+    model.set_eq_ctrl(first + 15, RDE)
+    run_model(model, half_beats[:6], first)
+    model.advance(first + 40)
+    loads = [cycle for cycle in range(first, first + 40) if model.taps_load(cycle)]
+    # beat 0 completes a block in first + 15, which shows in first + 18, but the
+    # clear in first + 16 cancels it. Beat 1 in first + 1 was formed in CMA and
+    # is dropped in RDE, and so are the rest, so nothing shows.
+    assert loads == []
+    assert model.status(first + 40) & 3 == RDE
+
+
+def test_frozen_accumulates_nothing():
+    _, half_beats = small_stream()
+    model = eq_adapt.EqAdapt(16)
+    run_model(model, half_beats[:60])
+    model.advance(100)
+    assert model.terms_added == 0 and model.update_count == 0
+    assert not any(model.taps_load(cycle) for cycle in range(1, 100))
+
+
+def test_pilot_term_gain_and_dd_timing():
+    model = eq_adapt.EqAdapt(16)
+    model.set_eq_ctrl(0, DD)
+    model.set_eq_block(0, LENGTH_ONE)
+    model.set_eq_step(0, (2 << 24) | (3 << 16))
+    rng = np.random.default_rng(5)
+    reg_i, reg_q = rng.integers(-32, 32, (2, 15)), rng.integers(-32, 32, (2, 15))
+    err_i, err_q = np.array([10000, -300]), np.array([-20000, 40])
+    model.dd_term(20, True, eq_adapt.pack_error(err_i, err_q), eq_adapt.pack_regressor(reg_i, reg_q))
+    before = model.bus(24)
+    after = model.bus(25)
+    assert model.taps_load(25) and not model.taps_load(24)
+    gained_i = np.clip(err_i * 4, -32768, 32767)
+    gained_q = np.clip(err_q * 4, -32768, 32767)
+    g_re, g_im = eq_adapt.gradient(gained_i, gained_q, reg_i, reg_q)
+    keep = eq_adapt.window_mask(15)
+    want_i = np.clip(before[0] - ((g_re + 4) >> 3), -32768, 32767) * keep
+    want_q = np.clip(before[1] - ((g_im + 4) >> 3), -32768, 32767) * keep
+    assert np.array_equal(after[0], want_i) and np.array_equal(after[1], want_q)
+
+
+def test_dd_term_outside_dd_is_ignored():
+    model = eq_adapt.EqAdapt(16)
+    model.set_eq_ctrl(0, CMA)
+    model.set_eq_block(0, LENGTH_ONE)
+    model.dd_term(20, False, eq_adapt.pack_error(np.array([9000, 9000]), np.array([0, 0])),
+                  eq_adapt.pack_regressor(np.ones((2, 15), dtype=int), np.zeros((2, 15), dtype=int)))
+    model.advance(40)
+    assert not any(model.taps_load(cycle) for cycle in range(3, 40))
+
+
+# =============================================================================
+# Singularity
+# =============================================================================
+def singular_run(lag_symbols, seed, enable_training=False, lanes=16, symbols=6000, threshold=128):
+    jones = channel.jones_to_stokes((0.3, 0.7, -0.65), phase=0.4)
+    config = channel.ChannelConfig(symbols=symbols, seed=seed, snr_db=18.0, timing_offset=15.0 / 16.0,
+                                   jones=jones, lanes=lanes)
+    _, half_beats = half_beats_of(config, lanes)
+    model = eq_adapt.EqAdapt(lanes)
+    tap_i, tap_q = eq_adapt.singular_rows(jones, lag_symbols)
+    write_taps(model, 1, tap_i, tap_q)
+    model.set_eq_ctrl(0, CMA)
+    # a step small enough that CMA holds the singular point for the test
+    model.set_eq_step(0, 15 | (15 << 8) | (15 << 16))
+    model.set_eq_sing(0, 1 | (int(enable_training) << 1) | (6 << 4) | (threshold << 8))
+    run_model(model, half_beats, 200)
+    model.advance(200 + len(half_beats) + 40)
+    return model, jones, tap_i, tap_q
+
+
+def write_taps(model, first_cycle, tap_i, tap_q):
+    cycle = first_cycle
+    for output in range(2):
+        for source in range(2):
+            for tap in range(15):
+                word = (int(tap_i[output, source, tap]) & 0xFFFF) | ((int(tap_q[output, source, tap]) & 0xFFFF) << 16)
+                model.tap_write(cycle, (output << 5) | (source << 4) | tap, word)
+                cycle += 1
+    return cycle
+
+
+@pytest.mark.parametrize("lag_symbols, lag", [(0, 0), (1, -1), (-1, 1)])
+def test_singular_outputs_are_detected_and_reloaded(lag_symbols, lag):
+    model, jones, tap_i, tap_q = singular_run(lag_symbols, seed=6 + lag_symbols)
+    assert model.sing_pulses, "no detection"
+    first = model.sing_pulses[0]
+    detection = model.status_log[0]
+    assert detection[0] + 9 == first and detection[1] == lag and detection[2] == 0
+    # the second row after the reload is the conjugate-reversed complement about the centroid
+    row_i, row_q = model.bus(first)
+    assert eq_adapt.centroid(tap_i, tap_q) == 7
+    for tap in range(15):
+        mirror = 14 - tap
+        assert row_i[1, 1, tap] == row_i[0, 0, mirror] and row_q[1, 1, tap] == eq_adapt.negate(row_q[0, 0, mirror])
+        assert row_i[1, 0, tap] == eq_adapt.negate(row_i[0, 1, mirror]) and row_q[1, 0, tap] == row_q[0, 1, mirror]
+    # the second row is then orthogonal to the first, so no second detection follows
+    assert len(model.sing_pulses) == 1
+
+
+def test_separate_outputs_are_not_detected():
+    jones = channel.jones_to_stokes((0.3, 0.7, -0.65), phase=0.4)
+    config = channel.ChannelConfig(symbols=6000, seed=9, snr_db=18.0, timing_offset=15.0 / 16.0, jones=jones)
+    _, half_beats = half_beats_of(config)
+    model = eq_adapt.EqAdapt(16)
+    write_taps(model, 1, *eq_adapt.inverse_rows(jones))
+    model.set_eq_ctrl(0, CMA)
+    model.set_eq_step(0, 15 | (15 << 8) | (15 << 16))
+    model.set_eq_sing(0, 1 | (6 << 4) | (128 << 8))
+    run_model(model, half_beats, 200)
+    model.advance(200 + len(half_beats) + 40)
+    assert model.sing_pulses == []
+
+
+def test_training_rule_detects_next_cycle():
+    model = eq_adapt.EqAdapt(16)
+    model.set_eq_ctrl(0, RDE)
+    model.same_training(30)
+    model.same_training(80)
+    model.set_eq_sing(60, 1)
+    model.advance(120)
+    assert model.sing_pulses == [40]
+    assert model.status(120) & (1 << 12)
+
+
+def test_statistic_term_lags():
+    rng = np.random.default_rng(10)
+    x = rng.integers(-600, 600, 2)
+    y = rng.integers(-600, 600, (2, 15))
+    corr_re, corr_im, energy_x, energy_y = eq_adapt.statistic_term(x[0], x[1], y[0], y[1])
+    for index, lag in enumerate(range(-7, 8)):
+        value = complex(x[0], x[1]) * complex(y[0, 7 + lag], -y[1, 7 + lag])
+        assert corr_re[index] == (int(value.real) + 128) // 256
+        assert corr_im[index] == (int(value.imag) + 128) // 256
+    assert energy_x == (int(x[0]) ** 2 + int(x[1]) ** 2 + 128) // 256
+    assert energy_y == (int(y[0, 7]) ** 2 + int(y[1, 7]) ** 2 + 128) // 256
+
+
+# =============================================================================
+# Convergence with the reset steps
+# =============================================================================
+@pytest.mark.parametrize("seed", [11, 12])
+def test_cma_converges_from_the_centre_spike(seed):
+    config = channel.ChannelConfig(symbols=40000, seed=seed, snr_db=14.0, timing_offset=15.0 / 16.0,
+                                   random_jones=True)
+    output, half_beats = half_beats_of(config)
+    model = eq_adapt.EqAdapt(16, keep_history=False)
+    model.set_eq_ctrl(0, CMA)
+    outs = run_model(model, half_beats)
+    # least-squares fit of each output on both transmitted streams at the end
+    received = [np.concatenate([[complex(item.i[pol, lane], item.q[pol, lane]) for lane in item.symbol_order()]
+                                for item in outs]) for pol in range(2)]
+    count = len(received[0])
+    tail = np.arange(count - 6000, count)
+    for pol in range(2):
+        fits = []
+        for delay in range(-4, 24):
+            sent = output.tx_exact[:, tail - delay]
+            coefficients = np.linalg.lstsq(sent.T, received[pol][tail], rcond=None)[0]
+            error = received[pol][tail] - sent.T @ coefficients
+            snr = 10 * np.log10(np.mean(np.abs(sent.T @ coefficients) ** 2) / np.mean(np.abs(error) ** 2))
+            fits.append((snr, np.min(np.abs(coefficients)) / np.max(np.abs(coefficients))))
+        snr, ratio = max(fits)
+        assert snr > 8.0, f"output {pol}: {snr:.1f} dB after CMA"
+        crosstalk_db = 20 * np.log10(ratio)
+        assert crosstalk_db < -15.0, f"output {pol}: crosstalk {crosstalk_db:.1f} dB"
