@@ -1,0 +1,795 @@
+# =============================================================================
+# test_eq_adapt.py : equalizer adaptation against the model, cycle by cycle
+# =============================================================================
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import cocotb
+import numpy as np
+import pyuvm
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+from pyuvm import (ConfigDB, uvm_analysis_port, uvm_component, uvm_driver, uvm_env,
+                   uvm_sequence, uvm_sequence_item, uvm_sequencer, uvm_subscriber, uvm_test)
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from pkdmodel import beat, channel  # noqa: E402
+from pkdmodel import eq_adapt  # noqa: E402
+from pkdmodel.chain import front_half_beats  # noqa: E402
+from pkdmodel.eq_adapt import CMA, DD, FROZEN, RDE, EqAdapt, window_mask  # noqa: E402
+
+CLOCK_NS = 3.0
+OUTPUT_DELAY = 7
+RESET_CYCLES = 5
+MAX_REPORTED = 10
+SEQ_MANUAL = 7
+# EQ_STATUS has no stated update cycle, so it is compared where the model's
+# value has held for this many cycles on each side.
+STATUS_SETTLE = 3
+QUIET_TAIL = 40
+
+
+# =============================================================================
+# Stimulus
+# =============================================================================
+@dataclass(eq=False)
+class CycleItem(uvm_sequence_item):
+    half_beat: object = None
+    tap_write: tuple = None
+    tap_read: int = None
+    row_shift: int = None
+    row_reload: bool = False
+    bank_reset: bool = False
+    taps_count: int = None
+    controls: dict = field(default_factory=dict)
+    seq_restart: bool = False
+    same_training: bool = False
+    dd_term: tuple = None
+    store_tag: object = None
+    cycle: int = 0
+
+    def __post_init__(self):
+        uvm_sequence_item.__init__(self, "cycle")
+
+
+def tap_address(output, source, tap):
+    return (output << 5) | (source << 4) | tap
+
+
+def tap_word(real, imag):
+    return (int(real) & 0xFFFF) | ((int(imag) & 0xFFFF) << 16)
+
+
+def sing_word(enable=1, training=1, log_terms=8, threshold=128):
+    return enable | (training << 1) | (log_terms << 4) | (threshold << 8)
+
+
+def step_word(cma=4, rde=5, dd=7, pilot_gain=0):
+    return cma | (rde << 8) | (dd << 16) | (pilot_gain << 24)
+
+
+class PlanSequence(uvm_sequence):
+    def __init__(self, name, plan):
+        super().__init__(name)
+        self.plan = plan
+
+    async def body(self):
+        for item in self.plan:
+            await self.start_item(item)
+            await self.finish_item(item)
+
+
+# =============================================================================
+# Driver and monitor
+# =============================================================================
+CONTROL_PORTS = ("eq_ctrl", "eq_step", "eq_block", "eq_sing", "seq_state")
+
+
+class AdaptDriver(uvm_driver):
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock_count = ConfigDB().get(self, "", "COUNTER")
+        self.format = ConfigDB().get(self, "", "FORMAT")
+
+    def idle(self):
+        dut = self.dut
+        for name in ("s_valid", "tap_write", "row_shift", "row_reload", "bank_reset", "seq_restart",
+                     "sync_same_training", "dd_valid", "st_valid"):
+            getattr(dut, name).value = 0
+
+    async def run_phase(self):
+        dut = self.dut
+        while True:
+            item = await self.seq_item_port.get_next_item()
+            await RisingEdge(dut.clk)
+            item.cycle = self.clock_count[0] + 1
+            self.idle()
+            if item.half_beat is not None:
+                dut.s_valid.value = 1
+                dut.s_lane_valid.value = item.half_beat.lane_valid
+                dut.s_head_lane.value = item.half_beat.head_lane
+                dut.s_data.value = item.half_beat.pack()
+            if item.tap_write is not None:
+                dut.tap_write.value = 1
+                dut.tap_addr.value = item.tap_write[0]
+                dut.tap_wdata.value = item.tap_write[1]
+            elif item.tap_read is not None:
+                dut.tap_addr.value = item.tap_read
+            if item.row_shift is not None:
+                dut.row_shift.value = 1
+                dut.row_shift_symbols.value = item.row_shift & 0xF
+            dut.row_reload.value = int(item.row_reload)
+            dut.bank_reset.value = int(item.bank_reset)
+            dut.seq_restart.value = int(item.seq_restart)
+            dut.sync_same_training.value = int(item.same_training)
+            if item.taps_count is not None:
+                dut.cfg_active.value = beat.Settings(format=self.format, eq_taps=item.taps_count).with_recip().pack()
+            for name, value in item.controls.items():
+                getattr(dut, name).value = value
+            if item.dd_term is not None:
+                dut.dd_valid.value = 1
+                dut.dd_pilot.value = int(item.dd_term[0])
+                dut.dd_error.value = item.dd_term[1]
+                dut.dd_regressor.value = item.dd_term[2]
+            if item.store_tag is not None:
+                dut.st_valid.value = 1
+                dut.st_tag.value = item.store_tag.pack()
+            self.seq_item_port.item_done()
+
+
+class AdaptMonitor(uvm_component):
+    def build_phase(self):
+        self.dut = ConfigDB().get(self, "", "DUT")
+        self.clock_count = ConfigDB().get(self, "", "COUNTER")
+        self.port = uvm_analysis_port("port", self)
+
+    async def run_phase(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.clock_count[0] += 1
+            sample = {
+                "cycle": self.clock_count[0],
+                "m_valid": int(dut.m_valid.value),
+                "taps": int(dut.taps.value),
+                "taps_load": int(dut.taps_load.value),
+                "tap_rdata": int(dut.tap_rdata.value),
+                "sing_restart": int(dut.sing_restart.value),
+                "eq_status": int(dut.eq_status.value),
+                "st_reg_valid": int(dut.st_reg_valid.value),
+                "st_regressor": int(dut.st_regressor.value),
+            }
+            if sample["m_valid"]:
+                sample["m_lane_valid"] = int(dut.m_lane_valid.value)
+                sample["m_head_lane"] = int(dut.m_head_lane.value)
+                sample["m_data"] = int(dut.m_data.value)
+            self.port.write(sample)
+
+
+# =============================================================================
+# Scoreboard
+# =============================================================================
+class AdaptScoreboard(uvm_subscriber):
+    def build_phase(self):
+        super().build_phase()
+        self.lanes = ConfigDB().get(self, "", "LANES")
+        self.samples = {}
+        self.errors = []
+        self.counts = {"cycles": 0, "beats": 0, "updates": 0, "pulses": 0, "regressors": 0, "status": 0}
+
+    def write(self, sample):
+        self.samples[sample["cycle"]] = sample
+
+    def error(self, text):
+        self.errors.append(text)
+        if len(self.errors) <= MAX_REPORTED:
+            self.logger.error(text)
+
+    def build_model(self, test):
+        model = EqAdapt(self.lanes, test.taps_count, test.format)
+        for name, value in test.initial_controls().items():
+            getattr(model, f"set_{name}")(0, value)
+        for item in test.plan:
+            cycle = item.cycle
+            if item.tap_write is not None:
+                model.tap_write(cycle, *item.tap_write)
+            if item.tap_read is not None:
+                model.tap_read(cycle, item.tap_read)
+            if item.row_shift is not None:
+                model.row_shift(cycle, item.row_shift)
+            if item.row_reload:
+                model.row_reload(cycle)
+            if item.bank_reset:
+                model.bank_reset(cycle)
+            if item.seq_restart:
+                model.seq_restart(cycle)
+            if item.same_training:
+                model.same_training(cycle)
+            if item.taps_count is not None:
+                model.set_taps_count(cycle, item.taps_count)
+            for name, value in item.controls.items():
+                getattr(model, f"set_{name}")(cycle, value)
+            if item.dd_term is not None:
+                model.dd_term(cycle, *item.dd_term)
+        return model
+
+    def evaluate(self, test):
+        model = self.build_model(test)
+        expected = {}
+        stores = {}
+        for item in test.plan:
+            if item.half_beat is not None:
+                expected[item.cycle + OUTPUT_DELAY] = model.beat(item.cycle, item.half_beat)
+            if item.store_tag is not None:
+                model.advance(item.cycle)
+                stores[item.cycle] = model.store_regressor(item.cycle, item.store_tag)
+
+        last_cycle = max(self.samples)
+        model.advance(last_cycle + 1)
+        for cycle in range(1, last_cycle + 1):
+            sample = self.samples.get(cycle)
+            if sample is None:
+                self.error(f"cycle {cycle} was not sampled")
+                continue
+            tap_i, tap_q = model.bus(cycle)
+            if sample["taps"] != beat.pack_taps(tap_i, tap_q):
+                got_i, got_q = beat.unpack_taps(sample["taps"])
+                where = np.argwhere((got_i != tap_i) | (got_q != tap_q))
+                self.error(f"cycle {cycle}: tap bus differs at [output, input, tap] {where[:4].tolist()}, "
+                           f"first {int(got_i[tuple(where[0])])}/{int(got_q[tuple(where[0])])} against "
+                           f"{int(tap_i[tuple(where[0])])}/{int(tap_q[tuple(where[0])])}")
+            if sample["taps_load"] != model.taps_load(cycle):
+                self.error(f"cycle {cycle}: taps_load {sample['taps_load']}, model {model.taps_load(cycle)}")
+            expected_read = model.read_data(cycle)
+            if expected_read is not None and sample["tap_rdata"] != expected_read:
+                self.error(f"cycle {cycle}: tap_rdata {sample['tap_rdata']:#010x}, model {expected_read:#010x}")
+            if sample["sing_restart"] != model.sing_restart(cycle):
+                self.error(f"cycle {cycle}: sing_restart {sample['sing_restart']}, model {model.sing_restart(cycle)}")
+            self.counts["pulses"] += sample["sing_restart"]
+            self.counts["cycles"] += 1
+        self.counts["updates"] = model.update_count
+        self.model = model
+
+        self.compare_status(model, last_cycle)
+        self.compare_beats(expected, last_cycle)
+        self.compare_store(stores)
+
+    def compare_status(self, model, last_cycle):
+        for cycle in range(1 + STATUS_SETTLE, last_cycle + 1 - STATUS_SETTLE):
+            window = {model.status(other) for other in range(cycle - STATUS_SETTLE, cycle + STATUS_SETTLE + 1)}
+            if len(window) != 1:
+                continue
+            want = window.pop()
+            got = self.samples[cycle]["eq_status"]
+            if got != want:
+                self.error(f"cycle {cycle}: EQ_STATUS {got:#010x}, model {want:#010x}")
+            self.counts["status"] += 1
+
+    def compare_beats(self, expected, last_cycle):
+        for cycle in range(1, last_cycle + 1):
+            sample = self.samples[cycle]
+            want = expected.get(cycle)
+            if want is None:
+                if sample["m_valid"]:
+                    self.error(f"cycle {cycle}: m_valid without a beat")
+                continue
+            if not sample["m_valid"]:
+                self.error(f"cycle {cycle}: beat missing at m_valid")
+                continue
+            got = beat.SymBeat.unpack(sample["m_data"], lanes=self.lanes)
+            if sample["m_lane_valid"] != want.lane_valid or sample["m_head_lane"] != want.head_lane:
+                self.error(f"cycle {cycle}: lanes {sample['m_lane_valid']:#06x}, model {want.lane_valid:#06x}")
+            if not (np.array_equal(got.i, want.i) and np.array_equal(got.q, want.q)):
+                where = np.argwhere((got.i != want.i) | (got.q != want.q))
+                self.error(f"cycle {cycle}: symbols differ at [pol, lane] {where[:4].tolist()}")
+            self.counts["beats"] += 1
+        pending = [cycle for cycle in expected if cycle > last_cycle]
+        if pending:
+            self.error(f"{len(pending)} beats still expected after the last sampled cycle")
+
+    def compare_store(self, stores):
+        # st_reg_valid and st_regressor follow st_valid and st_tag combinationally,
+        # so the values for the inputs of cycle t are sampled after edge t - 1
+        for cycle, (valid, word) in stores.items():
+            sample = self.samples.get(cycle - 1)
+            if sample is None:
+                self.error(f"cycle {cycle - 1} was not sampled")
+                continue
+            if sample["st_reg_valid"] != valid:
+                self.error(f"cycle {cycle}: st_reg_valid {sample['st_reg_valid']}, model {valid}")
+            elif valid and word is not None and sample["st_regressor"] != word:
+                got_i, got_q = eq_adapt.unpack_regressor(sample["st_regressor"])
+                want_i, want_q = eq_adapt.unpack_regressor(word)
+                where = np.argwhere((got_i != want_i) | (got_q != want_q))
+                self.error(f"cycle {cycle}: st_regressor differs at [input, tap] {where[:4].tolist()}")
+            self.counts["regressors"] += valid
+
+    def check_phase(self):
+        test = ConfigDB().get(self, "", "TEST")
+        self.evaluate(test)
+        self.logger.info(f"compared {self.counts['cycles']} cycles, {self.counts['beats']} beats, "
+                         f"{self.counts['status']} status samples, {self.counts['regressors']} store regressors, "
+                         f"{self.counts['pulses']} sing_restart pulses; model made {test.model_summary(self)}; "
+                         f"{len(self.errors)} mismatches")
+        assert self.counts["cycles"] > 0 and self.counts["beats"] > 0, "nothing compared"
+        assert not self.errors, f"{len(self.errors)} mismatches"
+        test.check_model(self)
+
+
+# =============================================================================
+# Environment and base test
+# =============================================================================
+class AdaptEnv(uvm_env):
+    def build_phase(self):
+        self.sequencer = uvm_sequencer("sequencer", self)
+        self.driver = AdaptDriver("driver", self)
+        self.monitor = AdaptMonitor("monitor", self)
+        self.scoreboard = AdaptScoreboard("scoreboard", self)
+
+    def connect_phase(self):
+        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
+        self.monitor.port.connect(self.scoreboard.analysis_export)
+
+
+class AdaptBaseTest(uvm_test):
+    """Channel T/2 beats through the filter with adaptation forced by EQ_CTRL."""
+
+    seed = 1
+    format = 2
+    taps_count = 15
+    mode = CMA
+    eq_step = step_word()
+    eq_block = 15
+    eq_sing = sing_word()
+    snr_db = 18.0
+    symbols = 6000
+    dgd = 0.0
+    jones = None
+    min_updates = 1
+
+    def build_phase(self):
+        self.dut = cocotb.top
+        self.lanes = len(self.dut.s_data) // 80
+        self.rng = np.random.default_rng(self.seed)
+        ConfigDB().set(None, "*", "DUT", self.dut)
+        ConfigDB().set(None, "*", "LANES", self.lanes)
+        ConfigDB().set(None, "*", "COUNTER", [0])
+        ConfigDB().set(None, "*", "TEST", self)
+        ConfigDB().set(None, "*", "FORMAT", self.format)
+        self.env = AdaptEnv("env", self)
+        self.plan = []
+        self.channel_output = None
+        self.half_beats = []
+
+    def initial_controls(self):
+        return {"eq_ctrl": 0, "eq_step": self.eq_step, "eq_block": self.eq_block, "eq_sing": self.eq_sing,
+                "seq_state": SEQ_MANUAL}
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        dut.aresetn.value = 0
+        for name in ("s_valid", "s_lane_valid", "s_head_lane", "s_data", "tap_addr", "tap_wdata", "tap_write",
+                     "row_shift", "row_shift_symbols", "row_reload", "bank_reset", "seq_restart",
+                     "sync_same_training", "dd_valid", "dd_pilot", "dd_error", "dd_regressor", "st_valid", "st_tag"):
+            getattr(dut, name).value = 0
+        dut.cfg_active.value = beat.Settings(format=self.format, eq_taps=self.taps_count).with_recip().pack()
+        for name, value in self.initial_controls().items():
+            getattr(dut, name).value = value
+        for _ in range(RESET_CYCLES):
+            await RisingEdge(dut.clk)
+        dut.aresetn.value = 1
+
+    # -------------------------------------------------------------------------
+    # Plan helpers
+    # -------------------------------------------------------------------------
+    def channel_beats(self):
+        jones = self.jones
+        if jones is None:
+            jones = channel.random_jones(np.random.default_rng([self.seed, 99]))
+        self.channel_jones = jones
+        config = channel.ChannelConfig(fmt=self.format, symbols=self.symbols, seed=self.seed, snr_db=self.snr_db,
+                                       timing_offset=15.0 / 16.0, jones=jones, dgd=self.dgd, lanes=self.lanes)
+        self.channel_output = channel.generate(config)
+        self.half_beats = front_half_beats(self.channel_output.beats, self.lanes)
+        self.next_beat = 0
+
+    def idle(self, count=1, **extra):
+        for _ in range(count):
+            self.plan.append(CycleItem(**extra))
+
+    def beats(self, count, gap_probability=0.0, **extra):
+        for _ in range(count):
+            if gap_probability and self.rng.random() < gap_probability:
+                self.plan.append(CycleItem())
+            if self.next_beat >= len(self.half_beats):
+                raise ValueError(f"the channel of {self.symbols} symbols holds only {len(self.half_beats)} beats")
+            half_beat = self.half_beats[self.next_beat]
+            self.next_beat += 1
+            self.plan.append(CycleItem(half_beat=half_beat, **extra))
+
+    def control(self, **controls):
+        self.plan.append(CycleItem(controls=controls))
+
+    def write_taps(self, tap_i, tap_q):
+        for output in range(2):
+            for source in range(2):
+                for tap in range(15):
+                    word = tap_word(tap_i[output, source, tap], tap_q[output, source, tap])
+                    self.plan.append(CycleItem(tap_write=(tap_address(output, source, tap), word)))
+
+    def read_all_taps(self):
+        for output in range(2):
+            for source in range(2):
+                for tap in range(15):
+                    self.plan.append(CycleItem(tap_read=tap_address(output, source, tap)))
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=self.mode)
+        self.beats(len(self.half_beats) - 1, gap_probability=0.05)
+
+    def model_summary(self, scoreboard):
+        return f"{scoreboard.counts['updates']} updates"
+
+    def check_model(self, scoreboard):
+        """The run must have exercised what it is about."""
+        assert scoreboard.counts["updates"] >= self.min_updates, \
+            f"only {scoreboard.counts['updates']} updates in the model, {self.min_updates} needed"
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.reset()
+        self.build_plan()
+        self.idle(QUIET_TAIL)
+        await PlanSequence("plan", self.plan).start(self.env.sequencer)
+        self.drop_objection()
+
+
+# =============================================================================
+# Block updates in CMA and RDE, random rotations, every format
+# =============================================================================
+class BlindUpdates(AdaptBaseTest):
+    symbols = 5000
+    eq_step = step_word(cma=6, rde=6)
+    eq_block = 3
+    dgd = 0.25
+    min_updates = 60
+
+
+def blind_test(name, mode, seed, fmt, **extra):
+    attributes = {"mode": mode, "seed": seed, "format": fmt, "__doc__": f"{name}: seed {seed}, format {fmt}"}
+    attributes.update(extra)
+    return pyuvm.test()(type(name, (BlindUpdates,), attributes))
+
+
+for _number in range(8):
+    _fmt = _number % 4
+    globals()[f"CmaUpdatesSeed{_number + 1}"] = blind_test(f"CmaUpdatesSeed{_number + 1}", CMA, 101 + _number, _fmt,
+                                                           dgd=0.25 * (_number % 3) / 2)
+    globals()[f"RdeUpdatesSeed{_number + 1}"] = blind_test(f"RdeUpdatesSeed{_number + 1}", RDE, 201 + _number, _fmt,
+                                                           dgd=0.25 * ((_number + 1) % 3) / 2)
+
+
+@pyuvm.test()
+class SaturatingUpdates(BlindUpdates):
+    """A zero shift and one-term blocks drive taps into saturation."""
+
+    seed = 301
+    mode = CMA
+    eq_step = step_word(cma=0, rde=0)
+    eq_block = 0
+    symbols = 2000
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        history = scoreboard.model.history.values()
+        assert any(np.abs(tap_i).max() >= 32767 or np.abs(tap_q).max() >= 32767 for tap_i, tap_q in history), \
+            "no tap reached saturation"
+
+
+@pyuvm.test()
+class LongBlocks(BlindUpdates):
+    """Blocks of 1,024 terms, the longest."""
+
+    seed = 302
+    mode = RDE
+    eq_step = step_word(rde=9)
+    eq_block = 1023
+    symbols = 36000
+    min_updates = 2
+
+
+@pyuvm.test()
+class NarrowWindowAdapting(BlindUpdates):
+    """Five taps: updates keep the outer taps at zero, and a count change mid-run."""
+
+    seed = 303
+    taps_count = 5
+    mode = CMA
+    symbols = 8000
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=self.mode)
+        self.beats(150)
+        self.plan.append(CycleItem(taps_count=9))
+        self.beats(100)
+        self.plan.append(CycleItem(taps_count=3))
+        self.beats(100)
+
+
+# =============================================================================
+# Mode changes, clears and bank requests in traffic
+# =============================================================================
+@pyuvm.test()
+class ModeChangesInTraffic(BlindUpdates):
+    """EQ_CTRL and seq_state change at random cycles, each change a clear."""
+
+    seed = 311
+    symbols = 6000
+    min_updates = 20
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        choices = [
+            {"eq_ctrl": CMA}, {"eq_ctrl": RDE}, {"eq_ctrl": DD}, {"eq_ctrl": 0x10 | CMA},
+            {"eq_ctrl": 0, "seq_state": 1}, {"eq_ctrl": 0, "seq_state": 2}, {"eq_ctrl": 0, "seq_state": 3},
+            {"eq_ctrl": 0, "seq_state": 4}, {"eq_ctrl": 0, "seq_state": 0}, {"eq_ctrl": 0, "seq_state": 5},
+            {"eq_ctrl": 0, "seq_state": 7},
+        ]
+        self.control(eq_ctrl=CMA)
+        while self.next_beat < len(self.half_beats) - 40:
+            self.beats(int(self.rng.integers(1, 40)))
+            self.control(**choices[int(self.rng.integers(len(choices)))])
+        self.control(eq_ctrl=RDE, seq_state=SEQ_MANUAL)
+        self.beats(30)
+
+
+@pyuvm.test()
+class RequestsWhileAdapting(BlindUpdates):
+    """Window writes and reads, shifts, reloads, bank resets and restarts in traffic."""
+
+    seed = 312
+    symbols = 6000
+    min_updates = 30
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=CMA)
+        keep = np.flatnonzero(window_mask(self.taps_count))
+        while self.next_beat < len(self.half_beats) - 40:
+            self.beats(int(self.rng.integers(1, 25)))
+            choice = int(self.rng.integers(7))
+            half_beat = self.half_beats[self.next_beat]
+            self.next_beat += 1
+            item = CycleItem(half_beat=half_beat)
+            if choice == 0:
+                address = tap_address(int(self.rng.integers(2)), int(self.rng.integers(2)), int(self.rng.choice(keep)))
+                item.tap_write = (address, tap_word(*self.rng.integers(-6000, 6000, 2)))
+            elif choice == 1:
+                item.tap_read = tap_address(int(self.rng.integers(2)), int(self.rng.integers(2)),
+                                            int(self.rng.integers(16)))
+            elif choice == 2:
+                item.row_shift = int(self.rng.integers(-2, 3))
+            elif choice == 3:
+                item.row_reload = True
+            elif choice == 4:
+                item.bank_reset = True
+            elif choice == 5:
+                item.seq_restart = True
+            else:
+                item.controls = {"eq_block": int(self.rng.integers(0, 8))}
+            self.plan.append(item)
+        self.beats(30)
+
+
+@pyuvm.test()
+class FreezeHoldsTaps(BlindUpdates):
+    """FREEZE in the middle of CMA: no update while it is set."""
+
+    seed = 313
+    symbols = 4000
+    min_updates = 20
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=CMA)
+        self.beats(80)
+        self.control(eq_ctrl=0x10 | CMA)
+        self.beats(80)
+        self.control(eq_ctrl=CMA)
+        self.beats(80)
+
+
+# =============================================================================
+# Decision-directed and pilot terms fed at the DD port
+# =============================================================================
+class DdTerms(AdaptBaseTest):
+    mode = DD
+    eq_block = 3
+    eq_step = step_word(dd=6, pilot_gain=2)
+    symbols = 9000
+    pilot_fraction = 0.3
+    term_probability = 0.4
+    min_updates = 40
+
+    def random_term(self):
+        scale = 3000 if self.rng.random() < 0.9 else 30000
+        err_i = np.clip(self.rng.normal(0, scale, 2), -32768, 32767).astype(int)
+        err_q = np.clip(self.rng.normal(0, scale, 2), -32768, 32767).astype(int)
+        reg_i = self.rng.integers(-32, 32, (2, 15))
+        reg_q = self.rng.integers(-32, 32, (2, 15))
+        pilot = bool(self.rng.random() < self.pilot_fraction)
+        return pilot, eq_adapt.pack_error(err_i, err_q), eq_adapt.pack_regressor(reg_i, reg_q)
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=self.mode)
+        while self.next_beat < 500:
+            extra = {}
+            if self.rng.random() < self.term_probability:
+                extra["dd_term"] = self.random_term()
+            self.beats(1, **extra)
+        # terms back to back, and terms while the mode is not DD
+        for _ in range(40):
+            self.idle(dd_term=self.random_term())
+        self.control(eq_ctrl=CMA)
+        for _ in range(20):
+            self.beats(1, dd_term=self.random_term())
+        self.control(eq_ctrl=DD)
+        for _ in range(60):
+            self.idle(dd_term=self.random_term())
+
+
+def dd_test(name, seed, fmt, gain):
+    attributes = {"seed": seed, "format": fmt, "eq_step": step_word(dd=6, pilot_gain=gain)}
+    return pyuvm.test()(type(name, (DdTerms,), attributes))
+
+
+for _number in range(4):
+    globals()[f"DdPilotTermsGain{_number}"] = dd_test(f"DdPilotTermsGain{_number}", 401 + _number, _number, _number)
+
+
+# =============================================================================
+# Singularity, both outputs on one polarization
+# =============================================================================
+class SingularityBase(AdaptBaseTest):
+    mode = CMA
+    eq_step = step_word(cma=12, rde=12)
+    eq_sing = sing_word(training=0, log_terms=6)
+    lag_symbols = 0
+    symbols = 6000
+    min_updates = 10
+    expected_lag = 0
+
+    def build_plan(self):
+        self.jones = channel.jones_to_stokes(channel.uniform_stokes(np.random.default_rng(self.seed)), phase=0.3)
+        self.channel_beats()
+        self.idle(4)
+        self.write_taps(*eq_adapt.singular_rows(self.jones, self.lag_symbols))
+        self.idle(4)
+        self.control(eq_ctrl=self.mode)
+        self.beats(len(self.half_beats) - 1)
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        log = scoreboard.model.status_log
+        assert log, "the model made no detection from the singular start"
+        assert log[0][1] == self.expected_lag and log[0][2] == 0, f"first detection {log[0]}"
+        assert scoreboard.counts["pulses"] >= 1, "no sing_restart pulse from the singular start"
+
+
+@pyuvm.test()
+class SingularSameDelay(SingularityBase):
+    """Both rows on X at the same delay: a detection at lag 0 and one reload."""
+
+    seed = 501
+
+
+@pyuvm.test()
+class SingularOneSymbolApart(SingularityBase):
+    """The second row one symbol later on X: a detection at lag -1."""
+
+    seed = 502
+    lag_symbols = 1
+    expected_lag = -1
+
+
+@pyuvm.test()
+class SingularOneSymbolAhead(SingularityBase):
+    """The second row one symbol earlier on X, in RDE: a detection at lag 1."""
+
+    seed = 503
+    lag_symbols = -1
+    expected_lag = 1
+    mode = RDE
+
+
+@pyuvm.test()
+class SingularityTrainingRule(SingularityBase):
+    """sync_same_training pulses, with the correlation rule unable to fire."""
+
+    seed = 504
+    eq_sing = sing_word(training=1, log_terms=10, threshold=255)
+    symbols = 10000
+
+    def check_model(self, scoreboard):
+        AdaptBaseTest.check_model(self, scoreboard)
+        rules = [entry[2] for entry in scoreboard.model.status_log]
+        assert rules == [1] * 8, f"training detections {rules}, eight expected"
+        assert scoreboard.counts["pulses"] == 8, f"{scoreboard.counts['pulses']} sing_restart pulses"
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=RDE)
+        for _ in range(8):
+            self.beats(int(self.rng.integers(20, 60)))
+            self.beats(1, same_training=True)
+        # a pulse while frozen and a pulse with TRAINING clear do nothing
+        self.control(eq_ctrl=0x10 | RDE)
+        self.beats(20)
+        self.beats(1, same_training=True)
+        self.beats(20)
+        self.control(eq_ctrl=RDE, eq_sing=sing_word(training=0, log_terms=10, threshold=255))
+        self.beats(20)
+        self.beats(1, same_training=True)
+        self.beats(30)
+
+
+# =============================================================================
+# Store regressor
+# =============================================================================
+@pyuvm.test()
+class StoreRegressor(AdaptBaseTest):
+    """st_valid 21 cycles after each T/2 beat, with grid points in random lanes."""
+
+    seed = 601
+    mode = FROZEN
+    min_updates = 0
+    symbols = 8000
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        beats_at = {}
+        length = 400
+        cycle = 0
+        plan = []
+        for _ in range(length):
+            if self.rng.random() < 0.1:
+                plan.append({})
+                cycle += 1
+            half_beat = self.half_beats[self.next_beat]
+            self.next_beat += 1
+            plan.append({"half_beat": half_beat})
+            beats_at[cycle] = half_beat
+            cycle += 1
+        plan += [{} for _ in range(eq_adapt.REG_DELAY + 2)]
+        for when, half_beat in beats_at.items():
+            order = half_beat.symbol_order()
+            grid = self.rng.random() < 0.4
+            tag = beat.Tag(lane_valid=half_beat.lane_valid, head_lane=half_beat.head_lane,
+                           sync=int(self.rng.random() < 0.9), grid=int(grid),
+                           grid_lane=int(self.rng.choice(order)) if grid else int(self.rng.integers(16)) % self.lanes)
+            plan[when + eq_adapt.REG_DELAY]["store_tag"] = tag
+        # a tag without a T/2 beat 21 cycles before is not valid
+        plan.append({"store_tag": beat.Tag(lane_valid=0xFFFF >> (16 - self.lanes), sync=1)})
+        for entry in plan:
+            self.plan.append(CycleItem(**entry))
+
+    def model_summary(self, scoreboard):
+        return f"{scoreboard.counts['regressors']} valid regressors"
+
+    def check_model(self, scoreboard):
+        assert scoreboard.counts["regressors"] > 200, "too few valid store regressors compared"
