@@ -676,7 +676,7 @@ class EqAdapt(TapBank):
             mode = self.mode_at(cycle + 1)
             reg_i, reg_q = regressor_at(samples, position)
             if mode in (CMA, RDE):
-                fmt = self.format.at(cycle + 11)
+                fmt = self.format.at(cycle + 7)
                 y_i = outputs[0, :, SPAN + position]
                 y_q = outputs[1, :, SPAN + position]
                 if mode == CMA:
