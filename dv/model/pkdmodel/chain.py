@@ -9,7 +9,7 @@ from .beat import Settings, lanes_in_order
 from .cond import CondControls, InputCond
 from .demap import DemapModel
 from .em import EmModel
-from .eq_adapt import window_mask
+from .eq_adapt import EqAdapt, window_mask
 from .freq import FreqRec
 from .kalman import KalmanModel
 from .mimo import MimoEq, centre_spike
@@ -59,6 +59,10 @@ class Chain:
         self.output = []
         self.archived = []
         self.demap = None
+        self.adaptation = False
+        self.adapt = None
+        self.adapt_controls = []
+        self.last_cycle = 0
         self.reset()
 
     # -------------------------------------------------------------------------
@@ -85,6 +89,9 @@ class Chain:
         self.lock_gen = 0
         self.beats_in = 0
         self.trace = ChainTrace()
+        self.adapt = None
+        if self.adaptation:
+            self._start_adaptation()
         self._load_taps()
 
     def reset_registers(self):
@@ -120,25 +127,65 @@ class Chain:
     def set_controls(self, controls):
         self.controls = controls
 
-    def write_tap(self, output, source, tap, real, imag):
+    def write_tap(self, output, source, tap, real, imag, cycle=None):
+        if self.adapt is not None:
+            when = self.last_cycle + 1 if cycle is None else cycle
+            word = (real & 0xFFFF) | ((imag & 0xFFFF) << 16)
+            self.adapt.tap_write(when, (output << 5) | (source << 4) | tap, word)
+            return
         self.tap_i[output, source, tap] = real
         self.tap_q[output, source, tap] = imag
         self._load_taps()
 
     def _load_taps(self):
+        if self.adapt is not None:
+            bank = self.banks[self.active_epoch]
+            self.adapt.set_taps_count(self.last_cycle, bank.eq_taps)
+            self.adapt.set_format(self.last_cycle, bank.format)
+            return
         keep = window_mask(self.banks[self.active_epoch].eq_taps)
         self.tap_i[..., ~keep] = 0
         self.tap_q[..., ~keep] = 0
         self.mimo.load(self.tap_i, self.tap_q)
 
     # -------------------------------------------------------------------------
+    # Equalizer adaptation
+    # -------------------------------------------------------------------------
+    # With adaptation on, pkd_eq_adapt is modelled cycle by cycle, so every
+    # beat needs its cycle and every control its cycle on the same count.
+    def enable_adaptation(self):
+        self.adaptation = True
+        self._start_adaptation()
+
+    def _start_adaptation(self):
+        bank = self.banks[self.active_epoch]
+        self.adapt = EqAdapt(self.lanes, bank.eq_taps, bank.format, keep_history=False)
+        self.adapt.tap_i = self.tap_i.copy()
+        self.adapt.tap_q = self.tap_q.copy()
+        for cycle, name, value in self.adapt_controls:
+            getattr(self.adapt, f"set_{name}")(cycle, value)
+
+    def eq_control(self, cycle, name, value):
+        """A live control of pkd_eq_adapt (eq_ctrl, eq_step, eq_block, eq_sing, seq_state) from cycle on."""
+        self.adapt_controls.append((cycle, name, value))
+        if self.adapt is not None:
+            getattr(self.adapt, f"set_{name}")(cycle, value)
+
+    def eq_status(self):
+        return self.adapt.current_status() if self.adapt is not None else 0
+
+    # -------------------------------------------------------------------------
     # Beats
     # -------------------------------------------------------------------------
-    def step(self, in_beat):
+    def step(self, in_beat, cycle=None):
         controls = self.controls
+        self.last_cycle = self.beats_in if cycle is None else cycle
         cond_beat = self.cond.step(in_beat, controls.cond)
         half_beat = self.timing.step(cond_beat, controls.tim_step)
-        sym_beat = self.mimo.step(half_beat)
+        if self.adapt is not None:
+            sym_beat = self.adapt.beat(self.last_cycle, half_beat)
+        else:
+            sym_beat = self.mimo.step(half_beat)
 
         before = len(self.sync.events)
         tagged = self.sync.step(sym_beat, controls.sync)
