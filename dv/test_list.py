@@ -58,6 +58,11 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_sync",
     },
+    {
+        "name": "top_lanes4_adapt",
+        "model": "top_lanes4",
+        "module": "test_adaptation",
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
@@ -101,6 +106,12 @@ BENCHES = [
         "name": "top_lanes16_sync",
         "model": "top_lanes16",
         "module": "test_sync",
+    },
+    {
+        "name": "top_lanes16_adapt",
+        "model": "top_lanes16",
+        "module": "test_adaptation",
+        "testcases": ["AdaptationLock64Qam"],
     },
     {
         "name": "settings_lanes16",

@@ -1,0 +1,277 @@
+# =============================================================================
+# test_adaptation.py : equalizer adaptation at the top level
+# =============================================================================
+from dataclasses import replace
+
+import numpy as np
+import pyuvm
+
+from top.rx_env import Marker, TrafficTest, always_ready, default_controls
+from top.test_carrier import (BER_MARGIN, GMI_MARGIN, channel_superframes, delivered_superframes, match_superframe,
+                              n0_at, pn_var_at, tape_superframes)
+from pkdmodel import chain as chain_module
+from pkdmodel import channel, demap, frame, metrics, twin
+from pkdmodel.beat import Settings
+from pkdmodel.eq_adapt import CMA, DD, RDE
+from pkdmodel.store import StoreModel
+
+SEQ_MANUAL = 7
+# The sequencer is not used, so the modes are forced through EQ_CTRL. The
+# training rule is left off because frame sync's same-training pulse is not
+# part of the chain model.
+SING_CORRELATION_ONLY = 1 | (8 << 4) | (128 << 8)
+
+
+def step_word(cma=4, rde=5, dd=7, pilot_gain=0):
+    return cma | (rde << 8) | (dd << 16) | (pilot_gain << 24)
+
+
+# =============================================================================
+# Base test
+# =============================================================================
+class AdaptationTest(TrafficTest):
+    """A random rotation acquired from the centre spike, CMA and then RDE.
+
+    The input stops while EQ_CTRL changes, so the model can take every
+    control change between the same two beats as the block.
+    """
+
+    frame = Settings(format=2, p=32, m=32, k=2, pn_var=pn_var_at(1e-4))
+    snr_db = 14.0
+    linewidth = 1e-4
+    cma_symbols = 14_000
+    rde_symbols = 20_000
+    eq_step = step_word(cma=4, rde=5)
+    ready_fraction = 1.0
+    backpressure = False
+    min_superframes = 8
+    drain_cycles = 1200
+    sop_rate = 0.0
+    sop_start = 0
+
+    @property
+    def max_cycles(self):
+        per_beat = 15 if self.lanes == 16 else 3.75
+        return int((self.cma_symbols + self.rde_symbols + self.extra_symbols()) / per_beat) + 30_000
+
+    def extra_symbols(self):
+        return 0
+
+    def controls(self):
+        return default_controls(n0_default=n0_at(self.snr_db))
+
+    def channel_config(self):
+        config = super().channel_config()
+        config.symbols = self.cma_symbols + self.rde_symbols + self.extra_symbols()
+        config.linewidth_ts = self.linewidth
+        # drawn apart from the channel's own generator, so that the twin's
+        # channel without the rotation keeps the same data and noise
+        config.jones = channel.random_jones(np.random.default_rng([self.seed, 3]))
+        config.sop_rate = self.sop_rate
+        config.sop_start = self.sop_start
+        return config
+
+    def ready_pattern(self):
+        return always_ready()
+
+    async def eq_write(self, name, value):
+        """Write an adaptation register while the input is idle and give the model the same control."""
+        await self.drain_input()
+        await self.write(name, value)
+        cycle = self.env.counter.count
+        port = {"EQ_CTRL": "eq_ctrl", "EQ_STEP": "eq_step", "EQ_BLOCK": "eq_block", "EQ_SING": "eq_sing"}[name]
+        self.env.scoreboard.markers.append(
+            Marker("model", len(self.env.input.accepted),
+                   lambda chain, when=cycle, what=port, word=value: chain.eq_control(when, what, word)))
+        await self.cycles(4)
+
+    def beat_of(self, symbols):
+        per_beat = 2 * self.lanes * 15.0 / 32.0
+        return int(symbols / per_beat)
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin(self.controls())
+        self.env.scoreboard.markers.append(Marker("model", 0, lambda chain: chain.enable_adaptation()))
+        self.traffic_output = channel.generate(self.channel_config())
+        beats = self.traffic_output.beats
+        first = self.beat_of(self.cma_symbols)
+        second = self.beat_of(self.cma_symbols + self.rde_symbols)
+
+        await self.eq_write("EQ_SING", SING_CORRELATION_ONLY)
+        await self.eq_write("EQ_STEP", self.eq_step)
+        await self.eq_write("EQ_CTRL", CMA)
+        await self.stream(beats[:first], drain=False)
+        await self.eq_write("EQ_CTRL", RDE)
+        await self.stream(beats[first:second], drain=False)
+        await self.after_rde(beats[second:])
+        await self.cycles(self.drain_cycles)
+        self.sync_status = await self.read("SYNC_STATUS")
+        self.eq_status = await self.read("EQ_STATUS")
+        self.drop_objection()
+
+    async def after_rde(self, beats):
+        if beats:
+            await self.stream(beats, drain=False)
+
+    def check_phase(self):
+        super().check_phase()
+        assert self.sync_status & 0x3 == 2, f"SYNC_STATUS {self.sync_status:#x} at the end, expected lock"
+        self.check_status()
+
+    def check_status(self):
+        model = self.env.scoreboard.chain
+        model.adapt.advance(model.last_cycle + 100)
+        model_status = model.eq_status()
+        updates = self.eq_status >> 16
+        self.logger.info(f"EQ_STATUS {self.eq_status:#010x}, model {model_status:#010x}; "
+                         f"{len(self.env.scoreboard.chain.adapt.sing_pulses)} singularity restarts in the model")
+        assert updates > 0, "no adaptation update counted"
+        assert self.eq_status == model_status, f"EQ_STATUS {self.eq_status:#010x}, model {model_status:#010x}"
+
+
+# =============================================================================
+# Acquisition from the centre spike
+# =============================================================================
+@pyuvm.test()
+class AdaptationLock64Qam(AdaptationTest):
+    """64-QAM at 14 dB and 1e-4, P = 32, K = 2: lock with every LLR as the model gives it."""
+
+    seed = 701
+
+
+@pyuvm.test()
+class AdaptationLockSecondRotation(AdaptationTest):
+    seed = 702
+
+
+# =============================================================================
+# Decision-directed tracking
+# =============================================================================
+class RecordingStore(StoreModel):
+    """Store that keeps the derotated beats that reach it, for the twin."""
+
+    tape = []
+
+    def beat(self, sym_beat):
+        RecordingStore.tape.append(sym_beat)
+        super().beat(sym_beat)
+
+
+@pyuvm.test()
+class DecisionDirectedTracking(AdaptationTest):
+    """DD and pilot LMS after lock while the polarization turns, against the twin.
+
+    The chain model does not time the DD terms, which come from the store's
+    release, so the LLRs are not compared with it. BER and GMI of the
+    superframes sent in DD are compared with the double-precision twin of
+    carrier recovery, run on the same data, phase noise and noise with the
+    rotation taken out of the channel, through the bit-true front end and the
+    centre spike. The twin therefore tracks the polarization perfectly.
+    """
+
+    seed = 711
+    compare_output = False
+    dd_symbols = 40_000
+    sop_rate = 3e-5
+    eq_step = step_word(cma=4, rde=5, dd=7, pilot_gain=1)
+
+    def extra_symbols(self):
+        return self.dd_symbols
+
+    @property
+    def sop_start_symbol(self):
+        return self.cma_symbols + self.rde_symbols
+
+    def channel_config(self):
+        config = super().channel_config()
+        config.sop_start = self.sop_start_symbol
+        return config
+
+    async def after_rde(self, beats):
+        await self.eq_write("EQ_CTRL", DD)
+        self.dd_first_cycle = self.env.counter.count
+        await self.stream(beats, drain=False)
+
+    def check_status(self):
+        assert self.eq_status & 0x3 == DD, f"EQ_STATUS {self.eq_status:#010x}, expected mode DD"
+        assert self.eq_status >> 16, "no update counted"
+
+    def check_phase(self):
+        TrafficTest.check_phase(self)
+        assert self.sync_status & 0x3 == 2, f"SYNC_STATUS {self.sync_status:#x} at the end, expected lock"
+        self.check_status()
+        self.measure_against_twin()
+
+    def twin_tape(self):
+        config = self.channel_config()
+        config.jones = np.eye(2)
+        config.sop_rate = 0.0
+        genie = channel.generate(config)
+        saved = chain_module.StoreModel
+        RecordingStore.tape = []
+        chain_module.StoreModel = RecordingStore
+        try:
+            model = chain_module.Chain(self.lanes, self.initial_settings, replace(self.initial_controls))
+            model.commit(self.frame.with_recip())
+            model.set_controls(self.controls())
+            model.run(genie.beats)
+        finally:
+            chain_module.StoreModel = saved
+        return genie, RecordingStore.tape
+
+    def measure_against_twin(self):
+        settings = self.frame.with_recip()
+        output = self.traffic_output
+        length = settings.m * settings.p
+        layout = frame.FrameLayout(settings.p, settings.m)
+        kinds = layout.kinds()
+        codes = [layout.known_codes(pol) for pol in range(2)]
+        per_dim = demap.BITS_PER_DIM[settings.format]
+        starts = channel_superframes(output)
+        dd_starts = [start for start in starts if start >= self.sop_start_symbol]
+
+        genie, tape = self.twin_tape()
+        pieces = tape_superframes(tape, settings)
+        assert pieces, "no whole locked superframe in the twin's input"
+        twin_settings = twin.CarrierSettings(
+            fmt=settings.format, p=settings.p, k=settings.k, em_iter=settings.em_iter, em_cand=settings.em_cand,
+            ma_len=settings.ma_len, pn_var=settings.pn_var / 2**32, n0=float(self.controls().n0_default))
+        twin_by_start = {}
+        for piece in pieces:
+            positions = np.arange(length)
+            known = kinds[positions] != frame.KIND_DATA
+            llr = []
+            for pol in range(2):
+                symbol = np.array([frame.known_point_exact(int(code)) if code >= 0 else 0j
+                                   for code in codes[pol][positions]])
+                result = twin.recover(np.array(piece["symbols"][pol]), known, symbol, 0, twin_settings)
+                llr.append((result["llr"][64:], result["valid"][64:]))
+            hard = [(item[0] < 0).astype(int) for item in llr]
+            start = match_superframe(hard, genie, starts, 64, settings)
+            twin_by_start[start] = llr
+
+        data = kinds[64:] == frame.KIND_DATA
+        fixed, twin_llr, labels_all = [], [], []
+        for item in delivered_superframes(self.env.output.received, self.lanes):
+            llr = item["llr"][:, :, :2 * per_dim]
+            hard = [(llr[pol] < 0).astype(int) for pol in range(2)]
+            start = match_superframe(hard, output, starts, 64, settings)
+            if start not in dd_starts or start not in twin_by_start:
+                continue
+            for pol in range(2):
+                reference, valid = twin_by_start[start][pol]
+                chosen = data & valid
+                fixed.append(demap.llr_nats(llr[pol][chosen]))
+                twin_llr.append(reference[chosen])
+                labels_all.append(output.labels[pol][start + 64:start + length][chosen])
+        assert len(labels_all) >= 2 * 8, f"only {len(labels_all) // 2} superframes sent in DD matched the twin"
+        labels = np.concatenate(labels_all)
+        fixed_ber = metrics.ber(np.concatenate(fixed), labels)
+        twin_ber = metrics.ber(np.concatenate(twin_llr), labels)
+        fixed_gmi = metrics.gmi(np.concatenate(fixed), labels)
+        twin_gmi = metrics.gmi(np.concatenate(twin_llr), labels)
+        self.logger.info(f"DD tracking at {self.sop_rate:g} rad per symbol: {len(labels_all) // 2} superframes, "
+                         f"BER {fixed_ber:.4g} against twin {twin_ber:.4g}, GMI {fixed_gmi:.4f} against {twin_gmi:.4f}")
+        assert fixed_ber <= BER_MARGIN * twin_ber, f"BER {fixed_ber:.4g} over {BER_MARGIN} x twin {twin_ber:.4g}"
+        assert abs(fixed_gmi - twin_gmi) <= GMI_MARGIN, f"GMI {fixed_gmi:.4f} against twin {twin_gmi:.4f}"
