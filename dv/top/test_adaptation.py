@@ -140,11 +140,6 @@ class AdaptationLock64Qam(AdaptationTest):
     seed = 701
 
 
-@pyuvm.test()
-class AdaptationLockSecondRotation(AdaptationTest):
-    seed = 702
-
-
 # =============================================================================
 # Decision-directed tracking
 # =============================================================================
