@@ -61,6 +61,9 @@ class AdaptationTest(TrafficTest):
         return default_controls(n0_default=n0_at(self.snr_db))
 
     def channel_config(self):
+        # drawn once, because the frame offset comes from the test's generator
+        if getattr(self, "drawn_config", None) is not None:
+            return replace(self.drawn_config)
         config = super().channel_config()
         config.symbols = self.cma_symbols + self.rde_symbols + self.extra_symbols()
         config.linewidth_ts = self.linewidth
@@ -69,6 +72,7 @@ class AdaptationTest(TrafficTest):
         config.jones = channel.random_jones(np.random.default_rng([self.seed, 3]))
         config.sop_rate = self.sop_rate
         config.sop_start = self.sop_start
+        self.drawn_config = replace(config)
         return config
 
     def ready_pattern(self):
