@@ -12,14 +12,14 @@ BENCHES = [
         "name": "eq_lanes16",
         "top": "pkd_eq_bench",
         "filelists": ["dv/bench/eq/eq.f"],
-        "module": "test_eq,test_eq_adapt",
+        "module": "test_eq,test_eq_adapt,test_eq_model",
         "params": {"LANES": 16},
     },
     {
         "name": "eq_lanes4",
         "top": "pkd_eq_bench",
         "filelists": ["dv/bench/eq/eq.f"],
-        "module": "test_eq,test_eq_adapt",
+        "module": "test_eq,test_eq_adapt,test_eq_model",
         "params": {"LANES": 4},
     },
     {

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_eq_adapt.py : equalizer adaptation against the model, cycle by cycle
+# test_eq_model.py : equalizer adaptation against the model, cycle by cycle
 # =============================================================================
 import sys
 from dataclasses import dataclass, field
@@ -87,17 +87,24 @@ class PlanSequence(uvm_sequence):
 CONTROL_PORTS = ("eq_ctrl", "eq_step", "eq_block", "eq_sing", "seq_state")
 
 
+def has_store_ports(dut):
+    return hasattr(dut, "st_valid") and hasattr(dut, "st_reg_valid")
+
+
 class AdaptDriver(uvm_driver):
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
+        self.store_ports = has_store_ports(self.dut)
         self.clock_count = ConfigDB().get(self, "", "COUNTER")
         self.format = ConfigDB().get(self, "", "FORMAT")
 
     def idle(self):
         dut = self.dut
         for name in ("s_valid", "tap_write", "row_shift", "row_reload", "bank_reset", "seq_restart",
-                     "sync_same_training", "dd_valid", "st_valid"):
+                     "sync_same_training", "dd_valid"):
             getattr(dut, name).value = 0
+        if self.store_ports:
+            dut.st_valid.value = 0
 
     async def run_phase(self):
         dut = self.dut
@@ -142,6 +149,7 @@ class AdaptDriver(uvm_driver):
 class AdaptMonitor(uvm_component):
     def build_phase(self):
         self.dut = ConfigDB().get(self, "", "DUT")
+        self.store_ports = has_store_ports(self.dut)
         self.clock_count = ConfigDB().get(self, "", "COUNTER")
         self.port = uvm_analysis_port("port", self)
 
@@ -159,9 +167,10 @@ class AdaptMonitor(uvm_component):
                 "tap_rdata": int(dut.tap_rdata.value),
                 "sing_restart": int(dut.sing_restart.value),
                 "eq_status": int(dut.eq_status.value),
-                "st_reg_valid": int(dut.st_reg_valid.value),
-                "st_regressor": int(dut.st_regressor.value),
             }
+            if self.store_ports:
+                sample["st_reg_valid"] = int(dut.st_reg_valid.value)
+                sample["st_regressor"] = int(dut.st_regressor.value)
             if sample["m_valid"]:
                 sample["m_lane_valid"] = int(dut.m_lane_valid.value)
                 sample["m_head_lane"] = int(dut.m_head_lane.value)
@@ -374,8 +383,11 @@ class AdaptBaseTest(uvm_test):
         dut.aresetn.value = 0
         for name in ("s_valid", "s_lane_valid", "s_head_lane", "s_data", "tap_addr", "tap_wdata", "tap_write",
                      "row_shift", "row_shift_symbols", "row_reload", "bank_reset", "seq_restart",
-                     "sync_same_training", "dd_valid", "dd_pilot", "dd_error", "dd_regressor", "st_valid", "st_tag"):
+                     "sync_same_training", "dd_valid", "dd_pilot", "dd_error", "dd_regressor"):
             getattr(dut, name).value = 0
+        if has_store_ports(dut):
+            dut.st_valid.value = 0
+            dut.st_tag.value = 0
         dut.cfg_active.value = beat.Settings(format=self.format, eq_taps=self.taps_count).with_recip().pack()
         for name, value in self.initial_controls().items():
             getattr(dut, name).value = value
@@ -760,6 +772,7 @@ class StoreRegressor(AdaptBaseTest):
     symbols = 8000
 
     def build_plan(self):
+        assert has_store_ports(self.dut), "the bench has no st_valid, st_tag, st_reg_valid or st_regressor port"
         self.channel_beats()
         self.idle(4)
         beats_at = {}
