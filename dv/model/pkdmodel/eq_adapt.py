@@ -180,9 +180,11 @@ class TapBank:
                 tap_i[1] = new_i
                 tap_q[1] = new_q
             elif shifts:
+                # the shift reads the bus of the cycle before, so it replaces
+                # an update of the second row that shows in the same cycle
                 symbols = shifts[-1][1]
-                tap_i[1] = shift_row(tap_i[1], symbols)
-                tap_q[1] = shift_row(tap_q[1], symbols)
+                tap_i[1] = shift_row(self.tap_i[1], symbols)
+                tap_q[1] = shift_row(self.tap_q[1], symbols)
             for event in events:
                 if event[0] == "write":
                     (output, source, tap), real, imag = event[1], event[2], event[3]

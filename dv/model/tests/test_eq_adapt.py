@@ -369,3 +369,20 @@ def test_cma_converges_from_the_centre_spike(seed):
         assert snr > 8.0, f"output {pol}: {snr:.1f} dB after CMA"
         crosstalk_db = 20 * np.log10(ratio)
         assert crosstalk_db < -15.0, f"output {pol}: crosstalk {crosstalk_db:.1f} dB"
+
+
+def test_shift_result_replaces_an_update_of_the_second_row():
+    model = eq_adapt.EqAdapt(16)
+    model.set_eq_ctrl(0, DD)
+    model.set_eq_block(0, LENGTH_ONE)
+    model.set_eq_step(0, 0)
+    reg_i = np.ones((2, 15), dtype=int)
+    reg_q = np.zeros((2, 15), dtype=int)
+    model.dd_term(20, False, eq_adapt.pack_error(np.array([100, 100]), np.array([0, 0])),
+                  eq_adapt.pack_regressor(reg_i, reg_q))
+    # the shift requested in 23 reads the bus of 24 and shows in 25 with the update
+    model.row_shift(23, 1)
+    before = model.bus(24)
+    after = model.bus(25)
+    assert np.array_equal(after[0][0], before[0][0] - 100 * eq_adapt.window_mask(15))
+    assert np.array_equal(after[0][1], eq_adapt.shift_row(before[0][1], 1))
