@@ -27,7 +27,7 @@ MAX_REPORTED = 10
 SEQ_MANUAL = 7
 # EQ_STATUS has no stated update cycle, so it is compared where the model's
 # value has held for this many cycles on each side.
-STATUS_SETTLE = 3
+STATUS_SETTLE = 0
 QUIET_TAIL = 40
 
 

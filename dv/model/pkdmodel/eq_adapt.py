@@ -252,12 +252,13 @@ SEQ_SETTLE = 0
 SEQ_CMA = 1
 SEQ_LOCKED = 5
 
-REG_DELAY = 21
+REG_DELAY = 20
 TERM_ADDED_AT = 15
 DD_ADDED_AT = 2
 UPDATE_SHOWS_AFTER = 3
 STAT_ADDED_AT = 10
 DETECT_AFTER_BLOCK = 5
+THRESHOLD_AFTER_BLOCK = 3
 DETECT_RELOAD_AT = 9
 RESTART_DELAY = 2
 
@@ -481,6 +482,7 @@ class EqAdapt(TapBank):
         self.stat_count = 0
         self.detections = {}
         self.skip_next = False
+        self.status_pending = {}
 
         self.statuses = {}
         self.status_lag = 0
@@ -559,7 +561,7 @@ class EqAdapt(TapBank):
             self.skip_next = False
             for when in [when for when in self.updates if when >= cycle + 2]:
                 del self.updates[when]
-            for when in [when for when in self.detections if when >= cycle]:
+            for when in [when for when in self.detections if when >= cycle + 1]:
                 del self.detections[when]
         else:
             term = None
@@ -572,13 +574,23 @@ class EqAdapt(TapBank):
             if stat is not None and stat[0] == mode and mode in (CMA, RDE):
                 self._statistic(cycle, stat[1])
 
-        # training rule
-        enable, training, _, _ = sing_fields(self.eq_sing.at(cycle))
-        training_hit = training and (cycle - 1) in self.trainings and not clear
-        correlation = self.detections.pop(cycle, None)
-        if correlation is not None or training_hit:
-            if mode in (CMA, RDE) and enable:
-                self._detect(cycle, correlation, training_hit)
+        # status of the detection a cycle earlier
+        if cycle in self.status_pending:
+            self.status_lag, self.status_rule = self.status_pending.pop(cycle)
+
+        # both rules; a detection made in the cycle of a clear stands
+        training = sing_fields(self.eq_sing.at(cycle - 1))[1]
+        training_hit = bool(training and (cycle - 1) in self.trainings and self.mode_at(cycle - 1) in (CMA, RDE))
+        lag = None
+        block = self.detections.pop(cycle, None)
+        if block is not None:
+            sums, log_terms = block
+            threshold = sing_fields(self.eq_sing.at(cycle - DETECT_AFTER_BLOCK + THRESHOLD_AFTER_BLOCK))[3]
+            lags = singular_lags(sums, log_terms, threshold)
+            if len(lags):
+                lag = int(lags.min())
+        if lag is not None or training_hit:
+            self._detect(cycle, lag)
 
         update = self.updates.pop(cycle, None)
         if update is not None:
@@ -600,7 +612,7 @@ class EqAdapt(TapBank):
         self.count += 1
         self.terms_added += 1
         length = (self.eq_block.at(cycle) & 0x3FF) + 1
-        if self.count == length:
+        if self.count >= length:
             shift = step_shift(self.eq_step.at(cycle + 1), mode)
             delta = update_step(self.accumulator, shift)
             self.updates[cycle + UPDATE_SHOWS_AFTER] = (delta[0].copy(), delta[1].copy())
@@ -609,34 +621,29 @@ class EqAdapt(TapBank):
             self.blocks_done += 1
 
     def _statistic(self, cycle, term):
-        _, _, log_terms, threshold = sing_fields(self.eq_sing.at(cycle))
+        log_terms = sing_fields(self.eq_sing.at(cycle))[2]
         if self.stat_sums is None:
             self.stat_sums = [np.zeros(len(LAGS), dtype=np.int64), np.zeros(len(LAGS), dtype=np.int64), 0, 0]
         for index in range(4):
             self.stat_sums[index] = self.stat_sums[index] + term[index]
         self.stat_count += 1
-        if self.stat_count == (1 << log_terms):
+        if self.stat_count >= (1 << log_terms):
             sums = self.stat_sums
             self.stat_sums = None
             self.stat_count = 0
             if self.skip_next:
                 self.skip_next = False
                 return
-            lags = singular_lags(sums, log_terms, threshold)
-            if len(lags):
-                self.detections[cycle + DETECT_AFTER_BLOCK] = int(lags.min())
+            self.detections[cycle + DETECT_AFTER_BLOCK] = (sums, log_terms)
 
-    def _detect(self, cycle, lag, training_hit):
+    def _detect(self, cycle, lag):
         # a detection acts as a reload requested at the port a cycle earlier
         request = self.row_reload(cycle - 1)
         self.reload_pulse[cycle + DETECT_RELOAD_AT] = request
         self.skip_next = True
-        if lag is not None:
-            self.status_lag = lag
-            self.status_rule = 0
-        else:
-            self.status_rule = 1
-        self.status_log.append((cycle, self.status_lag, self.status_rule))
+        status = (lag, 0) if lag is not None else (0, 1)
+        self.status_pending[cycle + 1] = status
+        self.status_log.append((cycle,) + status)
 
     def _applied(self, cycle, events, reset):
         if reset:

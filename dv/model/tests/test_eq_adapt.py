@@ -386,3 +386,30 @@ def test_shift_result_replaces_an_update_of_the_second_row():
     after = model.bus(25)
     assert np.array_equal(after[0][0], before[0][0] - 100 * eq_adapt.window_mask(15))
     assert np.array_equal(after[0][1], eq_adapt.shift_row(before[0][1], 1))
+
+
+def test_block_lowered_below_its_count_ends_at_the_next_term():
+    model = eq_adapt.EqAdapt(16)
+    model.set_eq_ctrl(0, DD)
+    term = (False, eq_adapt.pack_error(np.array([5, 5]), np.array([0, 0])),
+            eq_adapt.pack_regressor(np.ones((2, 15), dtype=int), np.zeros((2, 15), dtype=int)))
+    for number in range(10):
+        model.dd_term(20 + number, *term)
+    # ten terms of a 16-term block are in when B drops to 4
+    model.set_eq_block(35, 3)
+    model.dd_term(40, *term)
+    model.advance(60)
+    loads = [cycle for cycle in range(20, 60) if model.taps_load(cycle)]
+    assert loads == [45]
+
+
+def test_clear_keeps_a_detection_made_in_its_cycle():
+    model = eq_adapt.EqAdapt(16)
+    model.set_eq_ctrl(0, CMA)
+    model.set_eq_sing(0, 2)
+    model.same_training(30)
+    # the mode changes in 31, which is a clear in the cycle of the detection
+    model.set_eq_ctrl(30, RDE)
+    model.advance(60)
+    assert model.sing_pulses == [40]
+    assert (model.status(32) >> 8) & 0x1F == 0x10 and (model.status(31) >> 12) & 1 == 0
