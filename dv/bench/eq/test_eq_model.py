@@ -25,9 +25,6 @@ OUTPUT_DELAY = 7
 RESET_CYCLES = 5
 MAX_REPORTED = 10
 SEQ_MANUAL = 7
-# EQ_STATUS has no stated update cycle, so it is compared where the model's
-# value has held for this many cycles on each side.
-STATUS_SETTLE = 0
 QUIET_TAIL = 40
 
 
@@ -267,11 +264,8 @@ class AdaptScoreboard(uvm_subscriber):
         self.compare_store(stores)
 
     def compare_status(self, model, last_cycle):
-        for cycle in range(1 + STATUS_SETTLE, last_cycle + 1 - STATUS_SETTLE):
-            window = {model.status(other) for other in range(cycle - STATUS_SETTLE, cycle + STATUS_SETTLE + 1)}
-            if len(window) != 1:
-                continue
-            want = window.pop()
+        for cycle in range(1, last_cycle + 1):
+            want = model.status(cycle)
             got = self.samples[cycle]["eq_status"]
             if got != want:
                 self.error(f"cycle {cycle}: EQ_STATUS {got:#010x}, model {want:#010x}")
