@@ -753,6 +753,40 @@ class SingularityTrainingRule(SingularityBase):
         self.beats(30)
 
 
+@pyuvm.test()
+class SingularityTrainingGates(SingularityBase):
+    """The training rule with ENABLE clear, next to mode changes, and in DD."""
+
+    seed = 505
+    eq_sing = sing_word(enable=0, training=1)
+    symbols = 10000
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=RDE)
+        for _ in range(4):
+            self.beats(int(self.rng.integers(20, 40)))
+            self.beats(1, same_training=True)
+        # a pulse in the cycle that changes the mode, whose detection meets the clear
+        self.beats(30)
+        self.beats(1, same_training=True, controls={"eq_ctrl": CMA})
+        self.beats(30)
+        self.beats(1, same_training=True, controls={"eq_ctrl": DD})
+        self.beats(30)
+        # a pulse in DD, and one in the cycle after leaving DD
+        self.beats(1, same_training=True)
+        self.beats(30)
+        self.beats(1, controls={"eq_ctrl": CMA})
+        self.beats(1, same_training=True)
+        self.beats(40)
+
+    def check_model(self, scoreboard):
+        AdaptBaseTest.check_model(self, scoreboard)
+        rules = [entry[2] for entry in scoreboard.model.status_log]
+        assert rules == [1] * 7, f"training detections {rules}, seven expected"
+
+
 # =============================================================================
 # Store regressor
 # =============================================================================
