@@ -784,7 +784,7 @@ class SingularityTrainingGates(SingularityBase):
     def check_model(self, scoreboard):
         AdaptBaseTest.check_model(self, scoreboard)
         rules = [entry[2] for entry in scoreboard.model.status_log]
-        assert rules == [1] * 7, f"training detections {rules}, seven expected"
+        assert rules == [1] * 6, f"training detections {rules}, six expected"
 
 
 # =============================================================================

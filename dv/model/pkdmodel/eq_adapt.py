@@ -580,7 +580,9 @@ class EqAdapt(TapBank):
 
         # both rules; a detection made in the cycle of a clear stands
         training = sing_fields(self.eq_sing.at(cycle - 1))[1]
-        training_hit = bool(training and (cycle - 1) in self.trainings and self.mode_at(cycle - 1) in (CMA, RDE))
+        # a clear in the pulse's own cycle cancels the detection due a cycle later
+        training_hit = bool(training and (cycle - 1) in self.trainings and self.mode_at(cycle - 1) in (CMA, RDE)
+                            and not self.clear_at(cycle - 1))
         lag = None
         block = self.detections.pop(cycle, None)
         if block is not None:
