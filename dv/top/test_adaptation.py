@@ -189,12 +189,14 @@ class DecisionDirectedTracking(AdaptationTest):
 
     async def after_rde(self, beats):
         await self.eq_write("EQ_CTRL", DD)
-        self.dd_first_cycle = self.env.counter.count
+        self.status_at_dd = await self.read("EQ_STATUS")
         await self.stream(beats, drain=False)
 
     def check_status(self):
         assert self.eq_status & 0x3 == DD, f"EQ_STATUS {self.eq_status:#010x}, expected mode DD"
-        assert self.eq_status >> 16, "no update counted"
+        dd_updates = ((self.eq_status >> 16) - (self.status_at_dd >> 16)) & 0xFFFF
+        self.logger.info(f"{dd_updates} updates in DD")
+        assert dd_updates > 0, "no update counted in DD"
 
     def check_phase(self):
         TrafficTest.check_phase(self)
