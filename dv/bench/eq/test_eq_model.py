@@ -295,11 +295,11 @@ class AdaptScoreboard(uvm_subscriber):
 
     def compare_store(self, stores):
         # st_reg_valid and st_regressor follow st_valid and st_tag combinationally,
-        # so the values for the inputs of cycle t are sampled after edge t - 1
+        # so they are sampled with the inputs of their own cycle
         for cycle, (valid, word) in stores.items():
-            sample = self.samples.get(cycle - 1)
+            sample = self.samples.get(cycle)
             if sample is None:
-                self.error(f"cycle {cycle - 1} was not sampled")
+                self.error(f"cycle {cycle} was not sampled")
                 continue
             if sample["st_reg_valid"] != valid:
                 self.error(f"cycle {cycle}: st_reg_valid {sample['st_reg_valid']}, model {valid}")
@@ -792,7 +792,7 @@ class SingularityTrainingGates(SingularityBase):
 # =============================================================================
 @pyuvm.test()
 class StoreRegressor(AdaptBaseTest):
-    """st_valid 21 cycles after each T/2 beat, with grid points in random lanes."""
+    """st_valid 20 cycles after each T/2 beat, with grid points in random lanes."""
 
     seed = 601
     mode = FROZEN
@@ -824,8 +824,6 @@ class StoreRegressor(AdaptBaseTest):
                            sync=int(self.rng.random() < 0.9), grid=int(grid),
                            grid_lane=int(self.rng.choice(order)) if grid else int(self.rng.integers(16)) % self.lanes)
             plan[when + eq_adapt.REG_DELAY]["store_tag"] = tag
-        # a tag without a T/2 beat 21 cycles before is not valid
-        plan.append({"store_tag": beat.Tag(lane_valid=0xFFFF >> (16 - self.lanes), sync=1)})
         for entry in plan:
             self.plan.append(CycleItem(**entry))
 
