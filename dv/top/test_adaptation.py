@@ -20,6 +20,9 @@ SEQ_MANUAL = 7
 # training rule is left off because frame sync's same-training pulse is not
 # part of the chain model.
 SING_CORRELATION_ONLY = 1 | (8 << 4) | (128 << 8)
+# DD starts from the RDE taps, so the first superframes in DD are left out of
+# the accuracy figures.
+DD_SETTLE_SUPERFRAMES = 8
 
 
 def step_word(cma=4, rde=5, dd=7, pilot_gain=0):
@@ -166,7 +169,9 @@ class DecisionDirectedTracking(AdaptationTest):
     superframes sent in DD are compared with the double-precision twin of
     carrier recovery, run on the same data, phase noise and noise with the
     rotation taken out of the channel, through the bit-true front end and the
-    centre spike. The twin therefore tracks the polarization perfectly.
+    centre spike. The twin therefore tracks the polarization perfectly. Only
+    superframes that start at least eight superframes after the switch to DD
+    are counted.
     """
 
     seed = 711
@@ -230,7 +235,8 @@ class DecisionDirectedTracking(AdaptationTest):
         codes = [layout.known_codes(pol) for pol in range(2)]
         per_dim = demap.BITS_PER_DIM[settings.format]
         starts = channel_superframes(output)
-        dd_starts = [start for start in starts if start >= self.sop_start_symbol]
+        settled = self.sop_start_symbol + DD_SETTLE_SUPERFRAMES * length
+        dd_starts = [start for start in starts if start >= settled]
 
         genie, tape = self.twin_tape()
         pieces = tape_superframes(tape, settings)
@@ -254,6 +260,7 @@ class DecisionDirectedTracking(AdaptationTest):
 
         data = kinds[64:] == frame.KIND_DATA
         fixed, twin_llr, labels_all = [], [], []
+        trend = []
         for item in delivered_superframes(self.env.output.received, self.lanes):
             llr = item["llr"][:, :, :2 * per_dim]
             hard = [(llr[pol] < 0).astype(int) for pol in range(2)]
@@ -266,7 +273,9 @@ class DecisionDirectedTracking(AdaptationTest):
                 fixed.append(demap.llr_nats(llr[pol][chosen]))
                 twin_llr.append(reference[chosen])
                 labels_all.append(output.labels[pol][start + 64:start + length][chosen])
-        assert len(labels_all) >= 2 * 8, f"only {len(labels_all) // 2} superframes sent in DD matched the twin"
+            trend.append((metrics.ber(np.concatenate(fixed[-2:]), np.concatenate(labels_all[-2:])),
+                          metrics.ber(np.concatenate(twin_llr[-2:]), np.concatenate(labels_all[-2:]))))
+        assert len(labels_all) >= 2 * 16, f"only {len(labels_all) // 2} settled superframes in DD matched the twin"
         labels = np.concatenate(labels_all)
         fixed_ber = metrics.ber(np.concatenate(fixed), labels)
         twin_ber = metrics.ber(np.concatenate(twin_llr), labels)
@@ -274,5 +283,7 @@ class DecisionDirectedTracking(AdaptationTest):
         twin_gmi = metrics.gmi(np.concatenate(twin_llr), labels)
         self.logger.info(f"DD tracking at {self.sop_rate:g} rad per symbol: {len(labels_all) // 2} superframes, "
                          f"BER {fixed_ber:.4g} against twin {twin_ber:.4g}, GMI {fixed_gmi:.4f} against {twin_gmi:.4f}")
+        self.logger.info("BER by superframe, block against twin: "
+                         + ", ".join(f"{ours:.3f}/{theirs:.3f}" for ours, theirs in trend))
         assert fixed_ber <= BER_MARGIN * twin_ber, f"BER {fixed_ber:.4g} over {BER_MARGIN} x twin {twin_ber:.4g}"
         assert abs(fixed_gmi - twin_gmi) <= GMI_MARGIN, f"GMI {fixed_gmi:.4f} against twin {twin_gmi:.4f}"
