@@ -62,6 +62,13 @@ BENCHES = [
         "name": "top_lanes4_adapt",
         "model": "top_lanes4",
         "module": "test_adaptation",
+        "testcases": ["AdaptationLock64Qam"],
+    },
+    {
+        "name": "top_lanes4_adapt_dd",
+        "model": "top_lanes4",
+        "module": "test_adaptation",
+        "testcases": ["DecisionDirectedTracking"],
     },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
