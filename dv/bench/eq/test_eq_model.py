@@ -824,6 +824,8 @@ class StoreRegressor(AdaptBaseTest):
                            sync=int(self.rng.random() < 0.9), grid=int(grid),
                            grid_lane=int(self.rng.choice(order)) if grid else int(self.rng.integers(16)) % self.lanes)
             plan[when + eq_adapt.REG_DELAY]["store_tag"] = tag
+        # a tag without a T/2 beat 20 cycles before gives no regressor
+        plan.append({"store_tag": beat.Tag(lane_valid=0xFFFF >> (16 - self.lanes), sync=1)})
         for entry in plan:
             self.plan.append(CycleItem(**entry))
 
