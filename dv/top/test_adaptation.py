@@ -15,7 +15,6 @@ from pkdmodel.beat import Settings
 from pkdmodel.eq_adapt import CMA, DD, RDE
 from pkdmodel.store import StoreModel
 
-SEQ_MANUAL = 7
 # The sequencer is not used, so the modes are forced through EQ_CTRL. The
 # training rule is left off because frame sync's same-training pulse is not
 # part of the chain model.

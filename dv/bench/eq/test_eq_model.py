@@ -81,7 +81,6 @@ class PlanSequence(uvm_sequence):
 # =============================================================================
 # Driver and monitor
 # =============================================================================
-CONTROL_PORTS = ("eq_ctrl", "eq_step", "eq_block", "eq_sing", "seq_state")
 
 
 def has_store_ports(dut):

@@ -6,7 +6,7 @@ from fractions import Fraction
 import numpy as np
 import pytest
 
-from pkdmodel import beat, chain, channel, eq_adapt, frame
+from pkdmodel import chain, channel, eq_adapt, frame
 from pkdmodel.eq_adapt import CMA, DD, FROZEN, RDE
 
 # CMA constants as the specification's table gives them
