@@ -15,14 +15,14 @@ BENCHES = [
         "name": "eq_lanes16",
         "top": "pkd_eq_bench",
         "filelists": ["dv/bench/eq/eq.f"],
-        "module": "test_eq,test_eq_adapt",
+        "module": "test_eq,test_eq_adapt,test_eq_model",
         "params": {"LANES": 16},
     },
     {
         "name": "eq_lanes4",
         "top": "pkd_eq_bench",
         "filelists": ["dv/bench/eq/eq.f"],
-        "module": "test_eq,test_eq_adapt",
+        "module": "test_eq,test_eq_adapt,test_eq_model",
         "params": {"LANES": 4},
     },
     {
@@ -123,6 +123,18 @@ BENCHES = [
         "module": "test_monitors",
         "testcases": ["CounterSlipsAndSent"],
     },
+    {
+        "name": "top_lanes4_adapt",
+        "model": "top_lanes4",
+        "module": "test_adaptation",
+        "testcases": ["AdaptationLock64Qam"],
+    },
+    {
+        "name": "top_lanes4_adapt_dd",
+        "model": "top_lanes4",
+        "module": "test_adaptation",
+        "testcases": ["DecisionDirectedTracking"],
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
@@ -187,6 +199,12 @@ BENCHES = [
         "model": "top_lanes16",
         "module": "test_timing",
         "testcases": ["LoopMinus100ppm", "LoopPlus100ppm"],
+    },
+    {
+        "name": "top_lanes16_adapt",
+        "model": "top_lanes16",
+        "module": "test_adaptation",
+        "testcases": ["AdaptationLock64Qam"],
     },
     {
         "name": "settings_lanes16",
