@@ -201,6 +201,12 @@ BENCHES = [
         "testcases": ["LoopMinus100ppm", "LoopPlus100ppm"],
     },
     {
+        "name": "top_lanes16_frequency",
+        "model": "top_lanes16",
+        "module": "test_frequency",
+        "testcases": ["AcquirePlus500", "InvertedMinus500", "AliasStartHigh"],
+    },
+    {
         "name": "top_lanes16_adapt",
         "model": "top_lanes16",
         "module": "test_adaptation",
