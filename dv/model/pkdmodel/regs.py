@@ -35,6 +35,8 @@ PN_VAR_RESET = 2698608
 COND_CTRL_RESET = 7 | (8 << 4) | (8 << 8) | (6 << 12) | (91 << 16)
 SYNC_CTRL_RESET = 1 | (8 << 8) | (3 << 16)
 TIM_LOOP_RESET = (1 << 8) | (13 << 16)
+FREQ_CTRL_RESET = (10 << 8) | (2 << 12)
+FREQ_LOOP_RESET = 6 << 8
 
 
 def register_map(lanes=16):
@@ -76,6 +78,10 @@ def register_map(lanes=16):
         Register("SEQ_TIMEOUT_FINE", 0x0D4, RSV, 0, 0),
         Register("TIM_LOOP", 0x0E0, RW, 0x001F1F01, TIM_LOOP_RESET),
         Register("TIM_STATUS", 0x0E4, RO, 0xFFFF0001, 0),
+        Register("FREQ_CTRL", 0x0F0, RW, 0x0000FF27, FREQ_CTRL_RESET),
+        Register("FREQ_LOOP", 0x0F4, RW, 0x00000F0F, FREQ_LOOP_RESET),
+        Register("FREQ_STATUS", 0x0F8, RO, 0xF3FFFFFF, 0),
+        Register("ALIAS_STATUS", 0x0FC, RO, 0xFFFFFF03, 0),
     ]
     return {register.name: register for register in table}
 
