@@ -136,10 +136,6 @@ module pkd_rx #(
   wire                   alias_down;
   wire [15:0]            alias_metric;
 
-  // The acquisition sequencer is not built, so its state stays MANUAL.
-  wire [2:0]             seq_state = 3'd7;
-  wire                   seq_restart = 1'b0;
-
   wire [`PKD_CFG_W-1:0]  cfg_active = active_epoch ? cfg_bank1 : cfg_bank0;
 
   pkd_ctrl #(
