@@ -1,7 +1,7 @@
 # =============================================================================
 # chain.py : the whole receiver model in datapath order
 # =============================================================================
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -10,14 +10,14 @@ from .cond import CondControls, InputCond
 from .demap import DemapModel
 from .em import EmModel
 from .eq_adapt import window_mask
-from .freq import FreqRec
+from .freq import CTRL_ALIAS, CTRL_STEP_ALIAS, AliasCheck, CTRL_STEP_DOWN, FREQ_CTRL_RESET, FREQ_LOOP_RESET, FreqRec
 from .kalman import KalmanModel
 from .mimo import MimoEq, centre_spike
 from .phase_out import PhaseOutModel
 from .regs import commit_errors
 from .store import StoreModel
 from .sync import LOCK, FrameSync, SyncControls
-from .timing import STEP_NOMINAL, TimingRec
+from .timing import STEP_NOMINAL, TIM_KI_RESET, TIM_KP_RESET, GardnerLoop, TimingRec
 
 
 # =============================================================================
@@ -27,8 +27,13 @@ from .timing import STEP_NOMINAL, TimingRec
 class Controls:
     cond: CondControls = field(default_factory=CondControls)
     tim_step: int = STEP_NOMINAL
+    tim_enable: bool = False
+    tim_kp_shift: int = TIM_KP_RESET
+    tim_ki_shift: int = TIM_KI_RESET
     sync: SyncControls = field(default_factory=SyncControls)
     freq_step: int = 0
+    freq_ctrl: int = FREQ_CTRL_RESET
+    freq_loop: int = FREQ_LOOP_RESET
     n0_default: int = 10436
 
 
@@ -73,10 +78,13 @@ class Chain:
         self.pending = False
         self.cond = InputCond(self.lanes)
         self.timing = TimingRec(self.lanes)
+        self.tim_loop = GardnerLoop(self.lanes)
         self.mimo = MimoEq(self.lanes)
         self.tap_i, self.tap_q = centre_spike()
         self.sync = FrameSync(self.lanes, banks=self.banks, lof_delay_beats=self.lof_delay_beats)
         self.freq = FreqRec(self.lanes)
+        self.alias = AliasCheck(self.lanes)
+        self._acquisition_reset()
         self.kalman = KalmanModel(self.banks[0], self.banks[1], self.controls.n0_default)
         self.store = StoreModel(self.lanes)
         self.em = EmModel(self.lanes)
@@ -118,7 +126,7 @@ class Chain:
                 self._load_taps()
 
     def set_controls(self, controls):
-        self.controls = controls
+        self.controls = self._acquisition_controls(controls)
 
     def write_tap(self, output, source, tap, real, imag):
         self.tap_i[output, source, tap] = real
@@ -134,16 +142,17 @@ class Chain:
     # -------------------------------------------------------------------------
     # Beats
     # -------------------------------------------------------------------------
-    def step(self, in_beat):
+    def step(self, in_beat, cycle=None):
         controls = self.controls
+        cycle = self.beats_in if cycle is None else cycle
         cond_beat = self.cond.step(in_beat, controls.cond)
-        half_beat = self.timing.step(cond_beat, controls.tim_step)
+        half_beat = self._timing_step(cond_beat, cycle)
         sym_beat = self.mimo.step(half_beat)
 
         before = len(self.sync.events)
         tagged = self.sync.step(sym_beat, controls.sync)
         self._watch_flips(before)
-        derotated, pilot = self.freq.step(tagged, controls.freq_step)
+        derotated, pilot = self.freq.step(tagged, controls.freq_step, cycle, self.banks)
 
         if self.sync.lock_gen != self.lock_gen:
             self.lock_gen = self.sync.lock_gen
@@ -162,6 +171,7 @@ class Chain:
 
         out_enable = self.sync.state == LOCK
         rows = self.store.take()
+        self._alias_rows(rows)
         if not rows:
             self.demap.event(out_enable, self.lock_gen)
         for row in rows:
@@ -175,6 +185,49 @@ class Chain:
             self.trace.tags.append(tagged.tag)
         self.beats_in += 1
         return tagged
+
+    # -------------------------------------------------------------------------
+    # Acquisition loops
+    # -------------------------------------------------------------------------
+    def _timing_step(self, cond_beat, cycle):
+        controls = self.controls
+        running = controls.tim_enable
+        step = self.tim_loop.nco_step(cycle, controls.tim_step, running)
+        half_beat = self.timing.step(cond_beat, step)
+        self.tim_loop.beat(half_beat, cycle, controls.tim_step, running,
+                           controls.tim_kp_shift, controls.tim_ki_shift)
+        return half_beat
+
+    def _acquisition_reset(self):
+        controls = self.controls
+        self.freq.reset(controls.freq_step)
+        self.freq.ctrl = controls.freq_ctrl & ~(CTRL_STEP_ALIAS | CTRL_STEP_DOWN)
+        self.freq.loop_word = controls.freq_loop
+        self.alias.set_running(bool(controls.freq_ctrl & CTRL_ALIAS))
+        self.alias_restarts_seen = 0
+        self.status_at_writes = []
+
+    def _acquisition_controls(self, controls):
+        """Live controls of the loops; a FREQ_CTRL write with STEP_ALIAS steps once."""
+        self.freq.flush()
+        self.status_at_writes.append((self.freq.status(), self.alias.status()))
+        self.freq.set_controls(controls.freq_step, controls.freq_ctrl, controls.freq_loop, self.banks)
+        self.alias.set_running(bool(controls.freq_ctrl & CTRL_ALIAS))
+        self._alias_restart()
+        return replace(controls, freq_ctrl=controls.freq_ctrl & ~(CTRL_STEP_ALIAS | CTRL_STEP_DOWN))
+
+    def _alias_restart(self):
+        # Step writes that the fine loop did not make restart the average.
+        if len(self.freq.alias_restarts) != self.alias_restarts_seen:
+            self.alias_restarts_seen = len(self.freq.alias_restarts)
+            if self.alias.running:
+                self.alias.restart()
+
+    def _alias_rows(self, rows):
+        self._alias_restart()
+        word = self.controls.freq_ctrl
+        for row in rows:
+            self.alias.row(row, self.banks, (word >> 8) & 0xF, (word >> 12) & 0xF)
 
     def run(self, beats):
         for in_beat in beats:
