@@ -291,11 +291,11 @@ class Scoreboard(uvm_component):
                       lof_delay_beats=test.lof_delay_beats, keep_trace=True)
         markers = sorted(self.markers, key=lambda item: item.beats_before)
         index = 0
-        for position, (_, in_beat) in enumerate(self.input.accepted):
+        for position, (cycle, in_beat) in enumerate(self.input.accepted):
             while index < len(markers) and markers[index].beats_before <= position:
                 self.apply(chain, markers[index])
                 index += 1
-            chain.step(in_beat)
+            chain.step(in_beat, cycle)
         while index < len(markers):
             self.apply(chain, markers[index])
             index += 1
