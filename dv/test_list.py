@@ -68,6 +68,11 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_frequency",
     },
+    {
+        "name": "top_lanes4_acquisition",
+        "model": "top_lanes4",
+        "module": "test_acquisition",
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
