@@ -138,6 +138,12 @@ BENCHES = [
         "testcases": ["LoopMinus100ppm", "LoopPlus100ppm"],
     },
     {
+        "name": "top_lanes16_acquisition",
+        "model": "top_lanes16",
+        "module": "test_acquisition",
+        "testcases": ["TimingPlus100ppm", "FrequencyMinus500MHz", "AliasStartHigh"],
+    },
+    {
         "name": "settings_lanes16",
         "model": "top_lanes16",
         "module": "test_settings",
@@ -188,6 +194,21 @@ FULL_BENCHES = [
             "ReadyMidSuperframe",
             "KFallAndRiseNearSuperframe",
             "NoiseChanges",
+        ],
+    },
+    {
+        "name": "top_lanes16_acquisition_full",
+        "model": "top_lanes16",
+        "module": "test_acquisition",
+        "testcases": [
+            "TimingMinus100ppm",
+            "TimingNominal",
+            "FrequencyMinus250MHz",
+            "FrequencyZero",
+            "FrequencyPlus250MHz",
+            "FrequencyPlus500MHz",
+            "AliasStartLow",
+            "AliasTrueLock",
         ],
     },
 ]
