@@ -61,6 +61,7 @@ class AcquisitionTest(TrafficTest):
     min_superframes = 4
     poll_cycles = 400
     max_cycles = 400_000
+    input_idle_fraction = 0.0
 
     def channel_config(self):
         config = super().channel_config()
@@ -81,6 +82,18 @@ class AcquisitionTest(TrafficTest):
     async def enable_loops(self):
         pass
 
+    def pause_input(self):
+        """Idle input cycles at random, so that the loops see beats apart by more than a cycle."""
+        if self.input_idle_fraction > 0.0:
+            rng = np.random.default_rng(self.seed + 2000)
+            fraction = self.input_idle_fraction
+
+            def pauses():
+                while True:
+                    yield bool(rng.random() < fraction)
+
+            self.env.input.source.set_pause_generator(pauses())
+
     async def poll(self):
         pass
 
@@ -90,6 +103,7 @@ class AcquisitionTest(TrafficTest):
         await self.load_rotation()
         await self.enable_loops()
         self.traffic_output = channel.generate(self.channel_config())
+        self.pause_input()
         self.polling = True
         poller = cocotb.start_soon(self.poll())
         self.send(self.traffic_output.beats)
@@ -293,20 +307,30 @@ class FrequencyAcquisition(AcquisitionTest):
     def report_figures(self, freq):
         applied = [entry for entry in freq.estimates if entry[2]]
         assert applied, "the model applied no training estimate"
-        first_cycle = self.env.input.accepted[0][0]
-        symbols_per_cycle = 15.0 * self.lanes / 16.0
+        accepted_cycles = [cycle for cycle, _ in self.env.input.accepted]
+        symbols_per_beat = 15.0 * self.lanes / 16.0
         estimate_cycle = applied[0][0]
+        estimate_symbol = np.searchsorted(accepted_cycles, estimate_cycle) * symbols_per_beat
         after = [read for read in self.status_reads if read.cycle > estimate_cycle + 200]
-        estimate_error = step_error(step_field(after[0].value), self.offset_hz) if after else None
+        estimate_error = f"{step_error(step_field(after[0].value), self.offset_hz):+.0f}" if after else "(no read)"
         final_error = step_error(step_field(self.final_status), self.offset_hz)
         per_unit = channel.BAUD / TURN
         self.logger.info(
-            f"{self.offset_hz / 1e6:+.0f} MHz: estimate applied at symbol about "
-            f"{(estimate_cycle - first_cycle) * symbols_per_cycle:.0f} (model), first read after it off by "
-            f"{estimate_error} step units; final step off by {final_error:+.0f} step units "
+            f"{self.offset_hz / 1e6:+.0f} MHz: estimate applied at input symbol {estimate_symbol:.0f} (model), "
+            f"first read after it off by {estimate_error} step units; final step off by {final_error:+.0f} step units "
             f"({final_error * per_unit / 1e3:+.1f} kHz)")
         assert abs(final_error) < TURN / (4 * self.frame.p), (
             f"final step {final_error:+.0f} step units from the offset, beyond a quarter alias")
+
+
+@pyuvm.test()
+class TimingPlus100ppmInputGaps(TimingAcquisition):
+    """A fifth of the input cycles idle, so the loop delay of 22 cycles spans fewer beats."""
+
+    seed = 504
+    ppm = 100.0
+    input_idle_fraction = 0.2
+    max_cycles = 500_000
 
 
 @pyuvm.test()
@@ -337,6 +361,16 @@ class FrequencyPlus250MHz(FrequencyAcquisition):
 class FrequencyPlus500MHz(FrequencyAcquisition):
     seed = 515
     offset_hz = 500e6
+
+
+@pyuvm.test()
+class FrequencyPlus250MHzInputGaps(FrequencyAcquisition):
+    """A fifth of the input cycles idle, which moves the fine loop's pairs and estimate in beats."""
+
+    seed = 516
+    offset_hz = 250e6
+    input_idle_fraction = 0.2
+    max_cycles = 500_000
 
 
 # =============================================================================
