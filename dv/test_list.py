@@ -209,6 +209,8 @@ FULL_BENCHES = [
             "FrequencyPlus500MHz",
             "AliasStartLow",
             "AliasTrueLock",
+            "TimingPlus100ppmInputGaps",
+            "FrequencyPlus250MHzInputGaps",
         ],
     },
 ]
