@@ -34,14 +34,14 @@ No.     Module                  Function
 9       pkd_em                  Prior interpolation, parallel EM
 10      pkd_phase_out           Moving average, derotation, hard decisions
 11      pkd_demap               Max-log demapper, output stage
-12      pkd_ctrl                APB4 registers, settings banks, commit
+12      pkd_ctrl                APB4 registers, settings banks, commit, sequencer
 ======  ======================  ====================================================
 
 Samples flow through units 1, 2, 3, 5 and 6 into the lookahead store. Unit 6
 also sends the phase of every pilot to the Kalman smoother, which writes one
 record per block. When the records of every block that a stored beat touches
 exist, the store releases the beat to units 9, 10 and 11. Unit 4 writes the
-taps of unit 3. Unit 12 holds the settings.
+taps of unit 3. Unit 12 holds the settings and sequences acquisition.
 
 The shared modules are pkd_ram_sp (one-port RAM wrapper), pkd_sincos
 (quarter-wave table), pkd_cordic (pipelined vectoring CORDIC), pkd_recip
@@ -325,6 +325,8 @@ freq_ki             4       frequency recovery, integral gain shift
 alias_length        4       alias check, log2 of the rows per average
 alias_threshold     4       alias check, threshold in sixteenths
 n0_default          24      N0 before the first estimate, amplitude squared
+n0_feedback         1       Kalman smoother, use the N0 estimate
+mon_avg_log2        4       signal monitors, 2^A pilots a window
 ==================  ======  ====================================================
 
 The unit chapters give each control's meaning.
@@ -353,8 +355,8 @@ REC_J0          24      J at n = 0, v_K / (v_K + P·σ²), U0.24
 REC_J1          24      J step per symbol, σ² / (v_K + P·σ²), U0.24
 REC_V0          24      v_K / R, U5.19
 REC_V1          24      σ² / R, U5.19
-REC_V2          24      (v_K + P·σ² − v_s) / R, U5.19
-REC_LLR_SCALE   24      round(2^34 / N0) of the N0 that the window used
+REC_V2          30      (v_K + P·σ² − v_s) / R, U11.19
+REC_LLR_SCALE   28      round(2^34 / N0) of the N0 that the window used
 ==============  ======  ====================================================
 
 The prior of symbol n of the block is μn = m_K + Jn·Δ with Jn = J0 + n·J1, and
@@ -450,7 +452,34 @@ row_reload          in   1               reload the second row, one-cycle reques
 bank_reset          in   1               return the bank to its reset state
 taps                out  1920            tap bank
 taps_load           out  1               tap bank changed
+s_valid             in   1               T/2 beat valid, as at pkd_mimo_eq
+s_lane_valid        in   16              lanes holding a symbol
+s_head_lane         in   4               lane of the earliest symbol
+s_data              in   80·LANES        T/2 beat
+y_valid             in   1               symbol beat valid, m_valid of pkd_mimo_eq
+y_data              in   48·LANES        symbol beat, m_data of pkd_mimo_eq
+seq_state           in   3               sequencer state
+seq_restart         in   1               acquisition restart, one-cycle pulse
+eq_ctrl             in   5               EQ_CTRL bits 4:0
+eq_step             in   26              EQ_STEP bits 25:0
+eq_block            in   10              EQ_BLOCK bits 9:0
+eq_sing             in   16              EQ_SING bits 15:0
+eq_status           out  32              EQ_STATUS
+sync_same_training  in   1               both outputs matched one training, pulse
+sing_restart        out  1               second row reloaded, one-cycle pulse
+dd_valid            in   1               DD term valid, from pkd_phase_out
+dd_pilot            in   1               the DD term used a known symbol
+dd_error            in   64              error of X at 0 and Y at 32, {Q, I}
+dd_regressor        in   360             regressor of the DD term
+st_valid            in   1               beat valid at the store input
+st_tag              in   TAG_W           frame tag of that beat
+st_reg_valid        out  1               st_regressor belongs to the beat
+st_regressor        out  360             regressor for the store
 ==================  ===  ==============  ========================================
+
+st_reg_valid and st_regressor are combinational from st_valid and st_tag, so
+the store takes them with the beat. They are given by the chapter Equalizer
+adaptation, section Store regressor.
 
 Frame sync
 ----------
@@ -481,7 +510,13 @@ sync_hypothesis     out  2               bit 0 swap, bit 1 conjugation
 sync_xy_offset      out  4               signed Y peak lag behind X, symbols
 sync_lof            out  1               loss of frame, one-cycle pulse
 lock_gen            out  3               current lock generation
+sync_same_training  out  1               both outputs passed for one training, pulse
 ==================  ===  ==============  ========================================
+
+sync_same_training is high for one cycle when, in one row of the correlator,
+output X and output Y both pass the peak threshold for the same training
+sequence, plain or conjugated, in any lanes. It feeds the training rule of the
+singularity detector.
 
 Frequency recovery
 ------------------
@@ -522,6 +557,7 @@ freq_acq_pending    out  1               a training estimate is pending
 freq_loop_active    out  1               the fine loop runs
 alias_run           out  1               the alias check runs
 alias_restart       out  1               restart the alias average, pulse
+m_nco_phase         out  16·LANES        NCO phase of each lane of m_data
 ==================  ===  ==============  ========================================
 
 The ports of pkd_alias_check are given in its own chapter. It reads the rows
@@ -547,6 +583,11 @@ cfg_bank1           in   CFG_W           settings bank 1
 commit_start        in   1               compute a bank's coefficients, pulse
 commit_bank         in   1               bank to compute
 n0_default          in   24              live control
+n0_feedback         in   1               live control, use the N0 estimate
+n0_update           in   1               an N0 estimate is complete, pulse
+n0_update_value     in   24              the estimate
+n0_update_block     in   10              block of its completing pilot
+n0_update_gen       in   3               lock generation of that pilot
 lock_gen            in   3               current lock generation
 rec_valid           out  1               record valid
 rec_data            out  REC_W           Kalman record
@@ -573,7 +614,17 @@ m_tag               out  TAG_W           frame tag
 m_rec_head          out  REC_W           record of block TAG_BLOCK_SEQ
 m_rec_next          out  REC_W           record of the next block
 loss_rows           out  2               rows lost in the previous cycle, 0 to 2
+s_nco_phase         in   16·LANES        NCO phase of each lane, from pkd_freq_rec
+s_reg_valid         in   1               s_regressor belongs to the beat
+s_regressor         in   360             regressor of the beat, from pkd_eq_adapt
+m_reg_valid         out  1               the row's regressor is valid
+m_regressor         out  360             regressor of the row
+m_reg_phase         out  16              NCO phase of the regressor symbol
 ==================  ===  ==============  ========================================
+
+pkd_freq_rec drives s_nco_phase as m_nco_phase, aligned with its m_valid. The
+phase of lane l is the NCO phase φ of that lane, so the symbol of lane l was
+multiplied by e^(−jφ).
 
 Prior and EM
 ------------
@@ -594,7 +645,7 @@ m_valid             out  1               beat valid
 m_data              out  48·LANES        symbol beat
 m_tag               out  TAG_W           frame tag
 m_phase             out  32·LANES        EM phase per lane and polarization
-m_llr_scale         out  24              REC_LLR_SCALE of the head lane's record
+m_llr_scale         out  24              ⌊REC_LLR_SCALE / 16⌋ of the head record
 ==================  ===  ==============  ========================================
 
 Phase output
@@ -609,7 +660,7 @@ s_valid             in   1               beat valid
 s_data              in   48·LANES        symbol beat
 s_tag               in   TAG_W           frame tag
 s_phase             in   32·LANES        EM phase per lane and polarization
-s_llr_scale         in   24              REC_LLR_SCALE of the head lane's record
+s_llr_scale         in   24              ⌊REC_LLR_SCALE / 16⌋ of the head record
 cfg_bank0           in   CFG_W           settings bank 0
 cfg_bank1           in   CFG_W           settings bank 1
 m_valid             out  1               beat valid
@@ -617,8 +668,21 @@ m_data              out  48·LANES        derotated symbol beat
 m_tag               out  TAG_W           frame tag
 m_phase             out  32·LANES        final phase per lane and polarization
 m_decision          out  48·LANES        hard decisions, symbol beat layout
-m_llr_scale         out  24              REC_LLR_SCALE of the head lane's record
+m_llr_scale         out  24              ⌊REC_LLR_SCALE / 16⌋ of the head record
+s_reg_valid         in   1               the row's regressor is valid
+s_regressor         in   360             regressor of the row
+s_reg_phase         in   16              NCO phase of the regressor symbol
+sync_hypothesis     in   2               swap and conjugation of frame sync
+m_dd_valid          out  1               DD term valid, one-cycle pulse
+m_dd_pilot          out  1               the DD term used a known symbol
+m_dd_error          out  64              error of X at 0 and Y at 32, {Q, I}
+m_dd_regressor      out  360             regressor of the DD term
 ==================  ===  ==============  ========================================
+
+The regressor of a row reaches pkd_phase_out beside pkd_em, whose pipeline
+delays every row by 48 cycles. pkd_rx delays the store's m_reg_valid,
+m_reg_phase and m_regressor by the same 48 cycles, so s_reg_valid,
+s_reg_phase and s_regressor arrive with the row at s_valid.
 
 Demapper and output stage
 -------------------------
@@ -631,11 +695,13 @@ Port                Dir  Width           Meaning
 s_valid             in   1               beat valid
 s_data              in   48·LANES        derotated symbol beat
 s_tag               in   TAG_W           frame tag
-s_llr_scale         in   24              REC_LLR_SCALE of the head lane's record
+s_llr_scale         in   24              ⌊REC_LLR_SCALE / 16⌋ of the head record
+s_decision          in   48·LANES        hard decisions, symbol beat layout
 cfg_bank0           in   CFG_W           settings bank 0
 cfg_bank1           in   CFG_W           settings bank 1
 out_enable          in   1               frame lock, output may start
 lock_gen            in   3               current lock generation
+mon_avg_log2        in   4               live control, 2^A pilots a window
 m_axis_tdata        out  80·LANES        LLRs
 m_axis_tuser        out  TUSER_W         markers
 m_axis_tlast        out  1               last beat of a superframe
@@ -643,6 +709,18 @@ m_axis_tvalid       out  1               output valid
 m_axis_tready       in   1               FEC ready
 out_epoch           out  1               epoch of the last beat that reached the stage
 sf_discard          out  1               a superframe was cut, one-cycle pulse
+sf_sent             out  1               a superframe left complete, pulse
+pilot_slip          out  2               pilot in the wrong quadrant, bit 0 X, pulse
+mon_snr             out  32              pilot SNR, X in 15:0, Y in 31:16
+mon_evm_pilot       out  32              pilot EVM, X in 15:0, Y in 31:16
+mon_evm_data        out  32              data EVM, X in 15:0, Y in 31:16
+mon_count           out  16              completed windows, wraps
+n0_estimate         out  24              last N0 estimate
+n0_estimate_valid   out  1               a window has completed since aresetn
+n0_update           out  1               an N0 estimate is complete, pulse
+n0_update_value     out  24              the estimate
+n0_update_block     out  10              block of its completing pilot
+n0_update_gen       out  3               lock generation of that pilot
 ==================  ===  ==============  ========================================
 
 Control
@@ -652,10 +730,34 @@ pkd_ctrl has the APB4 slave ports of the block, clk, aresetn and presetn. It
 drives cfg_bank0, cfg_bank1, active_epoch, commit_pending, commit_start,
 commit_bank, every live control, the tap window, the row requests and irq. It
 reads epoch_flip, out_epoch, gains_busy, the frame sync status, sf_discard,
-the store's loss_rows (as store_loss), tim_lock, tim_integral, tap_rdata and
-the status of frequency recovery and the alias check, and drives alias_step
-and alias_step_down. The register map is given in the interface document, section
-Registers.
+the store's loss_rows (as store_loss), tap_rdata, tim_integral, the monitor
+readings and the status of frequency recovery and the alias check, and it
+drives the live controls mon_avg_log2 and n0_feedback. The register map is given in the pkd_rx
+Interface Datasheet, section Registers.
+
+The ports of the acquisition sequencer and of the events that pkd_ctrl counts
+are listed below.
+
+==================  ===  ==============  ================================================
+Port                Dir  Width           Meaning
+==================  ===  ==============  ================================================
+eq_valid            in   1               symbol beat valid at the pkd_mimo_eq output
+eq_lane_valid       in   16              lanes holding a symbol in that beat
+tim_lock            in   1               timing loop lock indicator, level
+sing_restart        in   1               singularity restart, one-cycle pulse
+freq_acq_done       in   1               coarse and refined frequency applied, pulse
+alias_valid         in   1               alias check average complete, pulse
+alias_false         in   1               with alias_valid, the average shows false lock
+sf_sent             in   1               a superframe left the output complete, pulse
+pilot_slip          in   2               pilot in the wrong quadrant, bit 0 X, pulse
+seq_state           out  3               sequencer state
+seq_restart         out  1               acquisition restarts from SETTLE, pulse
+seq_out_enable      out  1               output may start at a superframe start
+alias_step          out  1               step the NCO by one alias, pulse
+alias_step_down     out  1               with alias_step, step by −1/(P·Ts) when 1
+==================  ===  ==============  ================================================
+
+seq_out_enable drives out_enable of pkd_demap.
 
 Latency budget
 ==============
@@ -713,29 +815,173 @@ and a new start while busy is ignored.
 Acquisition functions
 =====================
 
-The functions below complete acquisition. Their rules are fixed here so that
-the units built so far leave room for them. Only frequency acquisition is
-built in this release.
+The timing loop, frequency acquisition with its alias check, equalizer
+adaptation and the acquisition sequencer are built in this release. Their
+rules are given in the chapters of timing recovery, frequency recovery, the
+alias check and equalizer adaptation, and in the chapter below. In MANUAL each
+follows its own register controls (TIM_LOOP, FREQ_CTRL, EQ_CTRL), and until
+SEQ_CTRL.ENABLE is set the output is enabled by frame lock.
 
-* Equalizer adaptation starts with CMA, moves to radius-directed adaptation,
-  and after frame and frequency lock uses decision-directed LMS on data and
-  known-symbol LMS on pilots. The decision-directed error comes from the hard
-  decisions of pkd_phase_out, rotated back by the carrier and NCO phases.
-* The singularity detector reloads the second row when the normalized
-  correlation of the two outputs over a block is high at any symbol lag within
-  the equalizer's span, or when both outputs match the same training sequence
-  in frame sync. A zero-lag test alone misses two outputs that carry one
-  polarization at different delays.
-* Frequency acquisition is built. The training estimate, the fine loop and
-  the alias step are given in the frequency recovery chapter and the alias
-  check in its own chapter. The sequencer is not built, so they run in
-  MANUAL under the controls of FREQ_CTRL.
-* The acquisition sequencer in pkd_ctrl moves through SETTLE, CMA, RDE, FRAME,
-  FINE and LOCKED with programmed timeouts, and enables the output from the
-  next superframe start in LOCKED. Until it exists, the output is enabled by
-  frame lock.
-* The SNR and EVM monitors measure the pilots. A new N0 estimate follows the
-  switch rule of the Kalman smoother chapter.
+Acquisition sequencer
+=====================
+
+The acquisition sequencer in pkd_ctrl takes the receiver from the release of
+aresetn to an enabled output. It runs while SEQ_CTRL.ENABLE is 1 and
+broadcasts its state on seq_state, which every unit reads to choose what it
+adapts. While ENABLE is 0 the sequencer is in MANUAL. ENABLE resets to 0 in
+this release.
+
+States
+------
+
+The states and the functions that run in each are listed below. Equalizer
+adaptation stays radius-directed from FRAME until LOCKED.
+
+======  ========  ==================================================================
+Code    State     Active
+======  ========  ==================================================================
+0       SETTLE    DC, I/Q and AGC loops, timing loop
+1       CMA       CMA adaptation, frame hunt
+2       RDE       radius-directed adaptation, frame hunt after a loss of frame
+3       FRAME     X/Y alignment, confirmation on pilots, coarse and refined frequency
+4       FINE      fine frequency, alias check, Kalman smoother and EM, output held
+5       LOCKED    decision-directed and pilot LMS, output enabled
+7       MANUAL    every unit follows its own register controls
+======  ========  ==================================================================
+
+In MANUAL nothing adapts or loops unless its register says so, the sequencer
+sends no request, and seq_out_enable equals frame lock (sync_state = 2), so
+the output behaves as it does without a sequencer.
+
+Conditions
+----------
+
+The transitions use the conditions below. Each is evaluated in every cycle
+from the inputs of that cycle.
+
+* A training is found when sync_state is not 0, or when sync_state is 0 and
+  sync_xy_offset is not 0. The second case is an offset event of frame sync,
+  which stays in hunt until the second row is shifted.
+* Frame sync falls to hunt when sync_state is 0 and was not 0 in the previous
+  cycle. A loss of frame in lock, a failed confirmation and a clear of
+  SYNC_CTRL.ENABLE all do so.
+* FREQ_DONE is set by a freq_acq_done pulse. It is cleared in every cycle in
+  which sync_state is 0 and freq_acq_done is low, on every restart, in MANUAL
+  and by aresetn.
+* An alias verdict is an alias_valid pulse. It says true lock when alias_false
+  is 0 and false lock when alias_false is 1.
+
+Transitions
+-----------
+
+The transitions are listed below. A transition takes effect at the end of the
+cycle in which its condition holds, so the new state shows on seq_state in the
+next cycle, together with seq_restart and the sequencer's interrupt events.
+
+==========================  ==================================================  ========  =====================================
+From                        Condition                                           To        Actions
+==========================  ==================================================  ========  =====================================
+MANUAL                      ENABLE = 1                                          SETTLE
+SETTLE                      tim_lock = 1                                        CMA
+CMA                         a training is found                                 FRAME     row shift on an offset event
+RDE                         a training is found                                 FRAME     row shift on an offset event
+FRAME                       sync_state = 2, FREQ_DONE = 1, no shift waiting     FINE      alias fixes set to 0
+FINE                        alias verdict of true lock, no alias step waiting   LOCKED    SEQ_LOCKED
+FINE                        alias verdict of false lock, fixes below LIMIT      FINE      alias fix
+LOCKED                      alias verdict of false lock, fixes below LIMIT      FINE      alias fix, LOCK_LOSS
+FRAME, FINE, LOCKED         frame sync falls to hunt                            RDE       LOCK_LOSS when leaving LOCKED
+SETTLE to FINE              the timer reaches the timeout                       SETTLE    seq_restart, SEQ_TIMEOUT
+FINE, LOCKED                alias verdict of false lock, fixes not below LIMIT  SETTLE    seq_restart, SEQ_TIMEOUT
+any                         SEQ_CTRL.RESTART written with ENABLE = 1            SETTLE    seq_restart
+any but MANUAL              ENABLE = 0                                          MANUAL
+==========================  ==================================================  ========  =====================================
+
+When more than one condition holds in a cycle, the first that applies in the
+order below is taken, and the others have no effect.
+
+1. ENABLE = 0.
+2. A write of SEQ_CTRL.RESTART.
+3. Frame sync falls to hunt, in FRAME, FINE or LOCKED.
+4. An alias verdict, in FINE or LOCKED.
+5. The progress conditions of the table.
+6. A timeout.
+
+A restart is counted in ACQ_RESTART_COUNT, and LOCK_LOSS is set by every
+transition out of LOCKED. Loss of frame keeps the taps, because the
+equalizer had converged. A restart pulses seq_restart, which returns the taps
+to the centre spike, the frequency NCO to FREQ_STEP and clears the loops.
+RESTART and ENABLE are registered, so with the first access cycle of the
+write to SEQ_CTRL in cycle a, seq_state shows the new state in cycle a + 2.
+
+Timers
+------
+
+Every state from SETTLE to FINE has a timer that counts the symbols of the
+beats at the output of pkd_mimo_eq, one for each lane set in eq_lane_valid
+while eq_valid is high. The timer counts the beats from the first cycle of
+the state and is cleared when the state changes, on every restart and when
+an alias fix repeats FINE. It counts in units of 256 symbols and saturates
+at 65,535 units, which SEQ_STATUS.TIMER shows. In LOCKED the timer counts
+without a timeout, and in MANUAL it stays at zero.
+
+The state times out when the timer reaches its timeout, that is when the
+symbols counted reach 256 times the timeout. Let the beat that brings the
+count there leave the equalizer in cycle c. Then seq_state shows SETTLE and
+seq_restart is high in cycle c + 3, unless a condition of higher order acts
+first. A timeout of 0 never expires. The timeouts of SETTLE, CMA, RDE and
+FINE are programmed in SEQ_TIMEOUT_SETTLE, SEQ_TIMEOUT_CMA, SEQ_TIMEOUT_RDE
+and SEQ_TIMEOUT_FINE. The FRAME timeout is ceil(L / 128) units, where
+L = M·P of the active bank, which lasts at least two superframes. That covers
+an X/Y shift, the next training and the confirmation on its pilots.
+
+X/Y alignment
+-------------
+
+When FRAME is entered on an offset event, the sequencer requests a shift of
+the second equalizer row by sync_xy_offset symbols, as taken in the cycle of
+the event. The request is passed to the tap bank as row_shift, with
+row_shift_symbols set to the offset, in the first cycle in which no earlier
+tap bank request is within its 12-cycle busy time and no access to TAP_DATA
+or TAP_CTRL is performed, so the register window keeps its own wait states.
+SEQ_STATUS.SHIFT_WAIT is high while the request waits, and FRAME is not left
+for FINE until the shift has been passed. A waiting shift is dropped when
+the state changes. FRAME sends at most one shift, and frame sync then finds
+the training again at the next superframe.
+
+Alias correction
+----------------
+
+An alias fix moves the NCO to the next candidate alias and repeats FINE.
+The j-th fix after FINE is entered from FRAME sends j alias_step pulses, in
+the cycles v + 1, v + 3 and so on up to v + 2j − 1, where v is the cycle of
+the verdict. alias_step_down is 0 for odd j and 1 for even j, so the NCO
+visits +1, −1, +2, −2 aliases and so on from the frequency at which FINE was
+first entered. alias_step_down holds its value from cycle v + 1 until the
+next fix. Each fix sets ALIAS_FIX, counts once in ALIAS_FIX_COUNT and clears
+the FINE timer. SEQ_STATUS.ALIAS_FIXES shows the number of fixes made, and a
+verdict of false lock when that number is SEQ_ALIAS.LIMIT or more restarts
+acquisition as a timeout does. ALIAS_FIXES is cleared when FINE is entered
+from FRAME, on a restart and in MANUAL. A verdict while pulses of a fix are
+still to be sent is ignored, and so are verdicts in other states. Pulses
+still to be sent are dropped when the state leaves FINE.
+
+Output enable
+-------------
+
+seq_out_enable is high in LOCKED and low in every other state except MANUAL,
+where it equals frame lock. The output stage starts a superframe only at a
+superframe start that reaches it while seq_out_enable is high, so the output
+begins at the first such superframe start after LOCKED is entered. When
+seq_out_enable falls, the superframe being sent is cut as on a loss of frame.
+
+Resets
+------
+
+aresetn returns the state to SETTLE when ENABLE is 1 and to MANUAL when it is
+0, and clears the timers, FREQ_DONE, a waiting shift, the alias fixes and
+the pulses still to be sent. presetn clears ENABLE, so the state becomes
+MANUAL, and the timeouts and SEQ_ALIAS take their reset values. Neither reset
+pulses seq_restart, sets an interrupt or counts.
 
 Units
 =====
@@ -743,6 +989,7 @@ Units
 .. include:: units/pkd_input_cond.rst
 .. include:: units/pkd_timing_rec.rst
 .. include:: units/pkd_mimo_eq.rst
+.. include:: units/pkd_eq_adapt.rst
 .. include:: units/pkd_frame_sync.rst
 .. include:: units/pkd_freq_rec.rst
 .. include:: units/pkd_alias_check.rst

@@ -7,19 +7,22 @@ SETTINGS_CASES = [
     "PilotSpacingFall", "FormatFall", "FormatRise", "StoreDrainReduced", "CommitNearSuperframe", "CommitWithoutHold",
 ] + LATENCY_CASES
 
+SYNC_CASES = [
+    "ConfirmFailsOnYPilots", "LockMissOnYTraining", "StaleExpectationAfterOutage", "LockAfterOutageWithoutEarlierLock",
+]
 BENCHES = [
     {
         "name": "eq_lanes16",
         "top": "pkd_eq_bench",
         "filelists": ["dv/bench/eq/eq.f"],
-        "module": "test_eq",
+        "module": "test_eq,test_eq_adapt",
         "params": {"LANES": 16},
     },
     {
         "name": "eq_lanes4",
         "top": "pkd_eq_bench",
         "filelists": ["dv/bench/eq/eq.f"],
-        "module": "test_eq",
+        "module": "test_eq,test_eq_adapt",
         "params": {"LANES": 4},
     },
     {
@@ -71,16 +74,54 @@ BENCHES = [
         "name": "top_lanes4_sync",
         "model": "top_lanes4",
         "module": "test_sync",
+        "testcases": SYNC_CASES,
+    },
+    {
+        "name": "top_lanes4_accuracy",
+        "model": "top_lanes4",
+        "module": "test_accuracy",
+        "testcases": ["Qam64Snr14Linewidth1e4Short"],
+    },
+    {
+        "name": "top_lanes4_frequency",
+        "model": "top_lanes4",
+        "module": "test_frequency",
     },
     {
         "name": "top_lanes4_timing",
         "model": "top_lanes4",
         "module": "test_timing",
     },
+    # Monitors, N0 feedback and the soft-output range. The cases that miss a
+    # target run as a bench of their own (README, Known issues).
     {
-        "name": "top_lanes4_frequency",
+        "name": "top_lanes4_monitors",
         "model": "top_lanes4",
-        "module": "test_frequency",
+        "module": "test_monitors",
+        "testcases": [
+            "MonitorSnr15Db",
+            "N0FeedbackSnrStep",
+            "MonitorsAcrossLossOfFrame",
+            "RangeQpsk5Db",
+            "RangeQpsk30Db",
+            "Range16Qam5Db",
+            "Range16Qam30Db",
+            "Range64Qam5Db",
+            "Range256Qam5Db",
+        ],
+    },
+    {
+        "name": "top_lanes4_monitor_limits",
+        "model": "top_lanes4",
+        "module": "test_monitors",
+        "testcases": ["MonitorSnr10Db", "MonitorSnr20Db", "Range64Qam30Db", "Range256Qam30Db"],
+    },
+    {
+        # PILOT_SLIP_COUNT and SF_SENT_COUNT belong to the control unit's counters
+        "name": "top_lanes4_monitor_counters",
+        "model": "top_lanes4",
+        "module": "test_monitors",
+        "testcases": ["CounterSlipsAndSent"],
     },
     {
         "name": "top_lanes4_acquisition",
@@ -105,13 +146,23 @@ BENCHES = [
         "params": {"LANES": 4},
         "defines": ["PKD_STORE_LOSS_INJECT"],
     },
+    {
+        # inputs of pkd_ctrl from units not built yet forced from the bench,
+        # with the counter check left out for the counters it loads
+        "name": "ctl_lanes4",
+        "top": "pkd_rx",
+        "filelists": ["dv/top/ctl_force.f"],
+        "module": "test_irq,test_sequencer",
+        "params": {"LANES": 4},
+        "defines": ["PKD_COUNTER_LOAD"],
+    },
     # The product build, without coverage counters to keep the longest build
     # of the list short
     {
         "name": "top_lanes16",
         "top": "pkd_rx",
         "filelists": ["dv/sim_rx.f"],
-        "module": "test_regs,test_resets,test_carrier,test_product",
+        "module": "test_regs,test_resets,test_carrier,test_product,test_monitors",
         "params": {"LANES": 16},
         "testcases": [
             "RegisterResetValues",
@@ -122,6 +173,10 @@ BENCHES = [
             "EndToEnd64Qam",
             "FecReadyDropMidSuperframe",
             "DatapathResetMidTraffic",
+            "MonitorSnr15Db",
+            "N0FeedbackSnrStep",
+            "Range64Qam5Db",
+            "RangeQpsk30Db",
         ],
         "opt": "-O1",
         "coverage": False,
@@ -130,6 +185,7 @@ BENCHES = [
         "name": "top_lanes16_sync",
         "model": "top_lanes16",
         "module": "test_sync",
+        "testcases": SYNC_CASES,
     },
     {
         "name": "top_lanes16_timing",
@@ -168,6 +224,9 @@ FULL_BENCHES = [
             "CommitFlipBeforeLock",
             "TapWindowAccess",
             "AcceptedSetAfterDatapathReset",
+            "CommitAcceptedIrq",
+            "SequencerRegisters",
+            "CounterSnapshotRegisters",
             "RegisterResetMidTraffic",
             "LaneRuleMinus100ppm",
             "LaneRuleNominal",
@@ -238,7 +297,35 @@ MUTANT_BENCHES = [
             "EndToEnd64Qam",
             "ReadyFifteenCycles",
             "LossOfFrameRelock",
+            "StaleExpectationAfterOutage",
         ],
         "opt": "-O1",
+    },
+]
+
+
+# BER and GMI against the double-precision twin over the accuracy grid, run by
+# make accuracy outside CI because of their run time. The LANES = 16 point
+# shares the model of the product build above.
+ACCURACY_CASES = [
+    f"Qam64Snr{snr}Linewidth{linewidth}" for linewidth in ("1e5", "5e5", "1e4") for snr in (12, 14, 16)
+] + ["QpskSnr8Linewidth1e4", "Qam16Snr14Linewidth1e4", "Qam256Snr24Linewidth1e5"]
+
+ACCURACY_BENCHES = [
+    {
+        "name": "accuracy_lanes4",
+        "top": "pkd_rx",
+        "filelists": ["dv/sim_rx.f"],
+        "module": "test_accuracy",
+        "params": {"LANES": 4},
+        "testcases": ACCURACY_CASES,
+        "opt": "-O1",
+        "coverage": False,
+    },
+    {
+        "name": "accuracy_lanes16",
+        "model": "top_lanes16",
+        "module": "test_accuracy",
+        "testcases": ["Qam64Snr14Linewidth1e4"],
     },
 ]

@@ -36,18 +36,37 @@
 #define PKD_COMMIT_REFUSE_COUNT       0x09Cu
 #define PKD_COUNTER_CLEAR             0x0A0u
 #define PKD_STORE_LOSS_COUNT          0x0A4u
+#define PKD_SF_SENT_COUNT             0x0A8u
+#define PKD_ACQ_RESTART_COUNT         0x0ACu
+#define PKD_SING_RESTART_COUNT        0x0B0u
+#define PKD_ALIAS_FIX_COUNT           0x0B4u
+#define PKD_PILOT_SLIP_COUNT          0x0B8u
+#define PKD_COUNTER_SNAPSHOT          0x0BCu
 #define PKD_SEQ_CTRL                  0x0C0u
 #define PKD_SEQ_STATUS                0x0C4u
 #define PKD_SEQ_TIMEOUT_SETTLE        0x0C8u
 #define PKD_SEQ_TIMEOUT_CMA           0x0CCu
 #define PKD_SEQ_TIMEOUT_RDE           0x0D0u
 #define PKD_SEQ_TIMEOUT_FINE          0x0D4u
-#define PKD_TIM_LOOP                  0x0E0u
-#define PKD_TIM_STATUS                0x0E4u
+#define PKD_SEQ_TIMEOUT_FRAME         0x0D8u
+#define PKD_SEQ_ALIAS                 0x0DCu
 #define PKD_FREQ_CTRL                 0x0F0u
 #define PKD_FREQ_LOOP                 0x0F4u
 #define PKD_FREQ_STATUS               0x0F8u
 #define PKD_ALIAS_STATUS              0x0FCu
+#define PKD_TIM_LOOP                  0x0E0u
+#define PKD_TIM_STATUS                0x0E4u
+#define PKD_EQ_CTRL                   0x100u
+#define PKD_EQ_STEP                   0x104u
+#define PKD_EQ_BLOCK                  0x108u
+#define PKD_EQ_SING                   0x10Cu
+#define PKD_EQ_STATUS                 0x110u
+#define PKD_MON_CTRL                  0x120u
+#define PKD_MON_SNR                   0x124u
+#define PKD_MON_EVM_PILOT             0x128u
+#define PKD_MON_EVM_DATA              0x12Cu
+#define PKD_N0_ESTIMATE               0x130u
+#define PKD_MON_STATUS                0x134u
 
 // ----------------------------------------------------------------------------
 // BUILD
@@ -240,6 +259,9 @@
 #define PKD_IRQ_SEQ_LOCKED            0x00000020u
 #define PKD_IRQ_SEQ_TIMEOUT           0x00000040u
 #define PKD_IRQ_STORE_LOSS            0x00000080u
+#define PKD_IRQ_LOCK_LOSS             0x00000100u
+#define PKD_IRQ_COMMIT_ACCEPTED       0x00000200u
+#define PKD_IRQ_ALIAS_FIX             0x00000400u
 
 // ----------------------------------------------------------------------------
 // Counters
@@ -249,12 +271,23 @@
 #define PKD_CLEAR_COMMIT_ACCEPT       0x00000004u
 #define PKD_CLEAR_COMMIT_REFUSE       0x00000008u
 #define PKD_CLEAR_STORE_LOSS_COUNT    0x00000010u
+#define PKD_CLEAR_SF_SENT_COUNT       0x00000020u
+#define PKD_CLEAR_ACQ_RESTART_COUNT   0x00000040u
+#define PKD_CLEAR_SING_RESTART_COUNT  0x00000080u
+#define PKD_CLEAR_ALIAS_FIX_COUNT     0x00000100u
+#define PKD_CLEAR_PILOT_SLIP_COUNT    0x00000200u
+#define PKD_CLEAR_ALL                 0x000003FFu
+
+#define PKD_SNAPSHOT_HOLD             0x00000001u
+#define PKD_SNAPSHOT_CLEAR            0x00000002u
 
 // ----------------------------------------------------------------------------
-// Acquisition sequencer, reserved
+// Acquisition sequencer
 // ----------------------------------------------------------------------------
 #define PKD_SEQ_CTRL_ENABLE           0x00000001u
 #define PKD_SEQ_CTRL_RESTART          0x00000002u
+
+#define PKD_SEQ_STATE_SHIFT           0u
 #define PKD_SEQ_STATE_MASK            0x00000007u
 #define PKD_SEQ_STATE_SETTLE          0u
 #define PKD_SEQ_STATE_CMA             1u
@@ -262,7 +295,24 @@
 #define PKD_SEQ_STATE_FRAME           3u
 #define PKD_SEQ_STATE_FINE            4u
 #define PKD_SEQ_STATE_LOCKED          5u
+#define PKD_SEQ_STATE_MANUAL          7u
+#define PKD_SEQ_STATUS_FREQ_DONE      0x00000010u
+#define PKD_SEQ_STATUS_SHIFT_WAIT     0x00000020u
+#define PKD_SEQ_ALIAS_FIXES_SHIFT     8u
+#define PKD_SEQ_ALIAS_FIXES_MASK      0x00000F00u
+#define PKD_SEQ_TIMER_SHIFT           16u
+#define PKD_SEQ_TIMER_MASK            0xFFFF0000u
+
 #define PKD_SEQ_TIMEOUT_MASK          0x0000FFFFu
+#define PKD_SEQ_TIMEOUT_FRAME_MASK    0x000003FFu
+#define PKD_SEQ_TIMEOUT_UNIT          256u
+#define PKD_SEQ_TIMEOUT_SETTLE_RESET  40u
+#define PKD_SEQ_TIMEOUT_CMA_RESET     192u
+#define PKD_SEQ_TIMEOUT_RDE_RESET     160u
+#define PKD_SEQ_TIMEOUT_FINE_RESET    40u
+
+#define PKD_SEQ_ALIAS_LIMIT_MASK      0x0000000Fu
+#define PKD_SEQ_ALIAS_LIMIT_RESET     4u
 
 // ----------------------------------------------------------------------------
 // Timing loop
@@ -276,5 +326,61 @@
 #define PKD_TIM_STATUS_LOCK           0x00000001u
 #define PKD_TIM_STATUS_INTEGRAL_SHIFT 16u
 #define PKD_TIM_STATUS_INTEGRAL_MASK  0xFFFF0000u
+
+// ----------------------------------------------------------------------------
+// Equalizer adaptation
+// ----------------------------------------------------------------------------
+#define PKD_EQ_CTRL_MODE_SHIFT        0u
+#define PKD_EQ_CTRL_MODE_MASK         0x00000003u
+#define PKD_EQ_MODE_AUTO              0u
+#define PKD_EQ_MODE_CMA               1u
+#define PKD_EQ_MODE_RDE               2u
+#define PKD_EQ_MODE_DD                3u
+#define PKD_EQ_CTRL_FREEZE            0x00000010u
+
+#define PKD_EQ_STEP_CMA_SHIFT         0u
+#define PKD_EQ_STEP_RDE_SHIFT         8u
+#define PKD_EQ_STEP_DD_SHIFT          16u
+#define PKD_EQ_STEP_PILOT_GAIN_SHIFT  24u
+#define PKD_EQ_STEP_FIELD_MASK        0x1Fu
+#define PKD_EQ_STEP_PILOT_GAIN_MASK   0x03000000u
+#define PKD_EQ_STEP_RESET             0x00070504u
+
+#define PKD_EQ_BLOCK_LENGTH_MASK      0x000003FFu
+#define PKD_EQ_BLOCK_RESET            0x0000000Fu
+
+#define PKD_EQ_SING_ENABLE            0x00000001u
+#define PKD_EQ_SING_TRAINING          0x00000002u
+#define PKD_EQ_SING_LOG_TERMS_SHIFT   4u
+#define PKD_EQ_SING_LOG_TERMS_MASK    0x000000F0u
+#define PKD_EQ_SING_THRESHOLD_SHIFT   8u
+#define PKD_EQ_SING_THRESHOLD_MASK    0x0000FF00u
+#define PKD_EQ_SING_RESET             0x00008083u
+
+#define PKD_EQ_STATUS_MODE_MASK       0x00000003u
+#define PKD_EQ_STATUS_MODE_FROZEN     0u
+#define PKD_EQ_STATUS_LAG_SHIFT       8u
+#define PKD_EQ_STATUS_LAG_MASK        0x00000F00u
+#define PKD_EQ_STATUS_RULE            0x00001000u
+#define PKD_EQ_STATUS_UPDATES_SHIFT   16u
+#define PKD_EQ_STATUS_UPDATES_MASK    0xFFFF0000u
+
+// ----------------------------------------------------------------------------
+// Signal monitors
+// ----------------------------------------------------------------------------
+#define PKD_MON_CTRL_AVG_LOG2_SHIFT   0u
+#define PKD_MON_CTRL_AVG_LOG2_MASK    0x0000000Fu
+#define PKD_MON_CTRL_N0_FEEDBACK      0x00000100u
+#define PKD_MON_CTRL_RESET            0x00000008u
+#define PKD_MON_X_SHIFT               0u
+#define PKD_MON_X_MASK                0x0000FFFFu
+#define PKD_MON_Y_SHIFT               16u
+#define PKD_MON_Y_MASK                0xFFFF0000u
+#define PKD_MON_SNR_FRAC_BITS         6u
+#define PKD_MON_EVM_FRAC_BITS         16u
+#define PKD_N0_ESTIMATE_N0_MASK       0x00FFFFFFu
+#define PKD_N0_ESTIMATE_VALID         0x80000000u
+#define PKD_MON_STATUS_COUNT_MASK     0x0000FFFFu
+#define PKD_MON_ES                    262144u
 
 #endif

@@ -1,5 +1,5 @@
 // ============================================================================
-// pkd_ctrl.v : registers, settings banks and commit
+// pkd_ctrl.v : registers, settings banks, commit and sequencer
 // ============================================================================
 `include "pkd_defines.vh"
 
@@ -65,6 +65,13 @@ module pkd_ctrl #(
     output wire        row_reload,
     output wire        bank_reset,
 
+    // Equalizer adaptation
+    output wire [ `PKD_EQ_CTRL_W-1:0] eq_ctrl,
+    output wire [ `PKD_EQ_STEP_W-1:0] eq_step,
+    output wire [`PKD_EQ_BLOCK_W-1:0] eq_block,
+    output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
+    input  wire [               31:0] eq_status,
+
     // Frame sync and output status
     input wire [           1:0] sync_state,
     input wire [           1:0] sync_hypothesis,
@@ -82,16 +89,37 @@ module pkd_ctrl #(
     output wire [ 3:0] freq_ki,
     output wire [ 3:0] alias_length,
     output wire [ 3:0] alias_threshold,
-    output wire        alias_step,
-    output wire        alias_step_down,
     input  wire [23:0] nco_step,
     input  wire        freq_acq_pending,
     input  wire        freq_loop_active,
-    input  wire        freq_acq_done,
-    input  wire        alias_valid,
-    input  wire        alias_false,
     input  wire        alias_down,
-    input  wire [15:0] alias_metric
+    input  wire [15:0] alias_metric,
+
+    // Unit events and status
+    input wire                      eq_valid,
+    input wire [`PKD_MAX_LANES-1:0] eq_lane_valid,
+    input wire                      sing_restart,
+    input wire                      freq_acq_done,
+    input wire                      alias_valid,
+    input wire                      alias_false,
+    input wire                      sf_sent,
+    input wire [               1:0] pilot_slip,
+
+    // Acquisition sequencer
+    output wire [2:0] seq_state,
+    output wire       seq_restart,
+    output wire       seq_out_enable,
+    output wire       alias_step,
+    output wire       alias_step_down,
+    // Signal monitors
+    output wire [ 3:0] mon_avg_log2,
+    output wire        n0_feedback,
+    input  wire [31:0] mon_snr,
+    input  wire [31:0] mon_evm_pilot,
+    input  wire [31:0] mon_evm_data,
+    input  wire [15:0] mon_count,
+    input  wire [23:0] n0_estimate,
+    input  wire        n0_estimate_valid
 );
 
   // ==========================================================================
@@ -113,6 +141,35 @@ module pkd_ctrl #(
   wire                  commit_accepted;
   wire                  commit_refused;
   wire [`PKD_CFG_W-1:0] active_bank = active_epoch ? cfg_bank1 : cfg_bank0;
+
+  // Register file to sequencer
+  wire                  seq_enable;
+  wire                  seq_restart_write;
+  wire [          15:0] timeout_settle;
+  wire [          15:0] timeout_cma;
+  wire [          15:0] timeout_rde;
+  wire [          15:0] timeout_fine;
+  wire [           3:0] seq_alias_limit;
+  wire                  seq_shift_request;
+  wire [           3:0] seq_shift_symbols;
+  wire                  seq_shift_accept;
+  wire                  seq_freq_done;
+  wire [           3:0] seq_alias_fixes;
+  wire [          15:0] seq_timer;
+  wire [           9:0] seq_frame_timeout;
+  wire                  seq_locked;
+  wire                  seq_timeout;
+  wire                  seq_lock_loss;
+  wire                  seq_alias_fix;
+
+  // Alias steps from FREQ_CTRL and from the sequencer
+  wire                  manual_alias_step;
+  wire                  manual_alias_down;
+  wire                  seq_alias_step;
+  wire                  seq_alias_down;
+
+  assign alias_step      = manual_alias_step | seq_alias_step;
+  assign alias_step_down = seq_alias_step ? seq_alias_down : manual_alias_down;
 
   // pprot carries no meaning for this slave
   wire                  unused_pprot = ^pprot;
@@ -167,11 +224,6 @@ module pkd_ctrl #(
       .sync_miss_limit  (sync_miss_limit),
       .freq_step        (freq_step),
       .n0_default       (n0_default),
-      .tim_enable       (tim_enable),
-      .tim_kp_shift     (tim_kp_shift),
-      .tim_ki_shift     (tim_ki_shift),
-      .tim_lock         (tim_lock),
-      .tim_integral     (tim_integral),
       .freq_acquire     (freq_acquire),
       .freq_loop        (freq_loop),
       .freq_alias       (freq_alias),
@@ -179,8 +231,8 @@ module pkd_ctrl #(
       .freq_ki          (freq_ki),
       .alias_length     (alias_length),
       .alias_threshold  (alias_threshold),
-      .alias_step       (alias_step),
-      .alias_step_down  (alias_step_down),
+      .alias_step       (manual_alias_step),
+      .alias_step_down  (manual_alias_down),
       .nco_step         (nco_step),
       .freq_acq_pending (freq_acq_pending),
       .freq_loop_active (freq_loop_active),
@@ -189,6 +241,11 @@ module pkd_ctrl #(
       .alias_false      (alias_false),
       .alias_down       (alias_down),
       .alias_metric     (alias_metric),
+      .tim_enable       (tim_enable),
+      .tim_kp_shift     (tim_kp_shift),
+      .tim_ki_shift     (tim_ki_shift),
+      .tim_lock         (tim_lock),
+      .tim_integral     (tim_integral),
       .tap_addr         (tap_addr),
       .tap_wdata        (tap_wdata),
       .tap_write        (tap_write),
@@ -197,6 +254,11 @@ module pkd_ctrl #(
       .row_shift_symbols(row_shift_symbols),
       .row_reload       (row_reload),
       .bank_reset       (bank_reset),
+      .eq_ctrl          (eq_ctrl),
+      .eq_step          (eq_step),
+      .eq_block         (eq_block),
+      .eq_sing          (eq_sing),
+      .eq_status        (eq_status),
       .epoch_flip       (epoch_flip),
       .sync_lof         (sync_lof),
       .sf_discard       (sf_discard),
@@ -204,7 +266,38 @@ module pkd_ctrl #(
       .sync_state       (sync_state),
       .sync_hypothesis  (sync_hypothesis),
       .sync_xy_offset   (sync_xy_offset),
-      .lock_gen         (lock_gen)
+      .lock_gen         (lock_gen),
+      .sing_restart     (sing_restart),
+      .sf_sent          (sf_sent),
+      .pilot_slip       (pilot_slip),
+      .seq_enable       (seq_enable),
+      .seq_restart_write(seq_restart_write),
+      .timeout_settle   (timeout_settle),
+      .timeout_cma      (timeout_cma),
+      .timeout_rde      (timeout_rde),
+      .timeout_fine     (timeout_fine),
+      .seq_alias_limit  (seq_alias_limit),
+      .seq_shift_request(seq_shift_request),
+      .seq_shift_symbols(seq_shift_symbols),
+      .seq_shift_accept (seq_shift_accept),
+      .seq_state        (seq_state),
+      .seq_freq_done    (seq_freq_done),
+      .seq_alias_fixes  (seq_alias_fixes),
+      .seq_timer        (seq_timer),
+      .seq_frame_timeout(seq_frame_timeout),
+      .seq_restart      (seq_restart),
+      .seq_locked       (seq_locked),
+      .seq_timeout      (seq_timeout),
+      .seq_lock_loss    (seq_lock_loss),
+      .seq_alias_fix    (seq_alias_fix),
+      .mon_avg_log2     (mon_avg_log2),
+      .n0_feedback      (n0_feedback),
+      .mon_snr          (mon_snr),
+      .mon_evm_pilot    (mon_evm_pilot),
+      .mon_evm_data     (mon_evm_data),
+      .mon_count        (mon_count),
+      .n0_estimate      (n0_estimate),
+      .n0_estimate_valid(n0_estimate_valid)
   );
 
   // ==========================================================================
@@ -241,6 +334,48 @@ module pkd_ctrl #(
       .commit_error   (commit_error),
       .commit_accepted(commit_accepted),
       .commit_refused (commit_refused)
+  );
+
+  // ==========================================================================
+  // Acquisition sequencer
+  // ==========================================================================
+  pkd_ctrl_seq u_seq (
+      .clk            (clk),
+      .aresetn        (aresetn),
+      .presetn        (presetn),
+      .seq_enable     (seq_enable),
+      .restart_write  (seq_restart_write),
+      .timeout_settle (timeout_settle),
+      .timeout_cma    (timeout_cma),
+      .timeout_rde    (timeout_rde),
+      .timeout_fine   (timeout_fine),
+      .alias_limit    (seq_alias_limit),
+      .active_p       (active_bank[`PKD_CFG_P]),
+      .active_m       (active_bank[`PKD_CFG_M]),
+      .eq_valid       (eq_valid),
+      .eq_lane_valid  (eq_lane_valid),
+      .tim_lock       (tim_lock),
+      .sync_state     (sync_state),
+      .sync_xy_offset (sync_xy_offset),
+      .freq_acq_done  (freq_acq_done),
+      .alias_valid    (alias_valid),
+      .alias_false    (alias_false),
+      .shift_request  (seq_shift_request),
+      .shift_symbols  (seq_shift_symbols),
+      .shift_accept   (seq_shift_accept),
+      .seq_state      (seq_state),
+      .seq_restart    (seq_restart),
+      .seq_out_enable (seq_out_enable),
+      .alias_step     (seq_alias_step),
+      .alias_step_down(seq_alias_down),
+      .freq_done      (seq_freq_done),
+      .alias_fixes    (seq_alias_fixes),
+      .timer_units    (seq_timer),
+      .frame_timeout  (seq_frame_timeout),
+      .event_locked   (seq_locked),
+      .event_timeout  (seq_timeout),
+      .event_lock_loss(seq_lock_loss),
+      .event_alias_fix(seq_alias_fix)
   );
 
 endmodule

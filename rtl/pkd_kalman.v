@@ -23,6 +23,11 @@ module pkd_kalman #(
     input  wire                    commit_start,
     input  wire                    commit_bank,
     input  wire [            23:0] n0_default,
+    input  wire                    n0_feedback,
+    input  wire                    n0_update,
+    input  wire [            23:0] n0_update_value,
+    input  wire [ `PKD_BSEQ_W-1:0] n0_update_block,
+    input  wire [  `PKD_GEN_W-1:0] n0_update_gen,
     input  wire [  `PKD_GEN_W-1:0] lock_gen,
     output wire                    rec_valid,
     output wire [  `PKD_REC_W-1:0] rec_data,
@@ -42,7 +47,7 @@ module pkd_kalman #(
   wire [447:0] slot_fwd_gain;
   wire [191:0] slot_back_gain;
   wire [ 11:0] slot_back_on;
-  wire [575:0] slot_coef;
+  wire [4*`PKD_COEF_W-1:0] slot_coef;
   // The slot write, binding and queue depth are read by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire         slot_write;
@@ -59,6 +64,7 @@ module pkd_kalman #(
       .clk             (clk),
       .aresetn         (aresetn),
       .pilot_take      (pilot_take),
+      .pilot_block_seq (pilot_block_seq),
       .pilot_sf        (pilot_sf),
       .pilot_epoch     (pilot_epoch),
       .cfg_bank0       (cfg_bank0),
@@ -66,6 +72,12 @@ module pkd_kalman #(
       .commit_start    (commit_start),
       .commit_bank     (commit_bank),
       .n0_default      (n0_default),
+      .n0_feedback     (n0_feedback),
+      .n0_update       (n0_update),
+      .n0_update_value (n0_update_value),
+      .n0_update_block (n0_update_block),
+      .n0_update_gen   (n0_update_gen),
+      .lock_gen        (lock_gen),
       .slot_used       (slot_used),
       .pilot_slot      (pilot_slot),
       .pilot_k         (pilot_k),

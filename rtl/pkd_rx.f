@@ -5,8 +5,10 @@ pkd_cordic.v
 pkd_ctrl.v
 pkd_ctrl_commit.v
 pkd_ctrl_regs.v
+pkd_ctrl_seq.v
 pkd_demap.v
 pkd_demap_llr.v
+pkd_demap_mon.v
 pkd_em.v
 pkd_em_exp_rom.v
 pkd_em_iter.v
@@ -14,15 +16,21 @@ pkd_em_lane.v
 pkd_em_prior.v
 pkd_em_soft.v
 pkd_eq_adapt.v
+pkd_eq_blind.v
+pkd_eq_gradient.v
+pkd_eq_reg_delay.v
+pkd_eq_sing.v
+pkd_eq_store_reg.v
+pkd_eq_window.v
 pkd_farrow.v
 pkd_farrow_horner.v
 pkd_frame_sync.v
 pkd_freq_loop.v
 pkd_freq_rec.v
+pkd_freq_train.v
 pkd_gardner.v
 pkd_gardner_loop.v
 pkd_gardner_sum.v
-pkd_freq_train.v
 pkd_gearbox.v
 pkd_input_cond.v
 pkd_input_cond_pol.v
@@ -37,6 +45,7 @@ pkd_mimo_eq.v
 pkd_out_fifo.v
 pkd_out_stage.v
 pkd_pair_fifo.v
+pkd_phase_dd.v
 pkd_phase_out.v
 pkd_phase_prefix.v
 pkd_phase_slice.v

@@ -42,6 +42,8 @@ module pkd_rx #(
   localparam SYM_BEAT_W  = 48 * LANES;
   localparam PHASE_BEAT_W = 32 * LANES;
   localparam TAPS_W      = 4 * `PKD_MAX_TAPS * `PKD_TAP_CPX_W;
+  localparam PHASE_W     = `PKD_PHASE_W;
+  localparam EM_LATENCY  = 48;
 
   // ==========================================================================
   // Input stream
@@ -88,15 +90,15 @@ module pkd_rx #(
   wire [3:0]             sync_miss_limit;
   wire [15:0]            freq_step;
   wire [23:0]            n0_default;
+  wire [3:0]             mon_avg_log2;
+  wire                   n0_feedback;
 
-  // Timing loop, with the sequencer held in MANUAL until it is built
+  // Timing loop
   wire                   tim_enable;
   wire [4:0]             tim_kp_shift;
   wire [4:0]             tim_ki_shift;
   wire                   tim_lock;
   wire [15:0]            tim_integral;
-  wire [2:0]             seq_state = 3'd7;
-  wire                   seq_restart = 1'b0;
 
   wire [7:0]             tap_addr;
   wire [31:0]            tap_wdata;
@@ -106,6 +108,12 @@ module pkd_rx #(
   wire [3:0]             row_shift_symbols;
   wire                   row_reload;
   wire                   bank_reset;
+
+  wire [`PKD_EQ_CTRL_W-1:0]  eq_ctrl;
+  wire [`PKD_EQ_STEP_W-1:0]  eq_step;
+  wire [`PKD_EQ_BLOCK_W-1:0] eq_block;
+  wire [`PKD_EQ_SING_W-1:0]  eq_sing;
+  wire [31:0]                eq_status;
 
   wire [1:0]             sync_state;
   wire [1:0]             sync_hypothesis;
@@ -135,6 +143,30 @@ module pkd_rx #(
   wire                   alias_false;
   wire                   alias_down;
   wire [15:0]            alias_metric;
+
+  // Acquisition sequencer
+  wire                   eq_valid;
+  wire [`PKD_MAX_LANES-1:0] eq_lane_valid;
+  wire                   seq_out_enable;
+  wire [2:0]             seq_state;
+  wire                   seq_restart;
+  wire                   sing_restart;
+
+  // Signal monitors and N0
+  wire [31:0]            mon_snr;
+  wire [31:0]            mon_evm_pilot;
+  wire [31:0]            mon_evm_data;
+  wire [15:0]            mon_count;
+  wire [23:0]            n0_estimate;
+  wire                   n0_estimate_valid;
+  wire                   n0_update;
+  wire [23:0]            n0_update_value;
+  wire [`PKD_BSEQ_W-1:0] n0_update_block;
+  wire [`PKD_GEN_W-1:0]  n0_update_gen;
+
+  // Superframe and pilot slip events for the control block's counters
+  wire                   sf_sent;
+  wire [1:0]             pilot_slip;
 
   wire [`PKD_CFG_W-1:0]  cfg_active = active_epoch ? cfg_bank1 : cfg_bank0;
 
@@ -189,6 +221,11 @@ module pkd_rx #(
       .row_shift_symbols(row_shift_symbols),
       .row_reload       (row_reload),
       .bank_reset       (bank_reset),
+      .eq_ctrl          (eq_ctrl),
+      .eq_step          (eq_step),
+      .eq_block         (eq_block),
+      .eq_sing          (eq_sing),
+      .eq_status        (eq_status),
       .sync_state       (sync_state),
       .sync_hypothesis  (sync_hypothesis),
       .sync_xy_offset   (sync_xy_offset),
@@ -203,16 +240,32 @@ module pkd_rx #(
       .freq_ki          (freq_ki),
       .alias_length     (alias_length),
       .alias_threshold  (alias_threshold),
-      .alias_step       (alias_step),
-      .alias_step_down  (alias_step_down),
       .nco_step         (nco_step),
       .freq_acq_pending (freq_acq_pending),
       .freq_loop_active (freq_loop_active),
+      .alias_down       (alias_down),
+      .alias_metric     (alias_metric),
+      .eq_valid         (eq_valid),
+      .eq_lane_valid    (eq_lane_valid),
+      .sing_restart     (sing_restart),
       .freq_acq_done    (freq_acq_done),
       .alias_valid      (alias_valid),
       .alias_false      (alias_false),
-      .alias_down       (alias_down),
-      .alias_metric     (alias_metric)
+      .sf_sent          (sf_sent),
+      .pilot_slip       (pilot_slip),
+      .seq_state        (seq_state),
+      .seq_restart      (seq_restart),
+      .seq_out_enable   (seq_out_enable),
+      .alias_step       (alias_step),
+      .alias_step_down  (alias_step_down),
+      .mon_avg_log2     (mon_avg_log2),
+      .n0_feedback      (n0_feedback),
+      .mon_snr          (mon_snr),
+      .mon_evm_pilot    (mon_evm_pilot),
+      .mon_evm_data     (mon_evm_data),
+      .mon_count        (mon_count),
+      .n0_estimate      (n0_estimate),
+      .n0_estimate_valid(n0_estimate_valid)
   );
 
   // ==========================================================================
@@ -271,10 +324,21 @@ module pkd_rx #(
   // ==========================================================================
   wire [TAPS_W-1:0]           taps;
   wire                        taps_load;
-  wire                        eq_valid;
-  wire [`PKD_MAX_LANES-1:0]   eq_lane_valid;
   wire [`PKD_LANE_W-1:0]      eq_head_lane;
   wire [SYM_BEAT_W-1:0]       eq_data;
+
+  wire                        sync_same_training;
+
+  // Decision-directed terms from phase output, and the regressor of each
+  // beat on its way into the store
+  wire                           dd_valid;
+  wire                           dd_pilot;
+  wire [`PKD_EQ_ERROR_BUS_W-1:0] dd_error;
+  wire [`PKD_EQ_REG_W-1:0]       dd_regressor;
+  wire                           derot_valid;
+  wire [`PKD_TAG_W-1:0]          derot_tag;
+  wire                           st_reg_valid;
+  wire [`PKD_EQ_REG_W-1:0]       st_regressor;
 
   pkd_eq_adapt #(
       .LANES(LANES)
@@ -291,7 +355,30 @@ module pkd_rx #(
       .row_reload       (row_reload),
       .bank_reset       (bank_reset),
       .taps             (taps),
-      .taps_load        (taps_load)
+      .taps_load        (taps_load),
+      .s_valid          (half_valid),
+      .s_lane_valid     (half_lane_valid),
+      .s_head_lane      (half_head_lane),
+      .s_data           (half_data),
+      .y_valid          (eq_valid),
+      .y_data           (eq_data),
+      .seq_state        (seq_state),
+      .seq_restart      (seq_restart),
+      .eq_ctrl          (eq_ctrl),
+      .eq_step          (eq_step),
+      .eq_block         (eq_block),
+      .eq_sing          (eq_sing),
+      .eq_status        (eq_status),
+      .sync_same_training(sync_same_training),
+      .sing_restart     (sing_restart),
+      .dd_valid         (dd_valid),
+      .dd_pilot         (dd_pilot),
+      .dd_error         (dd_error),
+      .dd_regressor     (dd_regressor),
+      .st_valid         (derot_valid),
+      .st_tag           (derot_tag),
+      .st_reg_valid     (st_reg_valid),
+      .st_regressor     (st_regressor)
   );
 
   pkd_mimo_eq #(
@@ -343,15 +430,15 @@ module pkd_rx #(
       .sync_hypothesis(sync_hypothesis),
       .sync_xy_offset (sync_xy_offset),
       .sync_lof       (sync_lof),
-      .lock_gen       (lock_gen)
+      .lock_gen       (lock_gen),
+      .sync_same_training(sync_same_training)
   );
 
   // ==========================================================================
   // Frequency recovery and pilot phases
   // ==========================================================================
-  wire                        derot_valid;
   wire [SYM_BEAT_W-1:0]       derot_data;
-  wire [`PKD_TAG_W-1:0]       derot_tag;
+  wire [PHASE_W*LANES-1:0]    derot_nco_phase;
   wire                        pilot_valid;
   wire [`PKD_PHASE_W-1:0]     pilot_phase_x;
   wire [`PKD_PHASE_W-1:0]     pilot_phase_y;
@@ -383,6 +470,7 @@ module pkd_rx #(
       .m_valid        (derot_valid),
       .m_data         (derot_data),
       .m_tag          (derot_tag),
+      .m_nco_phase    (derot_nco_phase),
       .pilot_valid    (pilot_valid),
       .pilot_phase_x  (pilot_phase_x),
       .pilot_phase_y  (pilot_phase_y),
@@ -419,6 +507,11 @@ module pkd_rx #(
       .commit_start   (commit_start),
       .commit_bank    (commit_bank),
       .n0_default     (n0_default),
+      .n0_feedback    (n0_feedback),
+      .n0_update      (n0_update),
+      .n0_update_value(n0_update_value),
+      .n0_update_block(n0_update_block),
+      .n0_update_gen  (n0_update_gen),
       .lock_gen       (lock_gen),
       .rec_valid      (rec_valid),
       .rec_data       (rec_data),
@@ -433,6 +526,9 @@ module pkd_rx #(
   wire [`PKD_TAG_W-1:0]       store_tag;
   wire [`PKD_REC_W-1:0]       store_rec_head;
   wire [`PKD_REC_W-1:0]       store_rec_next;
+  wire                        store_reg_valid;
+  wire [`PKD_EQ_REG_W-1:0]    store_regressor;
+  wire [15:0]                 store_reg_phase;
 
   pkd_sym_store #(
       .LANES(LANES)
@@ -442,6 +538,9 @@ module pkd_rx #(
       .s_valid   (derot_valid),
       .s_data    (derot_data),
       .s_tag     (derot_tag),
+      .s_nco_phase(derot_nco_phase),
+      .s_reg_valid(st_reg_valid),
+      .s_regressor(st_regressor),
       .rec_valid (rec_valid),
       .rec_data  (rec_data),
       .lock_gen  (lock_gen),
@@ -450,6 +549,9 @@ module pkd_rx #(
       .m_tag     (store_tag),
       .m_rec_head(store_rec_head),
       .m_rec_next(store_rec_next),
+      .m_reg_valid(store_reg_valid),
+      .m_regressor(store_regressor),
+      .m_reg_phase(store_reg_phase),
       .loss_rows (store_loss)
   );
 
@@ -486,6 +588,24 @@ module pkd_rx #(
   wire [`PKD_TAG_W-1:0]       em_tag;
   wire [PHASE_BEAT_W-1:0]     em_phase;
   wire [23:0]                 em_llr_scale;
+  wire                        em_reg_valid;
+  wire [`PKD_EQ_REG_W-1:0]    em_regressor;
+  wire [15:0]                 em_reg_phase;
+
+  // The row regressor passes the EM pipeline beside it.
+  pkd_eq_reg_delay #(
+      .DELAY(EM_LATENCY)
+  ) u_eq_reg_delay (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .s_valid    (store_valid),
+      .s_reg_valid(store_reg_valid),
+      .s_reg_phase(store_reg_phase),
+      .s_regressor(store_regressor),
+      .m_reg_valid(em_reg_valid),
+      .m_reg_phase(em_reg_phase),
+      .m_regressor(em_regressor)
+  );
 
   pkd_em #(
       .LANES(LANES)
@@ -514,12 +634,12 @@ module pkd_rx #(
   wire [`PKD_TAG_W-1:0]       out_tag;
   wire [23:0]                 out_llr_scale;
 
-  // The final phases and hard decisions feed the decision-directed error of
-  // equalizer adaptation, which is not built yet.
+  // The final phases feed the decision-directed error of equalizer
+  // adaptation, which is not built yet.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PHASE_BEAT_W-1:0]     out_phase;
-  wire [SYM_BEAT_W-1:0]       out_decision;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [SYM_BEAT_W-1:0]       out_decision;
 
   pkd_phase_out #(
       .LANES(LANES)
@@ -538,14 +658,22 @@ module pkd_rx #(
       .m_tag      (out_tag),
       .m_phase    (out_phase),
       .m_decision (out_decision),
-      .m_llr_scale(out_llr_scale)
+      .m_llr_scale(out_llr_scale),
+      .s_reg_valid(em_reg_valid),
+      .s_regressor(em_regressor),
+      .s_reg_phase(em_reg_phase),
+      .sync_hypothesis(sync_hypothesis),
+      .m_dd_valid (dd_valid),
+      .m_dd_pilot (dd_pilot),
+      .m_dd_error (dd_error),
+      .m_dd_regressor(dd_regressor)
   );
 
   // ==========================================================================
   // Demapper and output stage
   // ==========================================================================
-  // Until the acquisition sequencer exists, output is enabled by frame lock.
-  wire out_enable = (sync_state == 2'd2);
+  // In MANUAL the sequencer passes frame lock through
+  wire out_enable = seq_out_enable;
   wire demap_tvalid;
 
   // The output stage resets at the next edge, so its valid is masked in the
@@ -563,15 +691,29 @@ module pkd_rx #(
       .s_llr_scale  (out_llr_scale),
       .cfg_bank0    (cfg_bank0),
       .cfg_bank1    (cfg_bank1),
+      .s_decision   (out_decision),
       .out_enable   (out_enable),
       .lock_gen     (lock_gen),
+      .mon_avg_log2 (mon_avg_log2),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tvalid(demap_tvalid),
       .m_axis_tready(m_axis_tready),
-      .out_epoch    (out_epoch),
-      .sf_discard   (sf_discard)
+      .out_epoch        (out_epoch),
+      .sf_discard       (sf_discard),
+      .sf_sent          (sf_sent),
+      .pilot_slip       (pilot_slip),
+      .mon_snr          (mon_snr),
+      .mon_evm_pilot    (mon_evm_pilot),
+      .mon_evm_data     (mon_evm_data),
+      .mon_count        (mon_count),
+      .n0_estimate      (n0_estimate),
+      .n0_estimate_valid(n0_estimate_valid),
+      .n0_update        (n0_update),
+      .n0_update_value  (n0_update_value),
+      .n0_update_block  (n0_update_block),
+      .n0_update_gen    (n0_update_gen)
   );
 
 endmodule

@@ -103,7 +103,7 @@ multiplier built from four 15 by 12 products.
 
 The engine first forms the LLR scale, s and q from N0, PN_VAR and P.
 
-#. LLR = sat24((⌊2^35/N0⌋ + 1) >> 1), which is round(2^34/N0).
+#. LLR = sat28((⌊2^35/N0⌋ + 1) >> 1), which is round(2^34/N0).
 #. s29 = sat29(⌊PN_VAR·2^11 / N0⌋), which is s in U5.24.
 #. V1 = sat24((s29 + 16) >> 5), which is s in U5.19.
 #. q19 = sat29((P·s29 + 16) >> 5), which is q in U10.19.
@@ -144,24 +144,41 @@ yi stand for the forward and smoothed variances vi and wi as U5.19 integers.
    c = (C24,i² + 2^23) >> 24, d = max(0, xi + q19 − yi+1), exact in 30 bits,
    and yi = max(0, xi − ((c·d + 2^23) >> 24)).
 #. V0 = xK.
-#. V2 = sat24(max(0, xK + q19 − yK+1)).
+#. V2 = max(0, xK + q19 − yK+1), U11.19 in 30 bits.
 #. J1 = sat24((min(2^24 − J0, 2^24 − 1)·RECIP_P + 2^20) >> 21).
-
-Two record fields saturate inside the engine's range. LLR is held at 2^24 − 1
-for an N0 of 1,024 or less (an SNR of 24.1 dB or more), where it understates
-1/N0, so the soft weights and LLRs that use it are flatter than exact. V2 ends
-at 32 − 2^−19 in U5.19, which vK + q − wK+1 exceeds once q is above about 32
-(P = 256 at Δν·Ts = 1e-4 from about 20 dB, P = 128 from about 23 dB). The
-prior means are unaffected, but the prior variance of symbol n is then too
-large by Jn²·(vK + q − wK+1 − 32) in units of R. The excess grows toward the
-next pilot, where Jn approaches one. At q = 80.8 (P = 256, 24 dB) the last
-37 % of the block has more than twice its true prior variance, and the last
-symbol has about 50 instead of 1.3, so EM leans on those symbols' own samples
-more than the smoother's estimate warrants. V1 saturates only for s of 32 or
-more, which is q of 512 or more even at P = 16.
 
 The window pipeline uses the gains rounded to U0.16, which are
 G = min((g24 + 128) >> 8, 65535) and D = min((C24 + 128) >> 8, 65535).
+
+Fixed-point ranges
+''''''''''''''''''
+
+The operating range is an SNR from 5 to 30 dB, every format, P from 16 to 256
+and Δν·Ts up to 1e-4. The record fields and the values derived from them in
+EM and the demapper are sized so that none saturates in that range. The
+arithmetic is given below, with Es = 512² and R = N0/(2·Es).
+
+=====================  ====================================  ===========================
+Quantity               Largest value in the range            Held in
+=====================  ====================================  ===========================
+N0                     82,897 at 5 dB, 262 at 30 dB          24 bits
+s = σ²/R               6.283e-4 / 5.0e-4 = 1.257             s29, V1 up to 32
+q = P·s                256·1.257 = 321.7                     q19 up to 1,024
+V2 = vK + q − wK+1     below vK + q ≤ 322.7                  U11.19, up to 2,048
+an                     about q/4 + 1 = 81.4                  EM, U9.11, up to 512
+LLR = round(2^34/N0)   2^34/262 = 6.56e7, below 2^26         28 bits, N0 ≥ 64
+2^26/N0 (demapper)     256,140                               16-bit mantissa and shift
+2^20·D/N0 (EM, QPSK)   2^20·724/262 = 2.90e6                 16-bit mantissa and shift
+=====================  ====================================  ===========================
+
+The prior variance an = V0 + n·V1 − Jn²·V2 is largest near the middle of a
+block, where it approaches (vK + q)/4 plus the pilot terms. At P = 256 and
+Δν·Ts = 1e-4 that is about 81 at 30 dB and 9 at 20 dB, so V2 and an are exact
+there. V2 stays below 2^29 + 2^19 for every q19, so its field never
+saturates. LLR saturates only for N0 of 64 or less, an SNR of 36.1 dB or
+more. A
+PN_VAR above the operating range (Δν·Ts up to 6.2e-4) can reach the limit of
+q19 at high SNR, where every forward gain is within 0.1 % of one.
 
 Window arithmetic
 ~~~~~~~~~~~~~~~~~
@@ -232,9 +249,14 @@ windows then launch on consecutive cycles in block order.
 Gain slots and epochs
 ~~~~~~~~~~~~~~~~~~~~~
 
-The live control n0_default gives N0, the complex noise variance per symbol at
-the symbol scale where Es = 512², as an unsigned integer. The reset value
-10436 corresponds to an SNR of 14 dB.
+N0 is the complex noise variance per symbol at the symbol scale where
+Es = 512², as an unsigned integer. It comes from one of two sources. The live
+control n0_default holds a programmed value, whose reset value 10436
+corresponds to an SNR of 14 dB. The signal monitors of the demapper deliver an
+estimate at the end of every averaging window (n0_update). The source is the
+estimate when the live control n0_feedback is high and an estimate has arrived
+since aresetn, and n0_default otherwise. The newest N0 of the source is the
+value of the last n0_update in the first case and n0_default in the second.
 
 Gain sets are held in four slots. Each settings bank is bound to one slot,
 which every pilot of that bank's epoch takes when it enters the register. The
@@ -243,23 +265,88 @@ bound to it, no pending N0 change targets it, and no pilot in the register or
 window in the pipeline uses it.
 
 * After aresetn the engine computes bank 0 with n0_default and binds it.
-* commit_start computes the committed bank with n0_default as sampled in the
-  commit_start cycle, and binds the bank to the new slot when the set is
-  complete. A commit stops an N0 job in progress, which is then redone, and
-  drops a pending N0 change of its own bank, whose N0 it already carries.
-* An N0 job starts at a taken pilot that finds the engine idle, no commit
-  waiting or arriving, no N0 change pending and a free slot, when n0_default
-  differs from the N0 of the set bound to the pilot's epoch. It computes that
-  bank with the n0_default of that cycle. The pilot at which a pending change
-  takes effect finds that change still pending, so it starts no job.
+* commit_start computes the committed bank with the newest N0 of the source as
+  sampled in the commit_start cycle, and binds the bank to the new slot when
+  the set is complete. A commit stops an N0 job in progress and drops a
+  pending N0 change of its own bank, whose N0 it already carries. A stopped
+  change is not redone, because the committed bank carries its N0 from the
+  epoch flip on.
+* A commit counts as open for the smoother from its commit_start until the
+  first taken pilot of the committed bank's epoch, and that pilot still finds
+  it open. The release of aresetn opens one for bank 0. No N0 job starts
+  while a commit is open.
 
-The new set of an N0 job takes effect at the first taken pilot with pilot_sf
-high that lies at least 12,288 symbols after the pilot that started the job.
-Symbols are counted as the P of each block passed, so the point is fixed in
-stream terms. That pilot's block and every later block of the bank use the new
-set. The engine completes a set within 250 cycles, which is at most 4,000
-symbols, so the new set takes effect at least 8,192 symbols after its gains
-are complete.
+An N0 change is requested in one of two ways, and at most one change is
+pending at a time. It runs as a job into a free slot, and its set then waits
+for its switch pilot.
+
+* With n0_default as the source, a taken pilot requests a change when no
+  change is pending, no commit is open, a slot is free and n0_default differs
+  from the N0 of the set bound to the pilot's epoch. The job computes that
+  bank with the n0_default of that cycle and starts in the cycle of the pilot.
+  The reference point is that pilot and the distance is 12,288 symbols. The
+  pilot at which a pending change takes effect finds that change still
+  pending, so it starts no job.
+* With the estimate as the source, an n0_update in cycle u requests a change
+  when n0_update_gen equals lock_gen, no change is pending, no commit is open,
+  a slot is free, the pilot c of block n0_update_block lies at or after the
+  switch pilot of the last change since aresetn, if there was one, and
+  n0_update_value differs from the N0 of the set bound to the epoch of the
+  last taken pilot. These conditions are taken in cycle u, and the job
+  computes that bank with n0_update_value and starts in cycle u + 3. A
+  commit_start in cycles u to u + 3 drops the request, and the commit carries
+  the estimate. While a request is on its way, no taken pilot requests a
+  change. The reference point is pilot c and the distance is 8,192 symbols.
+  An estimate that requests no change still becomes the newest N0 of the
+  source.
+
+Pilot positions count symbols as the P of each block passed. The first pilot
+taken after aresetn is at position 0, and every later taken pilot lies the P
+of the previous taken pilot's epoch after it. Positions are kept modulo 2^20.
+The smoother places pilot c from the last pilot taken before cycle u, at
+block b and position q with P_b of its epoch, as
+q − ((b − n0_update_block) mod 1024)·P_b. When the epoch of the taken pilots changed at a block f after pilot c, so that
+(b − f) mod 1024 is below (b − n0_update_block) mod 1024, it uses
+qf − ((f − n0_update_block) mod 1024)·P_f instead, where qf is the position
+of the pilot of block f and P_f the P of the epoch before it. This is the
+position of c in the stream as long as no pilot is missing between c and the
+last pilot. A commit waits until the older epoch has left the output, so at
+most one epoch change lies between c and the last pilot.
+
+The new set takes effect at the switch pilot, the first taken pilot with
+pilot_sf high whose position lies at least the distance after the reference
+point, judged as the difference of the two positions modulo 2^20 read as
+signed. The test of c against the last switch pilot reads the difference in
+the same way. That pilot's block and every later block of the bank use the new
+set, so the point is fixed in stream terms. A change of lock_gen does not
+cancel a pending change. aresetn drops a pending change, restarts the
+positions and returns the source to n0_default until the next n0_update.
+
+A slot stays in use while any of the last 16 taken pilots or a window in the
+pipeline uses it. At a request no job runs and no change is pending, so the
+two bound slots and the slot left by the last switch or the last epoch flip
+leave one slot free. Only a switch and an epoch flip within 16 taken pilots
+of each other, followed by a request within those 16 pilots, can use all
+four. A request that finds no free slot is not made. A default request is
+then made at a later pilot, and an estimate is not used.
+
+Every condition of a request is fixed by the stream except that an open
+commit, lock_gen and the epoch of the last taken pilot are taken in the
+cycle of the request. An estimate whose pilot c lies after a pending change's
+switch pilot always finds that change taken effect, because the smoother is
+ahead of the demapper. Near a commit, the outcome of an estimate request
+therefore depends on the cycle in which it arrives, so tests that check it
+keep estimates away from the open span of a commit.
+
+The engine completes a job within 188 cycles of its start. A default change
+therefore takes effect at least 8,192 symbols after its set is complete. An
+estimate request comes 58 cycles after its completing row leaves the phase
+output. By then the smoother can be ahead of pilot c by at most the store's
+128 beats and the rows of the 125 cycles from the store output to the
+request, 16·(128 + 48 + 19 + 58) = 4,048 symbols. At least 4,144 symbols,
+259 cycles at 16 symbols a cycle, therefore separate the request from the
+earliest switch pilot, against 187 cycles for a job at K = 4. The checker
+asserts that every switch pilot finds its set complete.
 
 gains_busy is high while a commit waits for the engine and while a job runs,
 and after aresetn until bank 0 is complete. A commit_start in cycle t of an
@@ -277,8 +364,8 @@ K      Set written, end of cycle   First cycle a pilot can use it
 4      t + 188                     t + 189
 =====  ==========================  =========================================
 
-An N0 job starts in the cycle of its pilot, so for a pilot in cycle t its set
-is written at the end of cycle t + 79 + 27·K. A commit that stops an N0 job
+An N0 job that starts in cycle t writes its set at the end of cycle
+t + 79 + 27·K. A commit that stops an N0 job
 waits up to 43 more cycles for the dividers of the stopped job to finish, so
 its set is written within 231 cycles of commit_start at K = 4.
 
