@@ -135,6 +135,11 @@ BENCHES = [
         "module": "test_adaptation",
         "testcases": ["DecisionDirectedTracking"],
     },
+    {
+        "name": "top_lanes4_acquisition",
+        "model": "top_lanes4",
+        "module": "test_acquisition",
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
@@ -213,6 +218,12 @@ BENCHES = [
         "testcases": ["AdaptationLock64Qam"],
     },
     {
+        "name": "top_lanes16_acquisition",
+        "model": "top_lanes16",
+        "module": "test_acquisition",
+        "testcases": ["TimingPlus100ppm", "FrequencyMinus500MHz", "AliasStartHigh"],
+    },
+    {
         "name": "settings_lanes16",
         "model": "top_lanes16",
         "module": "test_settings",
@@ -266,6 +277,23 @@ FULL_BENCHES = [
             "ReadyMidSuperframe",
             "KFallAndRiseNearSuperframe",
             "NoiseChanges",
+        ],
+    },
+    {
+        "name": "top_lanes16_acquisition_full",
+        "model": "top_lanes16",
+        "module": "test_acquisition",
+        "testcases": [
+            "TimingMinus100ppm",
+            "TimingNominal",
+            "FrequencyMinus250MHz",
+            "FrequencyZero",
+            "FrequencyPlus250MHz",
+            "FrequencyPlus500MHz",
+            "AliasStartLow",
+            "AliasTrueLock",
+            "TimingPlus100ppmInputGaps",
+            "FrequencyPlus250MHzInputGaps",
         ],
     },
 ]
