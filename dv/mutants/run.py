@@ -88,7 +88,8 @@ def copy_sources(work):
 def run_baseline(bench_name):
     """The bench on an unchanged copy, which must pass for any verdict of its rows to stand.
 
-    It also fills the compiler cache that the mutant models of the bench share.
+    It runs beside the first rows, so it does not fill the compiler cache
+    before them.
     """
     started = time.monotonic()
     work = ROOT / "build" / "mutants" / f"base_{bench_name}"
