@@ -334,6 +334,41 @@ class TimingPlus100ppmInputGaps(TimingAcquisition):
 
 
 @pyuvm.test()
+class TimingSweep(TimingAcquisition):
+    """The symbol rate swept from -100 to about +100 ppm during traffic.
+
+    Under a drift the proportional path carries part of the correction, so
+    INTEGRAL trails the true step, and the second half is held to the drift
+    tolerance of the specification's timing loop section.
+    """
+
+    seed = 505
+    ppm = -100.0
+    ppm_drift = 56.0
+    symbols = 36_000
+    drift_tolerance_lsb = 140
+
+    def channel_config(self):
+        config = super().channel_config()
+        config.ppm_drift = self.ppm_drift
+        return config
+
+    def report_figures(self, readings):
+        integral = np.array([reading.integral for reading in readings])
+        samples = np.arange(len(integral)) * 2 * self.lanes
+        ppm = channel.ppm_at_sample(self.traffic_output.config, samples)
+        true = 2**22 * 16.0 / 15.0 / (1.0 + ppm * 1e-6) - STEP_NOMINAL
+        late = slice(len(integral) // 2, None)
+        lag = integral[late] - true[late]
+        self.logger.info(
+            f"sweep {ppm[0]:+.1f} to {ppm[-1]:+.1f} ppm: second half INTEGRAL less the true step "
+            f"{lag.min():+.1f} to {lag.max():+.1f} LSB, mean {lag.mean():+.1f} LSB")
+        assert ppm[-1] >= 95.0, f"the sweep ends at {ppm[-1]:+.1f} ppm"
+        assert np.abs(lag).max() <= self.drift_tolerance_lsb, (
+            f"INTEGRAL off the true step by up to {np.abs(lag).max():.1f} LSB in the second half")
+
+
+@pyuvm.test()
 class FrequencyMinus500MHz(FrequencyAcquisition):
     seed = 511
     offset_hz = -500e6
