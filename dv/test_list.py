@@ -221,7 +221,7 @@ BENCHES = [
         "name": "top_lanes16_acquisition",
         "model": "top_lanes16",
         "module": "test_acquisition",
-        "testcases": ["TimingPlus100ppm", "FrequencyMinus500MHz", "AliasStartHigh"],
+        "testcases": ["TimingPlus100ppm", "TimingSweep", "FrequencyMinus500MHz", "AliasStartHigh"],
     },
     {
         "name": "settings_lanes16",
