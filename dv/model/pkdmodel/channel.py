@@ -13,7 +13,9 @@ from .beat import BITS_PER_DIM, SYM_RMS, InputBeat
 # =============================================================================
 # The transmitter shapes with a root-raised cosine of roll-off 0.1 and the
 # front end applies the matched filter, so the end-to-end pulse is a raised
-# cosine with no intersymbol interference at the symbol centres.
+# cosine with no intersymbol interference at the symbol centres. The front
+# end's subcarrier filter follows the received subcarrier, so the carrier
+# offset is applied after it.
 BAUD = 5.0e9
 TX_OVERSAMPLE = 2
 ADC_SAMPLES_PER_SYMBOL = 32.0 / 15.0
@@ -388,12 +390,11 @@ def generate(config):
             axis = uniform_stokes(fibre_rng)
         waveform = apply_sop_drift(waveform, config.sop_rate, axis, config.sop_start)
 
-    # phase noise and frequency offset
+    # phase noise
     sample_count = waveform.shape[1]
     variance = 2.0 * np.pi * config.linewidth_ts / TX_OVERSAMPLE
     phase = wiener_phase(rng, sample_count, variance) if config.linewidth_ts > 0 else np.zeros(sample_count)
-    ramp = 2.0 * np.pi * config.freq_offset_hz / BAUD / TX_OVERSAMPLE * np.arange(sample_count)
-    waveform = waveform * np.exp(1j * (phase + ramp))[None, :]
+    waveform = waveform * np.exp(1j * phase)[None, :]
 
     # noise at Es/N0 after the matched filter
     n0 = noise_density(config, count)
@@ -402,8 +403,14 @@ def generate(config):
         noise = rng.standard_normal(waveform.shape) + 1j * rng.standard_normal(waveform.shape)
         waveform = waveform + noise * np.sqrt(sigma2 / 2.0)[None, :]
 
-    # front end matched filter
+    # front end matched filter, centred on the received subcarrier
     waveform = np.array([np.convolve(row, pulse, mode="same") for row in waveform])
+
+    # Apply the carrier offset after the filter. A filter held at the nominal
+    # frequency would cut one roll-off band at 500 MHz (0.1 of the symbol
+    # rate), and with it every symbol-rate component that timing recovery uses.
+    ramp = 2.0 * np.pi * config.freq_offset_hz / BAUD / TX_OVERSAMPLE * np.arange(sample_count)
+    waveform = waveform * np.exp(1j * ramp)[None, :]
 
     # receiver clock against the transmitter's symbol rate
     adc_count = int((count - 2 * PULSE_SPAN) * ADC_SAMPLES_PER_SYMBOL)
