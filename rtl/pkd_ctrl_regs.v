@@ -145,11 +145,10 @@ module pkd_ctrl_regs #(
     input  wire [23:0] n0_estimate,
     input  wire        n0_estimate_valid
 );
-
   // ==========================================================================
   // Register offsets, in words
   // ==========================================================================
-  localparam ADDR_W = 10;
+  localparam ADDR_W = `PKD_APB_ADDR_W - 2;
   localparam [ADDR_W-1:0] ADDR_BUILD = 10'h000;
   localparam [ADDR_W-1:0] ADDR_CFG_FRAME = 10'h004;
   localparam [ADDR_W-1:0] ADDR_CFG_MODE = 10'h005;
@@ -171,45 +170,6 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_TAP_INDEX = 10'h01C;
   localparam [ADDR_W-1:0] ADDR_TAP_DATA = 10'h01D;
   localparam [ADDR_W-1:0] ADDR_TAP_CTRL = 10'h01E;
-  localparam [ADDR_W-1:0] ADDR_IRQ_ENABLE = 10'h020;
-  localparam [ADDR_W-1:0] ADDR_IRQ_STATUS = 10'h021;
-  localparam [ADDR_W-1:0] ADDR_LOF_COUNT = 10'h024;
-  localparam [ADDR_W-1:0] ADDR_DISCARD_COUNT = 10'h025;
-  localparam [ADDR_W-1:0] ADDR_ACCEPT_COUNT = 10'h026;
-  localparam [ADDR_W-1:0] ADDR_REFUSE_COUNT = 10'h027;
-  localparam [ADDR_W-1:0] ADDR_COUNTER_CLEAR = 10'h028;
-  localparam [ADDR_W-1:0] ADDR_LOSS_COUNT = 10'h029;
-  localparam [ADDR_W-1:0] ADDR_SENT_COUNT = 10'h02A;
-  localparam [ADDR_W-1:0] ADDR_RESTART_COUNT = 10'h02B;
-  localparam [ADDR_W-1:0] ADDR_SING_COUNT = 10'h02C;
-  localparam [ADDR_W-1:0] ADDR_ALIAS_COUNT = 10'h02D;
-  localparam [ADDR_W-1:0] ADDR_SLIP_COUNT = 10'h02E;
-  localparam [ADDR_W-1:0] ADDR_SNAPSHOT = 10'h02F;
-  localparam [ADDR_W-1:0] ADDR_SEQ_CTRL = 10'h030;
-  localparam [ADDR_W-1:0] ADDR_SEQ_STATUS = 10'h031;
-  localparam [ADDR_W-1:0] ADDR_SEQ_SETTLE = 10'h032;
-  localparam [ADDR_W-1:0] ADDR_SEQ_CMA = 10'h033;
-  localparam [ADDR_W-1:0] ADDR_SEQ_RDE = 10'h034;
-  localparam [ADDR_W-1:0] ADDR_SEQ_FINE = 10'h035;
-  localparam [ADDR_W-1:0] ADDR_SEQ_FRAME = 10'h036;
-  localparam [ADDR_W-1:0] ADDR_SEQ_ALIAS = 10'h037;
-  localparam [ADDR_W-1:0] ADDR_FREQ_CTRL = 10'h03C;
-  localparam [ADDR_W-1:0] ADDR_FREQ_LOOP = 10'h03D;
-  localparam [ADDR_W-1:0] ADDR_FREQ_STATUS = 10'h03E;
-  localparam [ADDR_W-1:0] ADDR_ALIAS_STATUS = 10'h03F;
-  localparam [ADDR_W-1:0] ADDR_TIM_LOOP = 10'h038;
-  localparam [ADDR_W-1:0] ADDR_TIM_STATUS = 10'h039;
-  localparam [ADDR_W-1:0] ADDR_EQ_CTRL = 10'h040;
-  localparam [ADDR_W-1:0] ADDR_EQ_STEP = 10'h041;
-  localparam [ADDR_W-1:0] ADDR_EQ_BLOCK = 10'h042;
-  localparam [ADDR_W-1:0] ADDR_EQ_SING = 10'h043;
-  localparam [ADDR_W-1:0] ADDR_EQ_STATUS = 10'h044;
-  localparam [ADDR_W-1:0] ADDR_MON_CTRL = 10'h048;
-  localparam [ADDR_W-1:0] ADDR_MON_SNR = 10'h049;
-  localparam [ADDR_W-1:0] ADDR_MON_EVM_PILOT = 10'h04A;
-  localparam [ADDR_W-1:0] ADDR_MON_EVM_DATA = 10'h04B;
-  localparam [ADDR_W-1:0] ADDR_N0_ESTIMATE = 10'h04C;
-  localparam [ADDR_W-1:0] ADDR_MON_STATUS = 10'h04D;
 
   // ==========================================================================
   // Reset values and field sizes
@@ -223,14 +183,6 @@ module pkd_ctrl_regs #(
   localparam [31:0] RESET_SYNC_THRESHOLD = 32'h0000_4000;
   localparam [31:0] RESET_FREQ_STEP = 32'h0000_0000;
   localparam [31:0] RESET_N0_DEFAULT = 32'h0000_28C4;
-  localparam [31:0] RESET_FREQ_CTRL = 32'h0000_2A00;
-  localparam [31:0] RESET_FREQ_LOOP = 32'h0000_0600;
-  localparam [31:0] RESET_TIM_LOOP = 32'h000D_0100;
-  localparam [31:0] RESET_EQ_CTRL = 32'h0000_0000;
-  localparam [31:0] RESET_EQ_STEP = 32'h0007_0504;
-  localparam [31:0] RESET_EQ_BLOCK = 32'h0000_000F;
-  localparam [31:0] RESET_EQ_SING = 32'h0000_8083;
-  localparam [31:0] RESET_MON_CTRL = 32'h0000_0008;
 
   localparam [31:0] MASK_CFG_FRAME = 32'h0FFF_01FF;
   localparam [31:0] MASK_CFG_MODE = 32'h0F1F_3373;
@@ -238,52 +190,7 @@ module pkd_ctrl_regs #(
   localparam [31:0] MASK_16 = 32'h0000_FFFF;
   localparam [31:0] MASK_COND_CTRL = 32'h03FF_FFF7;
   localparam [31:0] MASK_SYNC_CTRL = 32'h000F_1F01;
-  localparam [31:0] MASK_FREQ_CTRL = 32'h0000_FF27;
-  localparam [31:0] MASK_FREQ_LOOP = 32'h0000_0F0F;
-  localparam FREQ_STEP_ALIAS = 4;
-  localparam [31:0] MASK_TIM_LOOP = 32'h001F_1F01;
-  localparam [31:0] MASK_EQ_CTRL = 32'h0000_0013;
-  localparam [31:0] MASK_EQ_STEP = 32'h031F_1F1F;
-  localparam [31:0] MASK_EQ_BLOCK = 32'h0000_03FF;
-  localparam [31:0] MASK_EQ_SING = 32'h0000_FFF3;
-  localparam [31:0] MASK_MON_CTRL = 32'h0000_010F;
 
-  localparam IRQ_W = 11;
-  localparam IRQ_COMMIT_REFUSED = 0;
-  localparam IRQ_EPOCH_FLIP = 1;
-  localparam IRQ_LOSS_OF_FRAME = 2;
-  localparam IRQ_SF_DISCARD = 3;
-  localparam IRQ_SINGULARITY = 4;
-  localparam IRQ_SEQ_LOCKED = 5;
-  localparam IRQ_SEQ_TIMEOUT = 6;
-  localparam IRQ_STORE_LOSS = 7;
-  localparam IRQ_LOCK_LOSS = 8;
-  localparam IRQ_COMMIT_ACCEPT = 9;
-  localparam IRQ_ALIAS_FIX = 10;
-
-  localparam COUNT_W = 32;
-  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
-  localparam COUNTERS = 10;
-  localparam CLEAR_W = COUNTERS;
-  localparam SNAPSHOT_W = COUNTERS * COUNT_W;
-  localparam LOSS_W = 2;
-  localparam COUNT_LOF = 0;
-  localparam COUNT_DISCARD = 1;
-  localparam COUNT_ACCEPT = 2;
-  localparam COUNT_REFUSE = 3;
-  localparam COUNT_LOSS = 4;
-  localparam COUNT_SENT = 5;
-  localparam COUNT_RESTART = 6;
-  localparam COUNT_SING = 7;
-  localparam COUNT_ALIAS = 8;
-  localparam COUNT_SLIP = 9;
-
-  localparam TIMEOUT_W = 16;
-  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_SETTLE = 16'd40;
-  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_CMA = 16'd192;
-  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_RDE = 16'd160;
-  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_FINE = 16'd40;
-  localparam [3:0] RESET_ALIAS_LIMIT = 4'd4;
   localparam TAP_INVALID = 4'd15;
   localparam TAP_BUSY_W = 4;
   localparam [TAP_BUSY_W-1:0] TAP_BUSY_CYCLES = 4'd12;
@@ -323,18 +230,6 @@ module pkd_ctrl_regs #(
   reg  [               31:0] freq_step_next;
   reg  [               31:0] n0_default_reg;
   reg  [               31:0] n0_default_next;
-  reg  [               31:0] tim_loop_reg;
-  reg  [               31:0] tim_loop_next;
-  reg  [               31:0] eq_ctrl_reg;
-  reg  [               31:0] eq_ctrl_next;
-  reg  [               31:0] eq_step_reg;
-  reg  [               31:0] eq_step_next;
-  reg  [               31:0] eq_block_reg;
-  reg  [               31:0] eq_block_next;
-  reg  [               31:0] eq_sing_reg;
-  reg  [               31:0] eq_sing_next;
-  reg  [               31:0] mon_ctrl_reg;
-  reg  [               31:0] mon_ctrl_next;
 
   reg  [                5:0] tap_index_reg;
   reg  [                5:0] tap_index_next;
@@ -352,53 +247,6 @@ module pkd_ctrl_regs #(
   reg  [                3:0] shift_symbols_next;
   reg  [     TAP_BUSY_W-1:0] tap_busy_reg;
   reg  [     TAP_BUSY_W-1:0] tap_busy_next;
-
-  reg  [          IRQ_W-1:0] irq_enable_reg;
-  reg  [          IRQ_W-1:0] irq_enable_next;
-  reg  [          IRQ_W-1:0] irq_status_reg;
-  reg  [          IRQ_W-1:0] irq_status_next;
-  reg                        irq_reg;
-  reg                        irq_next;
-
-  reg  [        COUNT_W-1:0] lof_count_reg;
-  reg  [        COUNT_W-1:0] lof_count_next;
-  reg  [        COUNT_W-1:0] discard_count_reg;
-  reg  [        COUNT_W-1:0] discard_count_next;
-  reg  [        COUNT_W-1:0] accept_count_reg;
-  reg  [        COUNT_W-1:0] accept_count_next;
-  reg  [        COUNT_W-1:0] refuse_count_reg;
-  reg  [        COUNT_W-1:0] refuse_count_next;
-  reg  [        COUNT_W-1:0] loss_count_reg;
-  reg  [        COUNT_W-1:0] loss_count_next;
-  reg  [        COUNT_W-1:0] sent_count_reg;
-  reg  [        COUNT_W-1:0] sent_count_next;
-  reg  [        COUNT_W-1:0] restart_count_reg;
-  reg  [        COUNT_W-1:0] restart_count_next;
-  reg  [        COUNT_W-1:0] sing_count_reg;
-  reg  [        COUNT_W-1:0] sing_count_next;
-  reg  [        COUNT_W-1:0] alias_count_reg;
-  reg  [        COUNT_W-1:0] alias_count_next;
-  reg  [        COUNT_W-1:0] slip_count_reg;
-  reg  [        COUNT_W-1:0] slip_count_next;
-  reg  [     SNAPSHOT_W-1:0] snapshot_reg;
-  reg  [     SNAPSHOT_W-1:0] snapshot_next;
-  reg                        hold_reg;
-  reg                        hold_next;
-
-  reg                        seq_enable_reg;
-  reg                        seq_enable_next;
-  reg                        restart_write_reg;
-  reg                        restart_write_next;
-  reg  [      TIMEOUT_W-1:0] timeout_settle_reg;
-  reg  [      TIMEOUT_W-1:0] timeout_settle_next;
-  reg  [      TIMEOUT_W-1:0] timeout_cma_reg;
-  reg  [      TIMEOUT_W-1:0] timeout_cma_next;
-  reg  [      TIMEOUT_W-1:0] timeout_rde_reg;
-  reg  [      TIMEOUT_W-1:0] timeout_rde_next;
-  reg  [      TIMEOUT_W-1:0] timeout_fine_reg;
-  reg  [      TIMEOUT_W-1:0] timeout_fine_next;
-  reg  [                3:0] alias_limit_reg;
-  reg  [                3:0] alias_limit_next;
 
   // ==========================================================================
   // Access decode
@@ -419,50 +267,27 @@ module pkd_ctrl_regs #(
   reg                        read_only;
   reg  [               31:0] read_value;
 
-  // ==========================================================================
-  // Frequency acquisition
-  // ==========================================================================
-  reg  [               31:0] freq_ctrl_reg;
-  reg  [               31:0] freq_ctrl_next;
-  reg  [               31:0] freq_loop_reg;
-  reg  [               31:0] freq_loop_next;
-  reg                        alias_step_reg;
-  reg                        alias_step_next;
-
-  // Counts and the last verdict follow the datapath reset.
-  reg  [                3:0] acq_count_reg;
-  reg  [                7:0] alias_verdicts_reg;
-  reg                        alias_false_reg;
-  reg                        alias_down_reg;
-  reg  [               15:0] alias_metric_reg;
-
-  always @(posedge clk) begin
-    if (!aresetn) begin
-      acq_count_reg    <= 4'd0;
-      alias_verdicts_reg  <= 8'd0;
-      alias_false_reg  <= 1'b0;
-      alias_down_reg   <= 1'b0;
-      alias_metric_reg <= 16'd0;
-    end else begin
-      if (freq_acq_done) begin
-        acq_count_reg <= acq_count_reg + 1'b1;
-      end
-      if (alias_valid) begin
-        alias_verdicts_reg  <= alias_verdicts_reg + 1'b1;
-        alias_false_reg  <= alias_false;
-        alias_down_reg   <= alias_down;
-        alias_metric_reg <= alias_metric;
-      end
-    end
-  end
-
-  wire [31:0] status_freq = aresetn ?
-      {acq_count_reg, 2'd0, freq_loop_active, freq_acq_pending, nco_step} : 32'd0;
-  wire [31:0] status_alias = aresetn ?
-      {alias_metric_reg, alias_verdicts_reg, 6'd0, alias_down_reg, alias_false_reg} : 32'd0;
-
-  wire [     SNAPSHOT_W-1:0] live_counts;
-  wire [     SNAPSHOT_W-1:0] read_counts;
+  // Unit register blocks
+  wire                       counters_hit;
+  wire                       counters_read_only;
+  wire [               31:0] counters_read_value;
+  wire                       irq_hit;
+  wire [               31:0] irq_read_value;
+  wire                       timing_hit;
+  wire                       timing_read_only;
+  wire [               31:0] timing_read_value;
+  wire                       freq_hit;
+  wire                       freq_read_only;
+  wire [               31:0] freq_read_value;
+  wire                       adapt_hit;
+  wire                       adapt_read_only;
+  wire [               31:0] adapt_read_value;
+  wire                       monitor_hit;
+  wire                       monitor_read_only;
+  wire [               31:0] monitor_read_value;
+  wire                       seq_hit;
+  wire                       seq_read_only;
+  wire [               31:0] seq_read_value;
 
   // Datapath status reads as zero while the datapath is in reset
   wire [1:0] status_sync_state = aresetn ? sync_state : 2'd0;
@@ -470,29 +295,6 @@ module pkd_ctrl_regs #(
   wire [3:0] status_xy_offset = aresetn ? sync_xy_offset : 4'd0;
   wire [`PKD_GEN_W-1:0] status_lock_gen = aresetn ? lock_gen : {`PKD_GEN_W{1'b0}};
   wire status_gains_busy = aresetn && gains_busy;
-
-  assign live_counts = {
-    slip_count_reg,
-    alias_count_reg,
-    sing_count_reg,
-    restart_count_reg,
-    sent_count_reg,
-    loss_count_reg,
-    refuse_count_reg,
-    accept_count_reg,
-    discard_count_reg,
-    lof_count_reg
-  };
-  assign read_counts = hold_reg ? snapshot_reg : live_counts;
-  wire                       status_tim_lock = aresetn && tim_lock;
-  wire [               15:0] status_tim_integral = aresetn ? tim_integral : 16'd0;
-  wire [               31:0] status_eq = aresetn ? eq_status : 32'd0;
-  wire [               31:0] status_mon_snr = aresetn ? mon_snr : 32'd0;
-  wire [               31:0] status_evm_pilot = aresetn ? mon_evm_pilot : 32'd0;
-  wire [               31:0] status_evm_data = aresetn ? mon_evm_data : 32'd0;
-  wire [               15:0] status_mon_count = aresetn ? mon_count : 16'd0;
-  wire [               23:0] status_n0_estimate = aresetn ? n0_estimate : 24'd0;
-  wire                       status_n0_valid = aresetn && n0_estimate_valid;
 
   always @* begin
     mapped     = 1'b1;
@@ -568,112 +370,16 @@ module pkd_ctrl_regs #(
       ADDR_TAP_INDEX:      read_value = {26'd0, tap_index_reg};
       ADDR_TAP_DATA:       read_value = tap_rdata;
       ADDR_TAP_CTRL:       read_value = 32'd0;
-      ADDR_IRQ_ENABLE:     read_value = {21'd0, irq_enable_reg};
-      ADDR_IRQ_STATUS:     read_value = {21'd0, irq_status_reg};
-      ADDR_LOF_COUNT: begin
-        read_only  = 1'b1;
-        read_value = read_counts[COUNT_LOF*COUNT_W+:COUNT_W];
-      end
-      ADDR_DISCARD_COUNT: begin
-        read_only  = 1'b1;
-        read_value = read_counts[COUNT_DISCARD*COUNT_W+:COUNT_W];
-      end
-      ADDR_ACCEPT_COUNT: begin
-        read_only  = 1'b1;
-        read_value = read_counts[COUNT_ACCEPT*COUNT_W+:COUNT_W];
-      end
-      ADDR_REFUSE_COUNT: begin
-        read_only  = 1'b1;
-        read_value = read_counts[COUNT_REFUSE*COUNT_W+:COUNT_W];
-      end
-      ADDR_COUNTER_CLEAR:  read_value = 32'd0;
-      ADDR_LOSS_COUNT: begin
-        read_only  = 1'b1;
-        read_value = read_counts[COUNT_LOSS*COUNT_W+:COUNT_W];
-      end
-      ADDR_MON_CTRL:       read_value = mon_ctrl_reg;
-      ADDR_MON_SNR: begin
-        read_only  = 1'b1;
-        read_value = status_mon_snr;
-      end
-      ADDR_MON_EVM_PILOT: begin
-        read_only  = 1'b1;
-        read_value = status_evm_pilot;
-      end
-      ADDR_MON_EVM_DATA: begin
-        read_only  = 1'b1;
-        read_value = status_evm_data;
-      end
-      ADDR_N0_ESTIMATE: begin
-        read_only  = 1'b1;
-        read_value = {status_n0_valid, 7'd0, status_n0_estimate};
-      end
-      ADDR_MON_STATUS: begin
-        read_only  = 1'b1;
-        read_value = {16'd0, status_mon_count};
-      end
-      ADDR_EQ_CTRL:        read_value = eq_ctrl_reg;
-      ADDR_EQ_STEP:        read_value = eq_step_reg;
-      ADDR_EQ_BLOCK:       read_value = eq_block_reg;
-      ADDR_EQ_SING:        read_value = eq_sing_reg;
-      ADDR_EQ_STATUS: begin
-        read_only  = 1'b1;
-        read_value = status_eq;
-      end
-      ADDR_TIM_LOOP:       read_value = tim_loop_reg;
-      ADDR_TIM_STATUS: begin
-        read_only  = 1'b1;
-        read_value = {status_tim_integral, 15'd0, status_tim_lock};
-      end
-      ADDR_FREQ_CTRL:      read_value = freq_ctrl_reg;
-      ADDR_FREQ_LOOP:      read_value = freq_loop_reg;
-      ADDR_FREQ_STATUS: begin
-        read_only  = 1'b1;
-        read_value = status_freq;
-      end
-      ADDR_ALIAS_STATUS: begin
-        read_only  = 1'b1;
-        read_value = status_alias;
-      end
-      ADDR_SENT_COUNT: begin
-        read_only  = 1'b1;
-        read_value = read_counts[COUNT_SENT*COUNT_W+:COUNT_W];
-      end
-      ADDR_RESTART_COUNT: begin
-        read_only  = 1'b1;
-        read_value = read_counts[COUNT_RESTART*COUNT_W+:COUNT_W];
-      end
-      ADDR_SING_COUNT: begin
-        read_only  = 1'b1;
-        read_value = read_counts[COUNT_SING*COUNT_W+:COUNT_W];
-      end
-      ADDR_ALIAS_COUNT: begin
-        read_only  = 1'b1;
-        read_value = read_counts[COUNT_ALIAS*COUNT_W+:COUNT_W];
-      end
-      ADDR_SLIP_COUNT: begin
-        read_only  = 1'b1;
-        read_value = read_counts[COUNT_SLIP*COUNT_W+:COUNT_W];
-      end
-      ADDR_SNAPSHOT:       read_value = {31'd0, hold_reg};
-      ADDR_SEQ_CTRL:       read_value = {31'd0, seq_enable_reg};
-      ADDR_SEQ_STATUS: begin
-        read_only = 1'b1;
-        read_value = {
-          seq_timer, 4'd0, seq_alias_fixes, 2'd0, seq_shift_request, seq_freq_done, 1'b0, seq_state
-        };
-      end
-      ADDR_SEQ_SETTLE:     read_value = {16'd0, timeout_settle_reg};
-      ADDR_SEQ_CMA:        read_value = {16'd0, timeout_cma_reg};
-      ADDR_SEQ_RDE:        read_value = {16'd0, timeout_rde_reg};
-      ADDR_SEQ_FINE:       read_value = {16'd0, timeout_fine_reg};
-      ADDR_SEQ_FRAME: begin
-        read_only  = 1'b1;
-        read_value = {22'd0, seq_frame_timeout};
-      end
-      ADDR_SEQ_ALIAS:      read_value = {28'd0, alias_limit_reg};
       default:             mapped = 1'b0;
     endcase
+
+    // A unit block drives zero outside its own words
+    mapped = mapped || counters_hit || irq_hit || timing_hit || freq_hit || adapt_hit ||
+        monitor_hit || seq_hit;
+    read_only = read_only || counters_read_only || timing_read_only || freq_read_only ||
+        adapt_read_only || monitor_read_only || seq_read_only;
+    read_value = read_value | counters_read_value | irq_read_value | timing_read_value |
+        freq_read_value | adapt_read_value | monitor_read_value | seq_read_value;
   end
 
   wire write_error = pwrite && ((pstrb != 4'b1111) || read_only ||
@@ -682,56 +388,8 @@ module pkd_ctrl_regs #(
   wire write = perform && pwrite && !error;
 
   // ==========================================================================
-  // Counters
-  // ==========================================================================
-  // Store losses and pilot slips can bring two events in one cycle
-  function [COUNT_W-1:0] count_add;
-    input [COUNT_W-1:0] count;
-    input clear;
-    input [LOSS_W-1:0] amount;
-    reg [COUNT_W:0] sum;
-    begin
-      sum = {1'b0, count} + {{(COUNT_W + 1 - LOSS_W) {1'b0}}, amount};
-      if (clear) begin
-        count_add = {{(COUNT_W - LOSS_W) {1'b0}}, amount};
-      end else if (sum[COUNT_W]) begin
-        count_add = COUNT_MAX;
-      end else begin
-        count_add = sum[COUNT_W-1:0];
-      end
-    end
-  endfunction
-
-  // ==========================================================================
   // Next state
   // ==========================================================================
-  reg [IRQ_W-1:0] irq_events;
-
-  always @* begin
-    irq_events                     = {IRQ_W{1'b0}};
-    irq_events[IRQ_COMMIT_REFUSED] = commit_refused;
-    irq_events[IRQ_EPOCH_FLIP]     = epoch_flip;
-    irq_events[IRQ_LOSS_OF_FRAME]  = sync_lof;
-    irq_events[IRQ_SF_DISCARD]     = sf_discard;
-    irq_events[IRQ_SINGULARITY]    = sing_restart;
-    irq_events[IRQ_SEQ_LOCKED]     = seq_locked;
-    irq_events[IRQ_SEQ_TIMEOUT]    = seq_timeout;
-    irq_events[IRQ_STORE_LOSS]     = (store_loss != {LOSS_W{1'b0}});
-    irq_events[IRQ_LOCK_LOSS]      = seq_lock_loss;
-    irq_events[IRQ_COMMIT_ACCEPT]  = commit_accepted;
-    irq_events[IRQ_ALIAS_FIX]      = seq_alias_fix;
-  end
-
-  // Snapshot and pilot slips
-  wire snapshot_take = write && (word == ADDR_SNAPSHOT) && pwdata[0];
-  wire snapshot_clear = write && (word == ADDR_SNAPSHOT) && pwdata[1];
-  wire [LOSS_W-1:0] slip_amount = {1'b0, pilot_slip[0]} + {1'b0, pilot_slip[1]};
-
-  wire [CLEAR_W-1:0] clear_bits = (write && (word == ADDR_COUNTER_CLEAR)) ?
-      pwdata[CLEAR_W-1:0] : {CLEAR_W{snapshot_clear}};
-  wire [  IRQ_W-1:0] w1c_bits = (write && (word == ADDR_IRQ_STATUS)) ?
-      pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
-
   always @* begin
     pready_next         = perform;
     prdata_next         = (perform && !pwrite && !error) ? read_value : 32'd0;
@@ -747,15 +405,6 @@ module pkd_ctrl_regs #(
     sync_threshold_next = sync_threshold_reg;
     freq_step_next      = freq_step_reg;
     n0_default_next     = n0_default_reg;
-    freq_ctrl_next      = freq_ctrl_reg;
-    freq_loop_next      = freq_loop_reg;
-    alias_step_next     = 1'b0;
-    tim_loop_next       = tim_loop_reg;
-    eq_ctrl_next        = eq_ctrl_reg;
-    eq_step_next        = eq_step_reg;
-    eq_block_next       = eq_block_reg;
-    eq_sing_next        = eq_sing_reg;
-    mon_ctrl_next       = mon_ctrl_reg;
     tap_index_next      = tap_index_reg;
     tap_wdata_next      = tap_wdata_reg;
     tap_write_next      = 1'b0;
@@ -764,15 +413,6 @@ module pkd_ctrl_regs #(
     row_shift_next      = 1'b0;
     shift_symbols_next  = shift_symbols_reg;
     tap_busy_next       = (tap_busy_reg == {TAP_BUSY_W{1'b0}}) ? tap_busy_reg : tap_busy_reg - 1'b1;
-    irq_enable_next     = irq_enable_reg;
-    hold_next           = hold_reg;
-    seq_enable_next     = seq_enable_reg;
-    restart_write_next  = 1'b0;
-    timeout_settle_next = timeout_settle_reg;
-    timeout_cma_next    = timeout_cma_reg;
-    timeout_rde_next    = timeout_rde_reg;
-    timeout_fine_next   = timeout_fine_reg;
-    alias_limit_next    = alias_limit_reg;
 
     // Sequencer row shift
     if (shift_accept) begin
@@ -794,12 +434,6 @@ module pkd_ctrl_regs #(
         ADDR_SYNC_THRESHOLD: sync_threshold_next = pwdata & MASK_16;
         ADDR_FREQ_STEP:      freq_step_next = pwdata & MASK_16;
         ADDR_N0_DEFAULT:     n0_default_next = pwdata & MASK_24;
-        ADDR_FREQ_CTRL: begin
-          freq_ctrl_next  = pwdata & MASK_FREQ_CTRL;
-          alias_step_next = pwdata[FREQ_STEP_ALIAS];
-        end
-        ADDR_FREQ_LOOP:      freq_loop_next = pwdata & MASK_FREQ_LOOP;
-        ADDR_MON_CTRL:       mon_ctrl_next = pwdata & MASK_MON_CTRL;
         ADDR_TAP_INDEX:      tap_index_next = pwdata[5:0];
         ADDR_TAP_DATA: begin
           tap_wdata_next = pwdata;
@@ -819,41 +453,9 @@ module pkd_ctrl_regs #(
             tap_busy_next  = TAP_BUSY_CYCLES;
           end
         end
-        ADDR_IRQ_ENABLE:     irq_enable_next = pwdata[IRQ_W-1:0];
-        ADDR_SNAPSHOT:       hold_next = pwdata[0];
-        ADDR_SEQ_CTRL: begin
-          seq_enable_next    = pwdata[0];
-          restart_write_next = pwdata[0] && pwdata[1];
-        end
-        ADDR_SEQ_SETTLE:     timeout_settle_next = pwdata[TIMEOUT_W-1:0];
-        ADDR_SEQ_CMA:        timeout_cma_next = pwdata[TIMEOUT_W-1:0];
-        ADDR_SEQ_RDE:        timeout_rde_next = pwdata[TIMEOUT_W-1:0];
-        ADDR_SEQ_FINE:       timeout_fine_next = pwdata[TIMEOUT_W-1:0];
-        ADDR_SEQ_ALIAS:      alias_limit_next = pwdata[3:0];
-        ADDR_TIM_LOOP:       tim_loop_next = pwdata & MASK_TIM_LOOP;
-        ADDR_EQ_CTRL:        eq_ctrl_next = pwdata & MASK_EQ_CTRL;
-        ADDR_EQ_STEP:        eq_step_next = pwdata & MASK_EQ_STEP;
-        ADDR_EQ_BLOCK:       eq_block_next = pwdata & MASK_EQ_BLOCK;
-        ADDR_EQ_SING:        eq_sing_next = pwdata & MASK_EQ_SING;
         default:             ;
       endcase
     end
-
-    // Interrupts, where an event wins over a clear in the same cycle
-    irq_status_next    = (irq_status_reg & ~w1c_bits) | irq_events;
-    irq_next           = |(irq_status_reg & irq_enable_reg);
-
-    lof_count_next     = count_add(lof_count_reg, clear_bits[0], {1'b0, sync_lof});
-    discard_count_next = count_add(discard_count_reg, clear_bits[1], {1'b0, sf_discard});
-    accept_count_next  = count_add(accept_count_reg, clear_bits[2], {1'b0, commit_accepted});
-    refuse_count_next  = count_add(refuse_count_reg, clear_bits[3], {1'b0, commit_refused});
-    loss_count_next    = count_add(loss_count_reg, clear_bits[4], store_loss);
-    sent_count_next    = count_add(sent_count_reg, clear_bits[5], {1'b0, sf_sent});
-    restart_count_next = count_add(restart_count_reg, clear_bits[6], {1'b0, seq_restart});
-    sing_count_next    = count_add(sing_count_reg, clear_bits[7], {1'b0, sing_restart});
-    alias_count_next   = count_add(alias_count_reg, clear_bits[8], {1'b0, seq_alias_fix});
-    slip_count_next    = count_add(slip_count_reg, clear_bits[9], slip_amount);
-    snapshot_next      = snapshot_take ? live_counts : snapshot_reg;
   end
 
   // ==========================================================================
@@ -874,15 +476,6 @@ module pkd_ctrl_regs #(
       sync_threshold_reg <= RESET_SYNC_THRESHOLD;
       freq_step_reg      <= RESET_FREQ_STEP;
       n0_default_reg     <= RESET_N0_DEFAULT;
-      freq_ctrl_reg      <= RESET_FREQ_CTRL;
-      freq_loop_reg      <= RESET_FREQ_LOOP;
-      alias_step_reg     <= 1'b0;
-      tim_loop_reg       <= RESET_TIM_LOOP;
-      eq_ctrl_reg        <= RESET_EQ_CTRL;
-      eq_step_reg        <= RESET_EQ_STEP;
-      eq_block_reg       <= RESET_EQ_BLOCK;
-      eq_sing_reg        <= RESET_EQ_SING;
-      mon_ctrl_reg       <= RESET_MON_CTRL;
       tap_index_reg      <= 6'd0;
       tap_wdata_reg      <= 32'd0;
       tap_write_reg      <= 1'b0;
@@ -891,28 +484,6 @@ module pkd_ctrl_regs #(
       row_shift_reg      <= 1'b0;
       shift_symbols_reg  <= 4'd0;
       tap_busy_reg       <= {TAP_BUSY_W{1'b0}};
-      irq_enable_reg     <= {IRQ_W{1'b0}};
-      irq_status_reg     <= {IRQ_W{1'b0}};
-      irq_reg            <= 1'b0;
-      lof_count_reg      <= {COUNT_W{1'b0}};
-      discard_count_reg  <= {COUNT_W{1'b0}};
-      accept_count_reg   <= {COUNT_W{1'b0}};
-      refuse_count_reg   <= {COUNT_W{1'b0}};
-      loss_count_reg     <= {COUNT_W{1'b0}};
-      sent_count_reg     <= {COUNT_W{1'b0}};
-      restart_count_reg  <= {COUNT_W{1'b0}};
-      sing_count_reg     <= {COUNT_W{1'b0}};
-      alias_count_reg    <= {COUNT_W{1'b0}};
-      slip_count_reg     <= {COUNT_W{1'b0}};
-      snapshot_reg       <= {SNAPSHOT_W{1'b0}};
-      hold_reg           <= 1'b0;
-      seq_enable_reg     <= 1'b0;
-      restart_write_reg  <= 1'b0;
-      timeout_settle_reg <= RESET_TIMEOUT_SETTLE;
-      timeout_cma_reg    <= RESET_TIMEOUT_CMA;
-      timeout_rde_reg    <= RESET_TIMEOUT_RDE;
-      timeout_fine_reg   <= RESET_TIMEOUT_FINE;
-      alias_limit_reg    <= RESET_ALIAS_LIMIT;
     end else begin
       pready_reg         <= pready_next;
       prdata_reg         <= prdata_next;
@@ -927,15 +498,6 @@ module pkd_ctrl_regs #(
       sync_threshold_reg <= sync_threshold_next;
       freq_step_reg      <= freq_step_next;
       n0_default_reg     <= n0_default_next;
-      freq_ctrl_reg      <= freq_ctrl_next;
-      freq_loop_reg      <= freq_loop_next;
-      alias_step_reg     <= alias_step_next;
-      tim_loop_reg       <= tim_loop_next;
-      eq_ctrl_reg        <= eq_ctrl_next;
-      eq_step_reg        <= eq_step_next;
-      eq_block_reg       <= eq_block_next;
-      eq_sing_reg        <= eq_sing_next;
-      mon_ctrl_reg       <= mon_ctrl_next;
       tap_index_reg      <= tap_index_next;
       tap_wdata_reg      <= tap_wdata_next;
       tap_write_reg      <= tap_write_next;
@@ -944,30 +506,164 @@ module pkd_ctrl_regs #(
       row_shift_reg      <= row_shift_next;
       shift_symbols_reg  <= shift_symbols_next;
       tap_busy_reg       <= tap_busy_next;
-      irq_enable_reg     <= irq_enable_next;
-      irq_status_reg     <= irq_status_next;
-      irq_reg            <= irq_next;
-      lof_count_reg      <= lof_count_next;
-      discard_count_reg  <= discard_count_next;
-      accept_count_reg   <= accept_count_next;
-      refuse_count_reg   <= refuse_count_next;
-      loss_count_reg     <= loss_count_next;
-      sent_count_reg     <= sent_count_next;
-      restart_count_reg  <= restart_count_next;
-      sing_count_reg     <= sing_count_next;
-      alias_count_reg    <= alias_count_next;
-      slip_count_reg     <= slip_count_next;
-      snapshot_reg       <= snapshot_next;
-      hold_reg           <= hold_next;
-      seq_enable_reg     <= seq_enable_next;
-      restart_write_reg  <= restart_write_next;
-      timeout_settle_reg <= timeout_settle_next;
-      timeout_cma_reg    <= timeout_cma_next;
-      timeout_rde_reg    <= timeout_rde_next;
-      timeout_fine_reg   <= timeout_fine_next;
-      alias_limit_reg    <= alias_limit_next;
     end
   end
+
+  // ==========================================================================
+  // Counters and interrupts
+  // ==========================================================================
+  pkd_ctrl_counters u_counters (
+      .clk            (clk),
+      .presetn        (presetn),
+      .word           (word),
+      .write          (write),
+      .pwdata         (pwdata),
+      .hit            (counters_hit),
+      .read_only      (counters_read_only),
+      .read_value     (counters_read_value),
+      .sync_lof       (sync_lof),
+      .sf_discard     (sf_discard),
+      .commit_accepted(commit_accepted),
+      .commit_refused (commit_refused),
+      .store_loss     (store_loss),
+      .sf_sent        (sf_sent),
+      .seq_restart    (seq_restart),
+      .sing_restart   (sing_restart),
+      .seq_alias_fix  (seq_alias_fix),
+      .pilot_slip     (pilot_slip)
+  );
+
+  pkd_ctrl_irq u_irq (
+      .clk            (clk),
+      .presetn        (presetn),
+      .word           (word),
+      .write          (write),
+      .pwdata         (pwdata),
+      .hit            (irq_hit),
+      .read_value     (irq_read_value),
+      .commit_refused (commit_refused),
+      .epoch_flip     (epoch_flip),
+      .sync_lof       (sync_lof),
+      .sf_discard     (sf_discard),
+      .sing_restart   (sing_restart),
+      .seq_locked     (seq_locked),
+      .seq_timeout    (seq_timeout),
+      .store_loss     (store_loss),
+      .seq_lock_loss  (seq_lock_loss),
+      .commit_accepted(commit_accepted),
+      .seq_alias_fix  (seq_alias_fix),
+      .irq            (irq)
+  );
+
+  // ==========================================================================
+  // Unit registers
+  // ==========================================================================
+  pkd_ctrl_timing u_timing (
+      .clk         (clk),
+      .aresetn     (aresetn),
+      .presetn     (presetn),
+      .word        (word),
+      .write       (write),
+      .pwdata      (pwdata),
+      .hit         (timing_hit),
+      .read_only   (timing_read_only),
+      .read_value  (timing_read_value),
+      .tim_enable  (tim_enable),
+      .tim_kp_shift(tim_kp_shift),
+      .tim_ki_shift(tim_ki_shift),
+      .tim_lock    (tim_lock),
+      .tim_integral(tim_integral)
+  );
+
+  pkd_ctrl_freq u_freq (
+      .clk             (clk),
+      .aresetn         (aresetn),
+      .presetn         (presetn),
+      .word            (word),
+      .write           (write),
+      .pwdata          (pwdata),
+      .hit             (freq_hit),
+      .read_only       (freq_read_only),
+      .read_value      (freq_read_value),
+      .freq_acquire    (freq_acquire),
+      .freq_loop       (freq_loop),
+      .freq_alias      (freq_alias),
+      .freq_kp         (freq_kp),
+      .freq_ki         (freq_ki),
+      .alias_length    (alias_length),
+      .alias_threshold (alias_threshold),
+      .alias_step      (alias_step),
+      .alias_step_down (alias_step_down),
+      .nco_step        (nco_step),
+      .freq_acq_pending(freq_acq_pending),
+      .freq_loop_active(freq_loop_active),
+      .freq_acq_done   (freq_acq_done),
+      .alias_valid     (alias_valid),
+      .alias_false     (alias_false),
+      .alias_down      (alias_down),
+      .alias_metric    (alias_metric)
+  );
+
+  pkd_ctrl_adapt u_adapt (
+      .clk       (clk),
+      .aresetn   (aresetn),
+      .presetn   (presetn),
+      .word      (word),
+      .write     (write),
+      .pwdata    (pwdata),
+      .hit       (adapt_hit),
+      .read_only (adapt_read_only),
+      .read_value(adapt_read_value),
+      .eq_ctrl   (eq_ctrl),
+      .eq_step   (eq_step),
+      .eq_block  (eq_block),
+      .eq_sing   (eq_sing),
+      .eq_status (eq_status)
+  );
+
+  pkd_ctrl_monitor u_monitor (
+      .clk              (clk),
+      .aresetn          (aresetn),
+      .presetn          (presetn),
+      .word             (word),
+      .write            (write),
+      .pwdata           (pwdata),
+      .hit              (monitor_hit),
+      .read_only        (monitor_read_only),
+      .read_value       (monitor_read_value),
+      .mon_avg_log2     (mon_avg_log2),
+      .n0_feedback      (n0_feedback),
+      .mon_snr          (mon_snr),
+      .mon_evm_pilot    (mon_evm_pilot),
+      .mon_evm_data     (mon_evm_data),
+      .mon_count        (mon_count),
+      .n0_estimate      (n0_estimate),
+      .n0_estimate_valid(n0_estimate_valid)
+  );
+
+  pkd_ctrl_seq_fields u_seq_fields (
+      .clk              (clk),
+      .presetn          (presetn),
+      .word             (word),
+      .write            (write),
+      .pwdata           (pwdata),
+      .hit              (seq_hit),
+      .read_only        (seq_read_only),
+      .read_value       (seq_read_value),
+      .seq_enable       (seq_enable),
+      .seq_restart_write(seq_restart_write),
+      .timeout_settle   (timeout_settle),
+      .timeout_cma      (timeout_cma),
+      .timeout_rde      (timeout_rde),
+      .timeout_fine     (timeout_fine),
+      .seq_alias_limit  (seq_alias_limit),
+      .seq_shift_request(seq_shift_request),
+      .seq_state        (seq_state),
+      .seq_freq_done    (seq_freq_done),
+      .seq_alias_fixes  (seq_alias_fixes),
+      .seq_timer        (seq_timer),
+      .seq_frame_timeout(seq_frame_timeout)
+  );
 
   // ==========================================================================
   // Outputs
@@ -976,7 +672,6 @@ module pkd_ctrl_regs #(
   assign prdata            = presetn ? prdata_reg : 32'd0;
   assign pready            = presetn && pready_reg;
   assign pslverr           = presetn && pslverr_reg;
-  assign irq               = irq_reg;
 
   assign commit_write      = commit_write_reg;
   assign set_p             = cfg_frame_reg[8:0];
@@ -1001,25 +696,6 @@ module pkd_ctrl_regs #(
   assign sync_threshold    = sync_threshold_reg[15:0];
   assign freq_step         = freq_step_reg[15:0];
   assign n0_default        = n0_default_reg[23:0];
-  assign tim_enable        = tim_loop_reg[0];
-  assign tim_kp_shift      = tim_loop_reg[12:8];
-  assign tim_ki_shift      = tim_loop_reg[20:16];
-
-  assign freq_acquire      = freq_ctrl_reg[0];
-  assign freq_loop         = freq_ctrl_reg[1];
-  assign freq_alias        = freq_ctrl_reg[2];
-  assign alias_step        = alias_step_reg;
-  assign alias_step_down   = freq_ctrl_reg[5];
-  assign alias_length      = freq_ctrl_reg[11:8];
-  assign alias_threshold   = freq_ctrl_reg[15:12];
-  assign freq_kp           = freq_loop_reg[3:0];
-  assign freq_ki           = freq_loop_reg[11:8];
-  assign eq_ctrl           = eq_ctrl_reg[`PKD_EQ_CTRL_W-1:0];
-  assign eq_step           = eq_step_reg[`PKD_EQ_STEP_W-1:0];
-  assign eq_block          = eq_block_reg[`PKD_EQ_BLOCK_W-1:0];
-  assign eq_sing           = eq_sing_reg[`PKD_EQ_SING_W-1:0];
-  assign mon_avg_log2      = mon_ctrl_reg[3:0];
-  assign n0_feedback       = mon_ctrl_reg[8];
 
   assign tap_addr          = {2'b00, tap_index_reg};
   assign tap_wdata         = tap_wdata_reg;
@@ -1028,14 +704,6 @@ module pkd_ctrl_regs #(
   assign row_reload        = row_reload_reg;
   assign row_shift         = row_shift_reg;
   assign row_shift_symbols = shift_symbols_reg;
-
-  assign seq_enable        = seq_enable_reg;
-  assign seq_restart_write = restart_write_reg;
-  assign timeout_settle    = timeout_settle_reg;
-  assign timeout_cma       = timeout_cma_reg;
-  assign timeout_rde       = timeout_rde_reg;
-  assign timeout_fine      = timeout_fine_reg;
-  assign seq_alias_limit   = alias_limit_reg;
   assign seq_shift_accept  = shift_accept;
 
 endmodule

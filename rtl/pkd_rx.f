@@ -3,9 +3,16 @@ pkd_alias_check.v
 pkd_cmul.v
 pkd_cordic.v
 pkd_ctrl.v
+pkd_ctrl_adapt.v
 pkd_ctrl_commit.v
+pkd_ctrl_counters.v
+pkd_ctrl_freq.v
+pkd_ctrl_irq.v
+pkd_ctrl_monitor.v
 pkd_ctrl_regs.v
 pkd_ctrl_seq.v
+pkd_ctrl_seq_fields.v
+pkd_ctrl_timing.v
 pkd_demap.v
 pkd_demap_llr.v
 pkd_demap_mon.v

@@ -2,9 +2,14 @@ Control
 -------
 
 pkd_ctrl holds the register file of the block, the two settings banks, the
-commit that fills them and the acquisition sequencer. It is built from three
-modules. pkd_ctrl_regs is the APB4 slave with every register of the map, the
-live controls, the tap window, the interrupt and the counters.
+commit that fills them and the acquisition sequencer. pkd_ctrl_regs is the
+APB4 slave. It decodes every access and holds the settings, the live controls
+and the tap window itself. The other registers are placed in blocks of their
+own below it, each of which decodes its own words and drives zero on reads
+outside them: pkd_ctrl_counters (counters and snapshot), pkd_ctrl_irq,
+pkd_ctrl_timing (timing loop), pkd_ctrl_freq (frequency recovery and alias
+check), pkd_ctrl_adapt (equalizer adaptation), pkd_ctrl_monitor (signal
+monitors) and pkd_ctrl_seq_fields (sequencer settings and status).
 pkd_ctrl_commit holds a requested set, checks it, computes its reciprocal of
 P, writes it into the free bank and tracks the settings epoch. pkd_ctrl_seq
 is the sequencer of chapter Acquisition sequencer. The register map and the
@@ -75,9 +80,9 @@ HOLD is set. CLEAR of COUNTER_SNAPSHOT drives all ten clear bits.
 The sequencer's events reach pkd_ctrl_regs as registered one-cycle pulses
 (seq_restart, and the SEQ_LOCKED, SEQ_TIMEOUT, LOCK_LOSS and ALIAS_FIX events)
 and are counted and recorded like the other events. SEQ_CTRL.ENABLE is a
-register of pkd_ctrl_regs, and a write of RESTART with ENABLE is registered as
-a one-cycle restart request, so both reach the sequencer in the cycle after
-the write.
+register of pkd_ctrl_seq_fields, and a write of RESTART with ENABLE is
+registered as a one-cycle restart request, so both reach the sequencer in the
+cycle after the write.
 
 The sequencer's row shift request is passed to the tap bank in a cycle in
 which the busy counter is zero and no access to TAP_DATA or TAP_CTRL is

@@ -33,4 +33,4 @@ forceable -module "pkd_ctrl" -var "eq_valid"
 forceable -module "pkd_ctrl" -var "eq_lane_valid"
 
 // Counters loaded near the top by the saturation test
-public_flat_rw -module "pkd_ctrl_regs" -var "*_count_reg"
+public_flat_rw -module "pkd_ctrl_counters" -var "*_count_reg"

@@ -240,7 +240,7 @@ class NewCountersSaturate(IrqTest):
 
     async def load(self, register, value):
         await FallingEdge(self.dut.clk)
-        getattr(self.dut.u_ctrl.u_regs, register).value = value
+        getattr(self.dut.u_ctrl.u_regs.u_counters, register).value = value
 
     async def run_phase(self):
         self.raise_objection()

@@ -183,7 +183,7 @@ class StoreLossSaturation(StoreLossTest):
 
         # the count is loaded just below the top, then two rows arrive in one cycle
         await FallingEdge(self.dut.clk)
-        self.dut.u_ctrl.u_regs.loss_count_reg.value = regs.COUNTER_MAX - 1
+        self.dut.u_ctrl.u_regs.u_counters.loss_count_reg.value = regs.COUNTER_MAX - 1
         await self.expect("STORE_LOSS_COUNT", regs.COUNTER_MAX - 1)
         await self.drop_and_refuse(store_beats)
         await self.expect_loss(regs.COUNTER_MAX, enabled=False)
