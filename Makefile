@@ -79,5 +79,12 @@ mutants:
 mutants-all:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --all
 
+# =============================================================================
+# Synthesis blocks
+# =============================================================================
+# Modules at the top level of pkd_rx, outside the twelve units, that make
+# synth builds and times alone at full size as it does the units
+TOP_LEVEL_BLOCKS := pkd_alias_check
+
 include dv/formal/formal.mk
 include tools/tools.mk
