@@ -10,7 +10,17 @@ from collections import defaultdict
 from pathlib import Path
 
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)(?:, from (\S+))?")
+MESSAGE = re.compile(r"^(Warning|ERROR): \[([A-Z]+-\d+)\]\s*(.*)")
 NOT_TIMED = 1e29
+
+# Design warnings of the log, by kind
+DESIGN_WARNINGS = {
+    "read past the end of an array": ("SV-276", "SV-277"),
+    "latch":                         ("SV-226", "SV-227"),
+    "multiply driven net":           ("WIR-002", "SV-232", "SV-233", "SV-249"),
+    "undriven net":                  ("WIR-001",),
+    "combinational loop":            ("WIR-003",),
+}
 
 
 def fail(message):
@@ -26,6 +36,18 @@ def read_fields(path):
         key, _, value = line.rpartition(" ")
         fields[key] = value
     return fields
+
+
+def design_warnings(log_text):
+    found = defaultdict(list)
+    for line in log_text.splitlines():
+        match = MESSAGE.match(line)
+        if not match:
+            continue
+        for kind, codes in DESIGN_WARNINGS.items():
+            if match.group(2) in codes:
+                found[kind].append(f"[{match.group(2)}] {match.group(3)}")
+    return found
 
 
 def unit_of(name):
@@ -50,7 +72,8 @@ def check_synth(out_dir, top):
         return fail("no path was timed")
     worst = float(results["worst slack"])
 
-    estimate = [line for line in (out_dir / "synth.log").read_text().splitlines()
+    log_text = (out_dir / "synth.log").read_text()
+    estimate = [line for line in log_text.splitlines()
                 if "[FLOW-040]" in line or "[FLOW-042]" in line]
     if not estimate:
         return fail("synth.log has no FLOW-040 summary")
@@ -63,6 +86,15 @@ def check_synth(out_dir, top):
     print(f"TNS (ps)         {float(results['total negative slack']):.1f}")
     for line in estimate:
         print(line.split("] ", 1)[-1])
+
+    # The log shows at most 20 messages of one code, so a count of 20 or more
+    # is a lower bound.
+    found = design_warnings(log_text)
+    print("\ndesign warnings in synth.log")
+    for kind in DESIGN_WARNINGS:
+        print(f"{kind:<32} {len(found[kind]):>5}")
+        for message in found[kind][:3]:
+            print(f"    {message[:160]}")
 
     # Failing endpoints by unit
     by_unit = defaultdict(list)

@@ -37,7 +37,11 @@ UNITS      := pkd_ctrl pkd_input_cond pkd_timing_rec pkd_eq_adapt pkd_mimo_eq \
               pkd_phase_out pkd_demap
 PNR_BLOCKS := $(addsuffix _16,$(UNITS)) pkd_rx_4
 
-.PHONY: tools-check elab synth synth-units pnr equiv $(addprefix synth-,$(UNITS)) \
+# Synthesis blocks: the units and the top-level blocks of the Makefile
+TOP_LEVEL_BLOCKS ?=
+SYNTH_BLOCKS     := $(UNITS) $(TOP_LEVEL_BLOCKS)
+
+.PHONY: tools-check elab synth synth-units pnr equiv $(addprefix synth-,$(SYNTH_BLOCKS)) \
         $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix equiv-,$(PNR_BLOCKS))
 
 # Block name to top, lanes ("-" where the top has no LANES) and reset ports
@@ -78,7 +82,7 @@ endef
 # has the memory for sixteen.
 synth:
 	-$(MAKE) -k synth-units
-	$(PYTHON) tools/check_results.py table $(SYNTH_DIR) $(UNITS) \
+	$(PYTHON) tools/check_results.py table $(SYNTH_DIR) $(SYNTH_BLOCKS) \
 	  > $(SYNTH_DIR)/units.txt; \
 	  status=$$?; cat $(SYNTH_DIR)/units.txt; exit $$status
 
@@ -88,7 +92,8 @@ synth-whole-%:
 	  > $(SYNTH_DIR)/pkd_rx_$*/summary.txt; \
 	  status=$$?; cat $(SYNTH_DIR)/pkd_rx_$*/summary.txt; exit $$status
 
-# Every unit alone at full size, with its ports on the budgets of the SDC
+# Every unit and top-level block alone at full size, with its ports on the
+# budgets of the SDC
 define synth_unit
 synth-$1:
 	$$(call run_synth,$1_16,$(SYNTH_DIR)/$1_16,$(SYNTH_KEEP))
@@ -96,9 +101,9 @@ synth-$1:
 	  > $(SYNTH_DIR)/$1_16/summary.txt; \
 	  status=$$$$?; cat $(SYNTH_DIR)/$1_16/summary.txt; exit $$$$status
 endef
-$(foreach unit,$(UNITS),$(eval $(call synth_unit,$(unit))))
+$(foreach unit,$(SYNTH_BLOCKS),$(eval $(call synth_unit,$(unit))))
 
-synth-units: $(addprefix synth-,$(UNITS))
+synth-units: $(addprefix synth-,$(SYNTH_BLOCKS))
 
 # =============================================================================
 # Place and route
