@@ -51,7 +51,8 @@ def design_warnings(log_text):
 
 
 def unit_of(name):
-    head = re.split(r"[./]", name, maxsplit=1)
+    instance = name.rsplit("/", 1)[0]
+    head = re.split(r"[./]", instance, maxsplit=1)
     return head[0] if len(head) > 1 else "(top)"
 
 
