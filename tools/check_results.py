@@ -61,7 +61,8 @@ def unit_of(name):
 # =============================================================================
 def check_synth(out_dir, top):
     out_dir = Path(out_dir)
-    for name in ("results.txt", "endpoints.txt", "paths.txt", "synth.log", f"{top}.v"):
+    for name in ("results.txt", "endpoints.txt", "failing.txt", "paths.txt", "synth.log",
+                 f"{top}.v"):
         if not (out_dir / name).is_file():
             return fail(f"{out_dir / name} is missing")
 
@@ -99,17 +100,20 @@ def check_synth(out_dir, top):
 
     # Failing endpoints by unit
     by_unit = defaultdict(list)
-    for line in (out_dir / "endpoints.txt").read_text().splitlines():
+    for line in (out_dir / "failing.txt").read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
         match = ENDPOINT.match(line)
         if not match:
-            return fail(f"unparsed line in endpoints.txt: {line}")
+            return fail(f"unparsed line in failing.txt: {line}")
         end, slack, start = match.group(1), float(match.group(2)), match.group(3)
         if slack < 0:
             by_unit[unit_of(end)].append((slack, start or "?", end))
+    failing = sum(len(paths) for paths in by_unit.values())
+    if worst < 0 and not failing:
+        return fail("failing.txt lists no endpoint, but the worst slack is negative")
     if by_unit:
-        print("\nfailing endpoints by unit (of the worst 400 reported)")
+        print(f"\nfailing endpoints by unit ({failing} in all)")
         print(f"{'unit':<16} {'ends':>5} {'worst':>9}  worst path")
         for unit, paths in sorted(by_unit.items(), key=lambda item: min(item[1])[0]):
             slack, start, end = min(paths)

@@ -76,6 +76,7 @@ report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 400 -format end > $out_dir/endpoints.txt
+report_checks -path_count 10000000 -slack_max 0 -format end > $out_dir/failing.txt
 report_checks -path_count 5 > $out_dir/paths.txt
 report_memories > $out_dir/memories.txt
 write_netlist $out_dir/$top.v
