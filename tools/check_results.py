@@ -103,6 +103,8 @@ def check_synth(out_dir, top):
     for line in (out_dir / "failing.txt").read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
+        if line.strip() == "no path is found" and worst >= 0:
+            continue
         match = ENDPOINT.match(line)
         if not match:
             return fail(f"unparsed line in failing.txt: {line}")
