@@ -10,7 +10,17 @@ from collections import defaultdict
 from pathlib import Path
 
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)(?:, from (\S+))?")
+MESSAGE = re.compile(r"^(Warning|ERROR): \[([A-Z]+-\d+)\]\s*(.*)")
 NOT_TIMED = 1e29
+
+# Design warnings of the log, by kind
+DESIGN_WARNINGS = {
+    "read past the end of an array": ("SV-276", "SV-277"),
+    "latch":                         ("SV-226", "SV-227"),
+    "multiply driven net":           ("WIR-002", "SV-232", "SV-233", "SV-249"),
+    "undriven net":                  ("WIR-001",),
+    "combinational loop":            ("WIR-003",),
+}
 
 
 def fail(message):
@@ -28,8 +38,21 @@ def read_fields(path):
     return fields
 
 
+def design_warnings(log_text):
+    found = defaultdict(list)
+    for line in log_text.splitlines():
+        match = MESSAGE.match(line)
+        if not match:
+            continue
+        for kind, codes in DESIGN_WARNINGS.items():
+            if match.group(2) in codes:
+                found[kind].append(f"[{match.group(2)}] {match.group(3)}")
+    return found
+
+
 def unit_of(name):
-    head = re.split(r"[./]", name, maxsplit=1)
+    instance = name.rsplit("/", 1)[0]
+    head = re.split(r"[./]", instance, maxsplit=1)
     return head[0] if len(head) > 1 else "(top)"
 
 
@@ -38,7 +61,8 @@ def unit_of(name):
 # =============================================================================
 def check_synth(out_dir, top):
     out_dir = Path(out_dir)
-    for name in ("results.txt", "endpoints.txt", "paths.txt", "synth.log", f"{top}.v"):
+    for name in ("results.txt", "endpoints.txt", "failing.txt", "paths.txt", "synth.log",
+                 f"{top}.v"):
         if not (out_dir / name).is_file():
             return fail(f"{out_dir / name} is missing")
 
@@ -50,7 +74,8 @@ def check_synth(out_dir, top):
         return fail("no path was timed")
     worst = float(results["worst slack"])
 
-    estimate = [line for line in (out_dir / "synth.log").read_text().splitlines()
+    log_text = (out_dir / "synth.log").read_text()
+    estimate = [line for line in log_text.splitlines()
                 if "[FLOW-040]" in line or "[FLOW-042]" in line]
     if not estimate:
         return fail("synth.log has no FLOW-040 summary")
@@ -64,19 +89,33 @@ def check_synth(out_dir, top):
     for line in estimate:
         print(line.split("] ", 1)[-1])
 
+    # The log shows at most 20 messages of one code, so a count of 20 or more
+    # is a lower bound.
+    found = design_warnings(log_text)
+    print("\ndesign warnings in synth.log")
+    for kind in DESIGN_WARNINGS:
+        print(f"{kind:<32} {len(found[kind]):>5}")
+        for message in found[kind][:3]:
+            print(f"    {message[:160]}")
+
     # Failing endpoints by unit
     by_unit = defaultdict(list)
-    for line in (out_dir / "endpoints.txt").read_text().splitlines():
+    for line in (out_dir / "failing.txt").read_text().splitlines():
         if not line.strip() or line.startswith("#"):
+            continue
+        if line.strip() == "no path is found" and worst >= 0:
             continue
         match = ENDPOINT.match(line)
         if not match:
-            return fail(f"unparsed line in endpoints.txt: {line}")
+            return fail(f"unparsed line in failing.txt: {line}")
         end, slack, start = match.group(1), float(match.group(2)), match.group(3)
         if slack < 0:
             by_unit[unit_of(end)].append((slack, start or "?", end))
+    failing = sum(len(paths) for paths in by_unit.values())
+    if worst < 0 and not failing:
+        return fail("failing.txt lists no endpoint, but the worst slack is negative")
     if by_unit:
-        print("\nfailing endpoints by unit (of the worst 400 reported)")
+        print(f"\nfailing endpoints by unit ({failing} in all)")
         print(f"{'unit':<16} {'ends':>5} {'worst':>9}  worst path")
         for unit, paths in sorted(by_unit.items(), key=lambda item: min(item[1])[0]):
             slack, start, end = min(paths)
