@@ -162,6 +162,8 @@ Offset  Name                  Type    Contents
 0x108   EQ_BLOCK              RW      adaptation block length
 0x10C   EQ_SING               RW      singularity detector controls
 0x110   EQ_STATUS             RO      adaptation mode, last detection, updates
+0x114   EQ_CONV               RW      convergence measure controls
+0x118   EQ_CONV_STATUS        RO      convergence measure state
 0x120   MON_CTRL              RW      monitor window and N0 feedback
 0x124   MON_SNR               RO      pilot SNR of both polarizations
 0x128   MON_EVM_PILOT         RO      pilot EVM of both polarizations
@@ -465,11 +467,26 @@ EQ_STATUS  12      RULE            0       the last detection came from the trai
 EQ_STATUS  31:16   UPDATES         0       updates applied, modulo 2^16
 =========  ======  ==============  ======  ==============================================
 
+The convergence measure that moves the sequencer from CMA to RDE is set and
+observed through the registers below. EQ_CONV is a live control like the
+other adaptation registers.
+
+==============  ======  ==========  ======  ==============================================
+Register        Bits    Field       Reset   Meaning
+==============  ======  ==========  ======  ==============================================
+EQ_CONV         3:0     LOG_TERMS   7       log2 of the cost terms per block, 4 to 10
+EQ_CONV         15:8    THRESHOLD   84      highest mean CMA cost of a passing block
+EQ_CONV         19:16   HOLD        4       passing blocks in a row for convergence, 0 acts as 1
+EQ_CONV_STATUS  15:0    MEAN        0       mean CMA cost of the last block
+EQ_CONV_STATUS  19:16   RUN         0       passing blocks in a row, saturating at 15
+EQ_CONV_STATUS  20      CONVERGED   0       eq_converged, the run has reached HOLD
+==============  ======  ==========  ======  ==============================================
+
 With MODE = 0 the mode follows the sequencer state, and the bank is frozen in
 SETTLE and in MANUAL. MANUAL is the state after aresetn in this release, so
 the taps keep the values written through the tap window until software sets a
 mode. ENABLE on its own does not start the detector, which runs only in CMA
-and RDE. EQ_STATUS reads as zero while aresetn is low.
+and RDE. EQ_STATUS and EQ_CONV_STATUS read as zero while aresetn is low.
 
 Each detection pulses sing_restart to the interrupt and counter logic.
 
@@ -524,7 +541,7 @@ COMMIT_ACCEPT_COUNT     2              accepted commits
 COMMIT_REFUSE_COUNT     3              refused commits
 STORE_LOSS_COUNT        4              rows lost by the lookahead store
 SF_SENT_COUNT           5              superframes that left the output complete (sf_sent)
-ACQ_RESTART_COUNT       6              acquisition restarts (seq_restart pulses)
+ACQ_RESTART_COUNT       6              restarts (seq_restart and seq_eq_restart pulses)
 SING_RESTART_COUNT      7              singularity restarts (sing_restart pulses)
 ALIAS_FIX_COUNT         8              alias corrections of the sequencer
 PILOT_SLIP_COUNT        9              pilot quadrant slips of both polarizations
@@ -583,9 +600,11 @@ SEQ_ALIAS            3:0     LIMIT         4         alias corrections allowed b
 
 ENABLE resets to 0 in this release, so the sequencer is in MANUAL after
 presetn and the output is enabled by frame lock alone. RESTART acts only when
-ENABLE is 1 after the write. The CMA and RDE timeouts include the wait for a
-training, so they must cover one superframe L beyond the adaptation time, and
-their reset values do so for every legal L. SEQ_TIMEOUT_FRAME follows the
+ENABLE is 1 after the write. A timeout in CMA or RDE returns the taps to the
+centre spike and repeats CMA, and one in another state restarts acquisition
+from SETTLE. The RDE timeout includes the wait for a training, so it must
+cover one superframe L beyond the adaptation time, and its reset value does
+so for every legal L. SEQ_TIMEOUT_FRAME follows the
 active bank two cycles after it changes, so it changes with an epoch flip,
 and it reads 16 with the reset settings.
 

@@ -460,11 +460,15 @@ y_valid             in   1               symbol beat valid, m_valid of pkd_mimo_
 y_data              in   48·LANES        symbol beat, m_data of pkd_mimo_eq
 seq_state           in   3               sequencer state
 seq_restart         in   1               acquisition restart, one-cycle pulse
+seq_eq_restart      in   1               CMA restart, one-cycle pulse
 eq_ctrl             in   5               EQ_CTRL bits 4:0
 eq_step             in   26              EQ_STEP bits 25:0
 eq_block            in   10              EQ_BLOCK bits 9:0
 eq_sing             in   16              EQ_SING bits 15:0
+eq_conv             in   20              EQ_CONV bits 19:0
 eq_status           out  32              EQ_STATUS
+eq_conv_status      out  32              EQ_CONV_STATUS
+eq_converged        out  1               CMA has converged, level
 sync_same_training  in   1               both outputs matched one training, pulse
 sing_restart        out  1               second row reloaded, one-cycle pulse
 dd_valid            in   1               DD term valid, from pkd_phase_out
@@ -744,6 +748,7 @@ Port                Dir  Width           Meaning
 eq_valid            in   1               symbol beat valid at the pkd_mimo_eq output
 eq_lane_valid       in   16              lanes holding a symbol in that beat
 tim_lock            in   1               timing loop lock indicator, level
+eq_converged        in   1               CMA has converged, level
 sing_restart        in   1               singularity restart, one-cycle pulse
 freq_acq_done       in   1               coarse and refined frequency applied, pulse
 alias_valid         in   1               alias check average complete, pulse
@@ -752,6 +757,7 @@ sf_sent             in   1               a superframe left the output complete, 
 pilot_slip          in   2               pilot in the wrong quadrant, bit 0 X, pulse
 seq_state           out  3               sequencer state
 seq_restart         out  1               acquisition restarts from SETTLE, pulse
+seq_eq_restart      out  1               taps return to the centre spike in CMA, pulse
 seq_out_enable      out  1               output may start at a superframe start
 alias_step          out  1               step the NCO by one alias, pulse
 alias_step_down     out  1               with alias_step, step by −1/(P·Ts) when 1
@@ -835,14 +841,14 @@ States
 ------
 
 The states and the functions that run in each are listed below. Equalizer
-adaptation stays radius-directed from FRAME until LOCKED.
+adaptation stays radius-directed from RDE until LOCKED.
 
 ======  ========  ==================================================================
 Code    State     Active
 ======  ========  ==================================================================
 0       SETTLE    DC, I/Q and AGC loops, timing loop
-1       CMA       CMA adaptation, frame hunt
-2       RDE       radius-directed adaptation, frame hunt after a loss of frame
+1       CMA       CMA adaptation, convergence measure, frame hunt
+2       RDE       radius-directed adaptation, frame hunt
 3       FRAME     X/Y alignment, confirmation on pilots, coarse and refined frequency
 4       FINE      fine frequency, alias check, Kalman smoother and EM, output held
 5       LOCKED    decision-directed and pilot LMS, output enabled
@@ -870,6 +876,10 @@ from the inputs of that cycle.
   and by aresetn.
 * An alias verdict is an alias_valid pulse. It says true lock when alias_false
   is 0 and false lock when alias_false is 1.
+* CMA has converged when eq_converged is high. pkd_eq_adapt raises it after
+  EQ_CONV.HOLD measurement blocks in a row with a mean CMA cost at or below
+  EQ_CONV.THRESHOLD (chapter Equalizer adaptation, section Convergence
+  measure), and it is low in every mode other than CMA.
 
 Transitions
 -----------
@@ -883,14 +893,15 @@ From                        Condition                                           
 ==========================  ==================================================  ========  =====================================
 MANUAL                      ENABLE = 1                                          SETTLE
 SETTLE                      tim_lock = 1                                        CMA
-CMA                         a training is found                                 FRAME     row shift on an offset event
+CMA                         eq_converged = 1, or a training is found            RDE
 RDE                         a training is found                                 FRAME     row shift on an offset event
 FRAME                       sync_state = 2, FREQ_DONE = 1, no shift waiting     FINE      alias fixes set to 0
 FINE                        alias verdict of true lock, no alias step waiting   LOCKED    SEQ_LOCKED
 FINE                        alias verdict of false lock, fixes below LIMIT      FINE      alias fix
 LOCKED                      alias verdict of false lock, fixes below LIMIT      FINE      alias fix, LOCK_LOSS
 FRAME, FINE, LOCKED         frame sync falls to hunt                            RDE       LOCK_LOSS when leaving LOCKED
-SETTLE to FINE              the timer reaches the timeout                       SETTLE    seq_restart, SEQ_TIMEOUT
+CMA, RDE                    the timer reaches the timeout                       CMA       seq_eq_restart, SEQ_TIMEOUT
+SETTLE, FRAME, FINE         the timer reaches the timeout                       SETTLE    seq_restart, SEQ_TIMEOUT
 FINE, LOCKED                alias verdict of false lock, fixes not below LIMIT  SETTLE    seq_restart, SEQ_TIMEOUT
 any                         SEQ_CTRL.RESTART written with ENABLE = 1            SETTLE    seq_restart
 any but MANUAL              ENABLE = 0                                          MANUAL
@@ -910,6 +921,24 @@ A restart is counted in ACQ_RESTART_COUNT, and LOCK_LOSS is set by every
 transition out of LOCKED. Loss of frame keeps the taps, because the
 equalizer had converged. A restart pulses seq_restart, which returns the taps
 to the centre spike, the frequency NCO to FREQ_STEP and clears the loops.
+
+A timeout in CMA or RDE is a CMA restart. It pulses seq_eq_restart instead
+of seq_restart, which returns the taps to the centre spike and clears the
+adaptation as seq_restart does, and keeps the timing loop, the frequency NCO
+and frame sync as they are, because they do not depend on the taps. The
+timer starts again from zero in CMA. A CMA restart counts in
+ACQ_RESTART_COUNT and sets SEQ_TIMEOUT like any other timeout.
+
+Frame sync hunts from SETTLE on, so it can find a training while the
+sequencer is still in CMA. A training found in CMA shows that the outputs
+are already separated, and it moves CMA to RDE like the convergence measure.
+It makes no row shift, and an offset event taken there is reported again by
+frame sync at the next training, which is then found in RDE. A frame sync
+state of confirmation or lock that persists into RDE moves RDE to FRAME in
+the next cycle.
+
+QPSK has a single ring, so RDE forms the same errors as CMA. It passes
+through the same states, and RDE then continues CMA at the RDE step.
 RESTART and ENABLE are registered, so with the first access cycle of the
 write to SEQ_CTRL in cycle a, seq_state shows the new state in cycle a + 2.
 
@@ -933,6 +962,19 @@ FINE are programmed in SEQ_TIMEOUT_SETTLE, SEQ_TIMEOUT_CMA, SEQ_TIMEOUT_RDE
 and SEQ_TIMEOUT_FINE. The FRAME timeout is ceil(L / 128) units, where
 L = M·P of the active bank, which lasts at least two superframes. That covers
 an X/Y shift, the next training and the confirmation on its pilots.
+
+Acquisition must reach LOCKED within 100,000 symbols of the release of
+aresetn. The states share that time as listed below, which leaves room for
+one CMA restart. The timeouts are failure limits and lie above these times.
+
+==========================  ====================================================
+States                      Symbols
+==========================  ====================================================
+SETTLE, CMA and RDE         40,000
+RDE to the first training   up to one superframe, L
+FRAME                       the training and 16 pilot blocks of confirmation
+FINE                        10,000
+==========================  ====================================================
 
 X/Y alignment
 -------------

@@ -61,6 +61,8 @@
 #define PKD_EQ_BLOCK                  0x108u
 #define PKD_EQ_SING                   0x10Cu
 #define PKD_EQ_STATUS                 0x110u
+#define PKD_EQ_CONV                   0x114u
+#define PKD_EQ_CONV_STATUS            0x118u
 #define PKD_MON_CTRL                  0x120u
 #define PKD_MON_SNR                   0x124u
 #define PKD_MON_EVM_PILOT             0x128u
@@ -364,6 +366,18 @@
 #define PKD_EQ_STATUS_RULE            0x00001000u
 #define PKD_EQ_STATUS_UPDATES_SHIFT   16u
 #define PKD_EQ_STATUS_UPDATES_MASK    0xFFFF0000u
+
+#define PKD_EQ_CONV_LOG_TERMS_MASK    0x0000000Fu
+#define PKD_EQ_CONV_THRESHOLD_SHIFT   8u
+#define PKD_EQ_CONV_THRESHOLD_MASK    0x0000FF00u
+#define PKD_EQ_CONV_HOLD_SHIFT        16u
+#define PKD_EQ_CONV_HOLD_MASK         0x000F0000u
+#define PKD_EQ_CONV_RESET             0x00045407u
+
+#define PKD_EQ_CONV_MEAN_MASK         0x0000FFFFu
+#define PKD_EQ_CONV_RUN_SHIFT         16u
+#define PKD_EQ_CONV_RUN_MASK          0x000F0000u
+#define PKD_EQ_CONV_CONVERGED         0x00100000u
 
 // ----------------------------------------------------------------------------
 // Signal monitors

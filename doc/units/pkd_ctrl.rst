@@ -73,7 +73,7 @@ holds the values before them. The counter reads select the snapshot while
 HOLD is set. CLEAR of COUNTER_SNAPSHOT drives all ten clear bits.
 
 The sequencer's events reach pkd_ctrl_regs as registered one-cycle pulses
-(seq_restart, and the SEQ_LOCKED, SEQ_TIMEOUT, LOCK_LOSS and ALIAS_FIX events)
+(seq_restart, seq_eq_restart, and the SEQ_LOCKED, SEQ_TIMEOUT, LOCK_LOSS and ALIAS_FIX events)
 and are counted and recorded like the other events. SEQ_CTRL.ENABLE is a
 register of pkd_ctrl_regs, and a write of RESTART with ENABLE is registered as
 a one-cycle restart request, so both reach the sequencer in the cycle after

@@ -210,6 +210,51 @@ a detection is not tested, because it began while the old second row was in
 use. When both rules detect in one cycle, one reload is made, RULE is 0 and
 LAG is that of the correlation rule. Adaptation goes on after the reload.
 
+Convergence measure
+~~~~~~~~~~~~~~~~~~~
+
+The convergence measure tells the sequencer when CMA has opened the outputs
+enough for RDE. It averages the CMA cost of both outputs over measurement
+blocks and counts the blocks in a row whose mean is at or below a threshold.
+
+Every blind term of mode CMA that is added to the gradient accumulators
+gives one cost term,
+
+   c = min(floor((d_X² + d_Y²) / 2^10), 65535),
+
+where d_X and d_Y are the values d of the two outputs, step 2 of section
+Blind errors. The cost term of a T/2 beat at s_valid in cycle t is added to
+the measure sum in the cycle in which its blind term is added, so it is in
+the sum from cycle t + 16. Terms of RDE and DD give no cost term.
+
+A measurement block holds N = 2^EQ_CONV.LOG_TERMS cost terms, where values
+below 4 act as 4 and values above 10 as 10. N is read in the cycle in which a
+term is added, and the term that makes the count reach or pass N completes
+the block. The mean of the block is min(floor(sum / N), 65535). The block
+passes when the mean is at or below EQ_CONV.THRESHOLD, read in the cycle in
+which the last term is added. The run count holds the number of blocks in a
+row that passed, saturating at 15, and a block that does not pass sets it
+to 0. eq_converged is high while the run count is at least EQ_CONV.HOLD,
+where a HOLD of 0 acts as 1.
+
+For a block whose last term is in the sum from cycle c, the mean shows in
+EQ_CONV_STATUS.MEAN, and the new run count in EQ_CONV_STATUS.RUN and on
+eq_converged, from cycle c + 1. Every clear (section Clears) empties the sum
+and the count and sets the run count to 0 from the next cycle, while MEAN
+keeps the mean of the last block. A change of the effective mode is a clear,
+so eq_converged is low in every mode other than CMA.
+
+The reset values measure blocks of 128 terms, pass a mean of 84 or less and
+ask for four blocks in a row. A double-precision computation of the cost,
+with a unit signal power of 2^18 in the symbol scale and the output gain
+that minimizes the cost, gives a mean near 73 for a separated 64-QAM output
+at 14 dB and about 101 for one that carries both polarizations at equal
+power. The
+threshold therefore passes 64-QAM once the power of the other polarization
+in each output is below about a tenth. QPSK at 8 dB gives about 26 when
+separated and 59 when mixed at equal power, so it leaves CMA early. That is
+harmless because RDE on one ring continues CMA.
+
 Bank operations
 ~~~~~~~~~~~~~~~
 
@@ -221,13 +266,14 @@ first shows on the tap bus. taps_load is high in that cycle.
 Request              Result in   Effect
 ===================  ==========  ===============================================
 seq_restart in t     t + 2       bank returned to the centre spike, and a clear
+seq_eq_restart in t  t + 2       as seq_restart
 update               c + 3       block sum of a term added in cycle c applied
 detection in t       t + 9       second row reloaded, sing_restart pulsed
 ===================  ==========  ===============================================
 
 An update is applied first. A reload or shift result then replaces the second
 row, a tap write is applied on top, so the written tap keeps the written
-value, and bank_reset or seq_restart wins over all of them. A detection is a
+value, and bank_reset, seq_restart or seq_eq_restart wins over all of them. A detection is a
 reload request made in the cycle of the detection, so it follows the reload
 pipeline of the chapter, and it meets other requests in the same way. A
 sing_restart pulse is not given when a bank reset result is due in the same
@@ -237,8 +283,8 @@ tap written while adaptation runs moves on from its written value.
 Clears
 ~~~~~~
 
-A clear occurs in cycle c when the registered bank_reset or seq_restart
-request is high in c or the effective mode in c differs from that in c − 1.
+A clear occurs in cycle c when the registered bank_reset, seq_restart or
+seq_eq_restart request is high in c or the effective mode in c differs from that in c − 1.
 It empties the gradient and statistic accumulators and both counts, drops
 the terms that would be added in cycle c, cancels any update that would show
 on the tap bus in cycle c + 2 or later, cancels any detection that would be
@@ -295,4 +341,4 @@ detection and the number of updates applied modulo 2^16. The count rises in
 the cycle in which an update shows on the tap bus. Updates that are cancelled
 or lost to a bank reset are not counted. EQ_STEP.PILOT_GAIN is read in the
 cycle of dd_valid. aresetn clears the status, the accumulators,
-the counts and the per-lane histories.
+the counts, the convergence measure and the per-lane histories.
