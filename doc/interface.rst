@@ -593,8 +593,8 @@ SEQ_STATUS           31:16   TIMER         0         units of 256 symbols counte
 SEQ_TIMEOUT_SETTLE   15:0    TIMEOUT       40        SETTLE timeout (10,240 symbols)
 SEQ_TIMEOUT_CMA      15:0    TIMEOUT       192       CMA timeout (49,152 symbols)
 SEQ_TIMEOUT_RDE      15:0    TIMEOUT       160       RDE timeout (40,960 symbols)
-SEQ_TIMEOUT_FINE     15:0    TIMEOUT       40        FINE timeout (10,240 symbols)
-SEQ_TIMEOUT_FRAME    9:0     TIMEOUT       16        ceil(L / 128) of the active bank
+SEQ_TIMEOUT_FINE     15:0    TIMEOUT       96        FINE timeout (24,576 symbols)
+SEQ_TIMEOUT_FRAME    9:0     TIMEOUT       32        ceil(L / 128) + 16 of the active bank
 SEQ_ALIAS            3:0     LIMIT         4         alias corrections allowed before a restart
 ===================  ======  ============  ========  ======================================================
 
@@ -604,9 +604,11 @@ ENABLE is 1 after the write. A timeout in CMA or RDE returns the taps to the
 centre spike and repeats CMA, and one in another state restarts acquisition
 from SETTLE. The RDE timeout includes the wait for a training, so it must
 cover one superframe L beyond the adaptation time, and its reset value does
-so for every legal L. SEQ_TIMEOUT_FRAME follows the
+so for every legal L. The FINE timeout must cover one alias average, which
+is 1,280 rows with the reset FREQ_CTRL and so 20,480 symbols at LANES = 16.
+SEQ_TIMEOUT_FRAME follows the
 active bank two cycles after it changes, so it changes with an epoch flip,
-and it reads 16 with the reset settings.
+and it reads 32 with the reset settings.
 
 Timing loop
 -----------

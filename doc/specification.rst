@@ -959,9 +959,12 @@ count there leave the equalizer in cycle c. Then seq_state shows SETTLE and
 seq_restart is high in cycle c + 3, unless a condition of higher order acts
 first. A timeout of 0 never expires. The timeouts of SETTLE, CMA, RDE and
 FINE are programmed in SEQ_TIMEOUT_SETTLE, SEQ_TIMEOUT_CMA, SEQ_TIMEOUT_RDE
-and SEQ_TIMEOUT_FINE. The FRAME timeout is ceil(L / 128) units, where
-L = M·P of the active bank, which lasts at least two superframes. That covers
-an X/Y shift, the next training and the confirmation on its pilots.
+and SEQ_TIMEOUT_FINE. The FRAME timeout is ceil(L / 128) + 16 units, where
+L = M·P of the active bank. The first part lasts at least two superframes,
+which covers an X/Y shift, the next training and the confirmation on its
+pilots. The 16 units (4,096 symbols) cover the latency of the training
+estimate, which is counted in cycles and reaches about 2,600 symbols at
+LANES = 16.
 
 Acquisition must reach LOCKED within 100,000 symbols of the release of
 aresetn. The states share that time as listed below, which leaves room for
@@ -972,8 +975,9 @@ States                      Symbols
 ==========================  ====================================================
 SETTLE, CMA and RDE         40,000
 RDE to the first training   up to one superframe, L
-FRAME                       the training and 16 pilot blocks of confirmation
-FINE                        10,000
+FRAME                       the confirmation and the next training, up to 2·L
+FINE                        one alias average, 1,280 rows with FREQ_CTRL at
+                            reset (5,120 at LANES = 4, 20,480 at LANES = 16)
 ==========================  ====================================================
 
 X/Y alignment

@@ -230,19 +230,21 @@ the sum from cycle t + 16. Terms of RDE and DD give no cost term.
 A measurement block holds N = 2^EQ_CONV.LOG_TERMS cost terms, where values
 below 4 act as 4 and values above 10 as 10. N is read in the cycle in which a
 term is added, and the term that makes the count reach or pass N completes
-the block. The mean of the block is min(floor(sum / N), 65535). The block
-passes when the mean is at or below EQ_CONV.THRESHOLD, read in the cycle in
-which the last term is added. The run count holds the number of blocks in a
-row that passed, saturating at 15, and a block that does not pass sets it
-to 0. eq_converged is high while the run count is at least EQ_CONV.HOLD,
-where a HOLD of 0 acts as 1.
+the block. The mean of the block is min(floor(sum / N), 65535), and the
+block passes when the mean is at or below EQ_CONV.THRESHOLD. The run count
+holds the number of blocks in a row that passed, saturating at 15, and a
+block that does not pass sets it to 0. eq_converged is high in every cycle
+in which the run count is at least EQ_CONV.HOLD of that cycle, where a HOLD
+of 0 acts as 1.
 
-For a block whose last term is in the sum from cycle c, the mean shows in
-EQ_CONV_STATUS.MEAN, and the new run count in EQ_CONV_STATUS.RUN and on
-eq_converged, from cycle c + 1. Every clear (section Clears) empties the sum
-and the count and sets the run count to 0 from the next cycle, while MEAN
-keeps the mean of the last block. A change of the effective mode is a clear,
-so eq_converged is low in every mode other than CMA.
+For a block whose last term is in the sum from cycle c, THRESHOLD is read in
+cycle c, and the mean shows in EQ_CONV_STATUS.MEAN and the new run count in
+EQ_CONV_STATUS.RUN from cycle c + 1. A clear in cycle c (section Clears)
+drops the cost term of that cycle, empties the sum and the count, and sets
+the run count to 0 from cycle c + 1, also when a block result is due then.
+Clears do not change MEAN. A change of the effective mode is a clear, so
+eq_converged is low in every mode other than CMA from the cycle after the
+change.
 
 The reset values measure blocks of 128 terms, pass a mean of 84 or less and
 ask for four blocks in a row. A double-precision computation of the cost,
