@@ -71,6 +71,9 @@ module pkd_ctrl #(
     output wire [`PKD_EQ_BLOCK_W-1:0] eq_block,
     output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
     input  wire [               31:0] eq_status,
+    output wire [ `PKD_EQ_CONV_W-1:0] eq_conv,
+    input  wire [               31:0] eq_conv_status,
+    input  wire                       eq_converged,
 
     // Frame sync and output status
     input wire [           1:0] sync_state,
@@ -108,6 +111,7 @@ module pkd_ctrl #(
     // Acquisition sequencer
     output wire [2:0] seq_state,
     output wire       seq_restart,
+    output wire       seq_eq_restart,
     output wire       seq_out_enable,
     output wire       alias_step,
     output wire       alias_step_down,
@@ -285,7 +289,7 @@ module pkd_ctrl #(
       .seq_alias_fixes  (seq_alias_fixes),
       .seq_timer        (seq_timer),
       .seq_frame_timeout(seq_frame_timeout),
-      .seq_restart      (seq_restart),
+      .seq_restart      (seq_restart || seq_eq_restart),
       .seq_locked       (seq_locked),
       .seq_timeout      (seq_timeout),
       .seq_lock_loss    (seq_lock_loss),
@@ -336,6 +340,12 @@ module pkd_ctrl #(
       .commit_refused (commit_refused)
   );
 
+  assign eq_conv = 20'h45407;
+  // eq_conv_status pending register
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] unused_conv_status = eq_conv_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ==========================================================================
   // Acquisition sequencer
   // ==========================================================================
@@ -355,6 +365,7 @@ module pkd_ctrl #(
       .eq_valid       (eq_valid),
       .eq_lane_valid  (eq_lane_valid),
       .tim_lock       (tim_lock),
+      .eq_converged   (eq_converged),
       .sync_state     (sync_state),
       .sync_xy_offset (sync_xy_offset),
       .freq_acq_done  (freq_acq_done),
@@ -365,6 +376,7 @@ module pkd_ctrl #(
       .shift_accept   (seq_shift_accept),
       .seq_state      (seq_state),
       .seq_restart    (seq_restart),
+      .seq_eq_restart (seq_eq_restart),
       .seq_out_enable (seq_out_enable),
       .alias_step     (seq_alias_step),
       .alias_step_down(seq_alias_down),

@@ -23,6 +23,7 @@ module pkd_ctrl_seq (
     input wire                      eq_valid,
     input wire [`PKD_MAX_LANES-1:0] eq_lane_valid,
     input wire                      tim_lock,
+    input wire                      eq_converged,
     input wire [               1:0] sync_state,
     input wire [               3:0] sync_xy_offset,
     input wire                      freq_acq_done,
@@ -37,6 +38,7 @@ module pkd_ctrl_seq (
     // Broadcast and requests
     output wire [2:0] seq_state,
     output wire       seq_restart,
+    output wire       seq_eq_restart,
     output wire       seq_out_enable,
     output wire       alias_step,
     output wire       alias_step_down,
@@ -73,6 +75,7 @@ module pkd_ctrl_seq (
   localparam [UNITS_W-1:0] UNITS_MAX = {UNITS_W{1'b1}};
   localparam LENGTH_W = 21;
   localparam FRAME_UNITS_W = LENGTH_W - 7;
+  localparam [FRAME_UNITS_W-1:0] FRAME_MARGIN = 16;
   localparam FIXES_W = 4;
   localparam STEPS_W = 4;
 
@@ -103,6 +106,7 @@ module pkd_ctrl_seq (
   reg                     step_down_reg;
   reg                     step_down_next;
   reg                     restart_reg;
+  reg                     eq_restart_reg;
   reg                     locked_event_reg;
   reg                     timeout_event_reg;
   reg                     lock_loss_event_reg;
@@ -137,11 +141,14 @@ module pkd_ctrl_seq (
   wire [PRESCALE_W:0] prescale_sum = {1'b0, prescale_reg} + {{(PRESCALE_W + 1 - BEAT_W) {1'b0}}, beat_symbols_reg};
   wire unit_done = prescale_sum[PRESCALE_W];
 
-  // FRAME timeout, ceil(L / 128) of the active bank. The banks are driven
-  // through aresetn, so these two stages need no reset of their own.
+  // FRAME timeout, ceil(L / 128) of the active bank and a margin for the
+  // training estimate, whose latency is counted in cycles and so spans
+  // about 2,600 symbols at LANES = 16. The banks are driven through aresetn,
+  // so these two stages need no reset of their own.
   always @(posedge clk) begin
     length_reg      <= active_m * active_p;
-    frame_units_reg <= length_reg[LENGTH_W-1:7] + {{(FRAME_UNITS_W - 1) {1'b0}}, |length_reg[6:0]};
+    frame_units_reg <= length_reg[LENGTH_W-1:7] + {{(FRAME_UNITS_W - 1) {1'b0}}, |length_reg[6:0]} +
+        FRAME_MARGIN;
   end
 
   reg [UNITS_W-1:0] timeout;
@@ -177,6 +184,7 @@ module pkd_ctrl_seq (
   // Next state
   // ==========================================================================
   reg restart;
+  reg eq_restart;
   reg timed_out;
   reg fix;
   reg shift_start;
@@ -184,6 +192,7 @@ module pkd_ctrl_seq (
   always @* begin
     state_next  = state_reg;
     restart     = 1'b0;
+    eq_restart  = 1'b0;
     timed_out   = 1'b0;
     fix         = 1'b0;
     shift_start = 1'b0;
@@ -215,7 +224,12 @@ module pkd_ctrl_seq (
             state_next = STATE_CMA;
           end
         end
-        STATE_CMA, STATE_RDE: begin
+        STATE_CMA: begin
+          if (eq_converged || training_found) begin
+            state_next = STATE_RDE;
+          end
+        end
+        STATE_RDE: begin
           if (training_found) begin
             state_next  = STATE_FRAME;
             shift_start = offset_event;
@@ -229,17 +243,23 @@ module pkd_ctrl_seq (
         default:      ;
       endcase
 
-      // Timeout, only when nothing else moved the state
+      // Timeout, only when nothing else moved the state. CMA and RDE go
+      // back to CMA with the taps reset and keep the loops.
       if ((state_next == state_reg) && expired) begin
-        state_next = STATE_SETTLE;
-        restart    = 1'b1;
-        timed_out  = 1'b1;
+        timed_out = 1'b1;
+        if ((state_reg == STATE_CMA) || (state_reg == STATE_RDE)) begin
+          state_next = STATE_CMA;
+          eq_restart = 1'b1;
+        end else begin
+          state_next = STATE_SETTLE;
+          restart    = 1'b1;
+        end
       end
     end
   end
 
   wire leaving = (state_next != state_reg);
-  wire timer_clear = leaving || restart || fix || (state_next == STATE_MANUAL);
+  wire timer_clear = leaving || restart || eq_restart || fix || (state_next == STATE_MANUAL);
   wire quiet = restart || (state_reg == STATE_MANUAL) || (state_next == STATE_MANUAL);
 
   always @* begin
@@ -314,6 +334,7 @@ module pkd_ctrl_seq (
       alias_step_reg      <= 1'b0;
       step_down_reg       <= 1'b0;
       restart_reg         <= 1'b0;
+      eq_restart_reg      <= 1'b0;
       locked_event_reg    <= 1'b0;
       timeout_event_reg   <= 1'b0;
       lock_loss_event_reg <= 1'b0;
@@ -332,6 +353,7 @@ module pkd_ctrl_seq (
       alias_step_reg      <= alias_step_next;
       step_down_reg       <= step_down_next;
       restart_reg         <= restart;
+      eq_restart_reg      <= eq_restart;
       locked_event_reg    <= (state_next == STATE_LOCKED) && (state_reg != STATE_LOCKED);
       timeout_event_reg   <= timed_out;
       lock_loss_event_reg <= (state_reg == STATE_LOCKED) && (state_next != STATE_LOCKED);
@@ -344,6 +366,7 @@ module pkd_ctrl_seq (
   // ==========================================================================
   assign seq_state = state_reg;
   assign seq_restart = restart_reg;
+  assign seq_eq_restart = eq_restart_reg;
   assign seq_out_enable  = (state_reg == STATE_MANUAL) ? (sync_state == SYNC_LOCK) :
       (state_reg == STATE_LOCKED);
   assign alias_step = alias_step_reg;

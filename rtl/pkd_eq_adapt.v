@@ -30,6 +30,7 @@ module pkd_eq_adapt #(
     input  wire [`PKD_POLS*LANES*`PKD_SYM_CPX_W-1:0] y_data,
     input  wire [                               2:0] seq_state,
     input  wire                                      seq_restart,
+    input  wire                                      seq_eq_restart,
     // The gaps between the register fields are carried but not read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                `PKD_EQ_CTRL_W-1:0] eq_ctrl,
@@ -37,7 +38,10 @@ module pkd_eq_adapt #(
     input  wire [               `PKD_EQ_BLOCK_W-1:0] eq_block,
     input  wire [                `PKD_EQ_SING_W-1:0] eq_sing,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                `PKD_EQ_CONV_W-1:0] eq_conv,
     output wire [                              31:0] eq_status,
+    output wire [                              31:0] eq_conv_status,
+    output wire                                      eq_converged,
     input  wire                                      sync_same_training,
     output wire                                      sing_restart,
     input  wire                                      dd_valid,
@@ -131,7 +135,7 @@ module pkd_eq_adapt #(
       req_shift_reg         <= row_shift;
       req_shift_symbols_reg <= row_shift_symbols;
       req_reset_reg         <= bank_reset;
-      req_restart_reg       <= seq_restart;
+      req_restart_reg       <= seq_restart || seq_eq_restart;
       req_reload_reg        <= row_reload;
     end
   end
@@ -189,6 +193,7 @@ module pkd_eq_adapt #(
   wire [                 MODE_W-1:0] blind_mode;
   wire [    `PKD_EQ_ERROR_BUS_W-1:0] blind_error;
   wire [          `PKD_EQ_REG_W-1:0] blind_regressor;
+  wire [                        15:0] blind_cost;
   wire [         `PKD_MAX_LANES-1:0] out_lane_valid;
   wire [            `PKD_LANE_W-1:0] out_head_lane;
   wire [            `PKD_LANE_W-1:0] out_lane;
@@ -216,6 +221,7 @@ module pkd_eq_adapt #(
       .term_mode     (blind_mode),
       .term_error    (blind_error),
       .term_regressor(blind_regressor),
+      .term_cost     (blind_cost),
       .out_lane_valid(out_lane_valid),
       .out_head_lane (out_head_lane),
       .out_lane      (out_lane),
@@ -307,6 +313,22 @@ module pkd_eq_adapt #(
       .shift_dd      (eq_step[`PKD_EQ_STEP_DD]),
       .delta_valid   (delta_valid),
       .delta         (delta)
+  );
+
+  // --------------------------------------------------------------------------
+  // Convergence measure
+  // --------------------------------------------------------------------------
+  pkd_eq_conv u_conv (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .term_valid (blind_valid),
+      .term_mode  (blind_mode),
+      .term_cost  (blind_cost),
+      .mode       (mode_reg),
+      .clear      (clear),
+      .conv_ctrl  (eq_conv),
+      .conv_status(eq_conv_status),
+      .converged  (eq_converged)
   );
 
   // --------------------------------------------------------------------------

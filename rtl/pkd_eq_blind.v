@@ -20,6 +20,7 @@ module pkd_eq_blind #(
     output wire [                 `PKD_EQ_MODE_W-1:0] term_mode,
     output wire [           `PKD_EQ_ERROR_BUS_W-1:0] term_error,
     output wire [                `PKD_EQ_REG_W-1:0] term_regressor,
+    output wire [                              15:0] term_cost,
     output wire [                `PKD_MAX_LANES-1:0] out_lane_valid,
     output wire [                   `PKD_LANE_W-1:0] out_head_lane,
     output wire [                   `PKD_LANE_W-1:0] out_lane,
@@ -386,6 +387,12 @@ module pkd_eq_blind #(
     end
   end
 
+  localparam DSQ_W = 2 * D_W - 1;
+  localparam COST_SHIFT = 10;
+  localparam COST_W = 16;
+
+  wire [2*DSQ_W-1:0] d_squares;
+
   generate
     for (out_pol = 0; out_pol < 2; out_pol = out_pol + 1) begin : g_error
       wire [LANES*SYM_CPX_W-1:0] pol_data = y_data[out_pol*LANES*SYM_CPX_W+:LANES*SYM_CPX_W];
@@ -409,6 +416,7 @@ module pkd_eq_blind #(
       reg signed [D_W-1:0] d_reg;
       reg signed [ERROR_W-1:0] error_i_reg;
       reg signed [ERROR_W-1:0] error_q_reg;
+      reg [DSQ_W-1:0] d_square_reg;
 
       // Output symbol of the gradient lane
       always @(posedge clk) begin
@@ -484,18 +492,36 @@ module pkd_eq_blind #(
       wire signed [PRODUCT_W-1:0] product_q = e5_q_reg * d_reg + ROUND_PRODUCT;
       /* verilator lint_on UNUSEDSIGNAL */
 
+      // Square of d for the convergence measure; the sign bit is always clear.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [2*D_W-1:0] d_square = d_reg * d_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+
       always @(posedge clk) begin
-        error_i_reg <= product_i[ROUND_SHIFT+ERROR_W-1:ROUND_SHIFT];
-        error_q_reg <= product_q[ROUND_SHIFT+ERROR_W-1:ROUND_SHIFT];
+        error_i_reg  <= product_i[ROUND_SHIFT+ERROR_W-1:ROUND_SHIFT];
+        error_q_reg  <= product_q[ROUND_SHIFT+ERROR_W-1:ROUND_SHIFT];
+        d_square_reg <= d_square[DSQ_W-1:0];
       end
 
       assign term_error[out_pol*2*ERROR_W+:2*ERROR_W] = {error_q_reg, error_i_reg};
+      assign d_squares[out_pol*DSQ_W+:DSQ_W] = d_square_reg;
     end
   endgenerate
 
   // --------------------------------------------------------------------------
+  // CMA cost of both outputs
+  // --------------------------------------------------------------------------
+  // The low bits are dropped by the scaling.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DSQ_W:0] cost_sum = {1'b0, d_squares[DSQ_W-1:0]} + {1'b0, d_squares[2*DSQ_W-1:DSQ_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DSQ_W-COST_SHIFT:0] cost_scaled = cost_sum[DSQ_W:COST_SHIFT];
+  wire cost_high = |cost_scaled[DSQ_W-COST_SHIFT:COST_W];
+
+  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
+  assign term_cost      = cost_high ? {COST_W{1'b1}} : cost_scaled[COST_W-1:0];
   assign term_valid     = term_pipe_reg[5];
   assign term_mode      = mode_pipe_reg[5];
   assign term_regressor = regressor_pipe_reg[REG_DELAY];

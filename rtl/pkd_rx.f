@@ -17,6 +17,7 @@ pkd_em_prior.v
 pkd_em_soft.v
 pkd_eq_adapt.v
 pkd_eq_blind.v
+pkd_eq_conv.v
 pkd_eq_gradient.v
 pkd_eq_reg_delay.v
 pkd_eq_sing.v

@@ -114,6 +114,9 @@ module pkd_rx #(
   wire [`PKD_EQ_BLOCK_W-1:0] eq_block;
   wire [`PKD_EQ_SING_W-1:0]  eq_sing;
   wire [31:0]                eq_status;
+  wire [`PKD_EQ_CONV_W-1:0]  eq_conv;
+  wire [31:0]                eq_conv_status;
+  wire                       eq_converged;
 
   wire [1:0]             sync_state;
   wire [1:0]             sync_hypothesis;
@@ -150,6 +153,7 @@ module pkd_rx #(
   wire                   seq_out_enable;
   wire [2:0]             seq_state;
   wire                   seq_restart;
+  wire                   seq_eq_restart;
   wire                   sing_restart;
 
   // Signal monitors and N0
@@ -226,6 +230,9 @@ module pkd_rx #(
       .eq_block         (eq_block),
       .eq_sing          (eq_sing),
       .eq_status        (eq_status),
+      .eq_conv          (eq_conv),
+      .eq_conv_status   (eq_conv_status),
+      .eq_converged     (eq_converged),
       .sync_state       (sync_state),
       .sync_hypothesis  (sync_hypothesis),
       .sync_xy_offset   (sync_xy_offset),
@@ -255,6 +262,7 @@ module pkd_rx #(
       .pilot_slip       (pilot_slip),
       .seq_state        (seq_state),
       .seq_restart      (seq_restart),
+      .seq_eq_restart   (seq_eq_restart),
       .seq_out_enable   (seq_out_enable),
       .alias_step       (alias_step),
       .alias_step_down  (alias_step_down),
@@ -364,11 +372,15 @@ module pkd_rx #(
       .y_data           (eq_data),
       .seq_state        (seq_state),
       .seq_restart      (seq_restart),
+      .seq_eq_restart   (seq_eq_restart),
       .eq_ctrl          (eq_ctrl),
       .eq_step          (eq_step),
       .eq_block         (eq_block),
       .eq_sing          (eq_sing),
+      .eq_conv          (eq_conv),
       .eq_status        (eq_status),
+      .eq_conv_status   (eq_conv_status),
+      .eq_converged     (eq_converged),
       .sync_same_training(sync_same_training),
       .sing_restart     (sing_restart),
       .dd_valid         (dd_valid),

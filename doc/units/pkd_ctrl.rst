@@ -101,9 +101,13 @@ the new state. The timeout compare of the current state's limit against the
 unit count feeds the next-state logic directly.
 
 The FRAME timeout is computed in two stages from the active bank, L = M·P
-in the first and ceil(L / 128) in the second. These two registers follow the
+in the first and ceil(L / 128) + 16 in the second. These two registers follow the
 bank without a reset of their own, because the banks are driven while aresetn
 is low.
+
+A timeout in CMA or RDE sets the next state to CMA and registers
+seq_eq_restart in place of seq_restart, and it clears the timer like a change
+of state. pkd_ctrl passes both restart pulses to ACQ_RESTART_COUNT.
 
 An alias fix loads the number of pulses still to be sent and sends its first
 pulse in the next cycle. alias_step is a register, set in every other cycle

@@ -6,6 +6,7 @@
 ../../../rtl/pkd_mimo_eq.v
 ../../../rtl/pkd_eq_adapt.v
 ../../../rtl/pkd_eq_blind.v
+../../../rtl/pkd_eq_conv.v
 ../../../rtl/pkd_eq_gradient.v
 ../../../rtl/pkd_eq_sing.v
 ../../../rtl/pkd_eq_store_reg.v
