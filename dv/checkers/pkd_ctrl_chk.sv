@@ -38,6 +38,7 @@ module pkd_ctrl_chk (
     input wire [1:0] sync_state,
     input wire [2:0] seq_state,
     input wire       seq_restart,
+    input wire       seq_eq_restart,
     input wire       seq_out_enable,
     input wire       alias_step,
     input wire       seq_locked,
@@ -57,6 +58,7 @@ module pkd_ctrl_chk (
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   localparam [2:0] SETTLE = 3'd0;
+  localparam [2:0] CMA = 3'd1;
   localparam [2:0] RDE = 3'd2;
   localparam [2:0] FRAME = 3'd3;
   localparam [2:0] FINE = 3'd4;
@@ -251,7 +253,21 @@ module pkd_ctrl_chk (
 
   timeout_restarts :
   assert property (disable iff (!presetn || !aresetn)
-      seq_timeout |-> seq_restart && (seq_state == SETTLE));
+      seq_timeout |-> (seq_restart && (seq_state == SETTLE)) || (seq_eq_restart && (seq_state == CMA)));
+
+  cma_restart_after_timeout :
+  assert property (disable iff (!presetn || !aresetn)
+      checked && seq_eq_restart |-> seq_timeout && (seq_state == CMA) &&
+      ((previous_state == CMA) || (previous_state == RDE)));
+
+  cma_leaves_for_rde :
+  assert property (disable iff (!presetn || !aresetn)
+      checked && (previous_state == CMA) && (seq_state != CMA) |->
+      (seq_state == RDE) || (seq_state == SETTLE) || (seq_state == MANUAL));
+
+  frame_entered_from_rde :
+  assert property (disable iff (!presetn || !aresetn)
+      checked && (seq_state == FRAME) && (previous_state != FRAME) |-> (previous_state == RDE));
 
   restart_goes_to_settle :
   assert property (disable iff (!presetn || !aresetn) seq_restart |-> (seq_state == SETTLE));
@@ -325,6 +341,7 @@ bind pkd_ctrl pkd_ctrl_chk u_pkd_ctrl_chk (
     .sync_state(sync_state),
     .seq_state(seq_state),
     .seq_restart(seq_restart),
+    .seq_eq_restart(seq_eq_restart),
     .seq_out_enable(seq_out_enable),
     .alias_step(seq_alias_step),
     .seq_locked(seq_locked),

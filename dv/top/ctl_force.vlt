@@ -20,6 +20,7 @@ public_flat_rw -module "pkd_ctrl" -var "store_loss"
 public_flat_rw -module "pkd_ctrl" -var "eq_valid"
 public_flat_rw -module "pkd_ctrl" -var "eq_lane_valid"
 forceable -module "pkd_ctrl" -var "tim_lock"
+forceable -module "pkd_ctrl" -var "eq_converged"
 forceable -module "pkd_ctrl" -var "sing_restart"
 forceable -module "pkd_ctrl" -var "freq_acq_done"
 forceable -module "pkd_ctrl" -var "alias_valid"

@@ -9,8 +9,9 @@ from top.rx_env import TrafficTest
 from pkdmodel import regs
 
 # Input ports of pkd_ctrl that ctrl_force.vlt makes forceable
-FORCED_NETS = ("tim_lock", "sing_restart", "freq_acq_done", "alias_valid", "alias_false", "sf_sent",
-               "pilot_slip", "sync_state", "sync_xy_offset", "store_loss", "eq_valid", "eq_lane_valid")
+FORCED_NETS = ("tim_lock", "eq_converged", "sing_restart", "freq_acq_done", "alias_valid", "alias_false",
+               "sf_sent", "pilot_slip", "sync_state", "sync_xy_offset", "store_loss", "eq_valid",
+               "eq_lane_valid")
 
 SYNC_HUNT = 0
 SYNC_CONFIRM = 1

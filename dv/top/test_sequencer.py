@@ -29,6 +29,7 @@ class Recorder:
         self.test = test
         self.states = []
         self.restarts = []
+        self.eq_restarts = []
         self.steps = []
         self.shifts = []
         self.beats = []
@@ -48,6 +49,8 @@ class Recorder:
                 previous = state
             if int(dut.seq_restart.value):
                 self.restarts.append(cycle)
+            if int(dut.seq_eq_restart.value):
+                self.eq_restarts.append(cycle)
             if int(dut.alias_step.value):
                 self.steps.append((cycle, int(dut.alias_step_down.value)))
             if int(dut.row_shift.value):
@@ -60,8 +63,9 @@ class Recorder:
                     self.seq_writes.append(cycle)
 
     def entered(self, state, after=0):
+        """First cycle after the given one in which the state is entered, any state for None."""
         for cycle, seen in self.states:
-            if seen == state and cycle > after:
+            if (state is None or seen == state) and cycle > after:
                 return cycle
         return None
 
@@ -153,9 +157,10 @@ class SequencerTransitions(SequencerTest):
         assert self.recorder.entered(SETTLE, write) == write + 2, (self.recorder.seq_writes, self.recorder.states)
         assert int(self.dut.seq_out_enable.value) == 0
 
-        # SETTLE to CMA on tim_lock, CMA to FRAME on a match
+        # SETTLE to CMA on tim_lock, CMA to RDE on a match and RDE to FRAME in the next cycle
         await self.step_to([("tim_lock", 1)], CMA)
-        await self.step_to([("sync_state", SYNC_CONFIRM)], FRAME)
+        match = await self.step_to([("sync_state", SYNC_CONFIRM)], FRAME, delay=2)
+        assert self.recorder.entered(RDE, match) == match + 1, self.recorder.states[-4:]
         await self.expect("SEQ_STATUS", FRAME, 0x3F)
         assert not self.recorder.shifts, f"row shift {self.recorder.shifts} on a match"
 
@@ -244,6 +249,22 @@ class SequencerTransitions(SequencerTest):
         await self.cycles(30)
         await self.expect_state(CMA)
 
+        # CMA to RDE on convergence, and an offset event in CMA makes no row shift
+        await self.step_to([("eq_converged", 1)], RDE)
+        await self.release("eq_converged")
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
+        await self.cycles(4)
+        await self.step_to([("tim_lock", 1)], CMA)
+        shifts = len(self.recorder.shifts)
+        await self.step_to([("sync_xy_offset", 3)], RDE)
+        await self.hold("sync_xy_offset", 0)
+        await self.cycles(20)
+        await self.expect_state(RDE)
+        assert len(self.recorder.shifts) == shifts, f"row shift {self.recorder.shifts[shifts:]} from CMA"
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
+        await self.cycles(4)
+        restarts += 2
+
         # RESTART with ENABLE clear is not acted on
         await self.write("SEQ_CTRL", 0)
         await self.expect_state(MANUAL)
@@ -322,7 +343,8 @@ class SequencerAliasLimit(SequencerTest):
         # the cleared FREQ_DONE stops it
         await self.expect_state(FRAME)
         assert self.recorder.entered(CMA, write) == write + 3, self.recorder.states[-4:]
-        assert self.recorder.entered(FRAME, write) == write + 4, self.recorder.states[-4:]
+        assert self.recorder.entered(RDE, write) == write + 4, self.recorder.states[-4:]
+        assert self.recorder.entered(FRAME, write) == write + 5, self.recorder.states[-4:]
         await self.expect("ACQ_RESTART_COUNT", 2)
         await self.expect("IRQ_STATUS", 0, regs.IRQ_SEQ_TIMEOUT)
         self.drop_objection()
@@ -338,19 +360,31 @@ class SequencerTimeouts(SequencerTest):
     seed = 504
 
     async def expect_timeout(self, state, units, start):
-        """The state times out three cycles after the beat that completes units·256."""
+        """The state times out three cycles after the beat that completes units·256.
+
+        CMA and RDE go back to CMA with seq_eq_restart, the other states to
+        SETTLE with seq_restart.
+        """
+        repeats_cma = state in (CMA, RDE)
+        pulses = self.recorder.eq_restarts if repeats_cma else self.recorder.restarts
+        others = self.recorder.restarts if repeats_cma else self.recorder.eq_restarts
+        before = len(others)
         for _ in range(TIMEOUT_LIMIT):
             await RisingEdge(self.dut.clk)
-            if self.recorder.restarts and self.recorder.restarts[-1] > start:
+            if pulses and pulses[-1] > start:
                 break
         await self.cycles(4)
-        restart = [cycle for cycle in self.recorder.restarts if cycle > start]
+        restart = [cycle for cycle in pulses if cycle > start]
         assert restart, f"no timeout in {STATE_NAMES[state]}"
+        assert len(others) == before, f"the other restart pulse at {others[before:]}"
         beat = self.recorder.expiry(start, units)
         assert beat is not None and restart[0] == beat + 3, (
             f"{STATE_NAMES[state]} timeout at cycle {restart[0]}, expected {beat} + 3 from entry {start}")
-        if state != SETTLE:
-            assert self.recorder.entered(SETTLE, start) == restart[0], self.recorder.states[-4:]
+        target = CMA if repeats_cma else SETTLE
+        if state != target:
+            assert self.recorder.entered(target, start) == restart[0], self.recorder.states[-4:]
+        else:
+            assert self.recorder.entered(None, start) is None, self.recorder.states[-4:]
         await self.expect("IRQ_STATUS", regs.IRQ_SEQ_TIMEOUT, regs.IRQ_SEQ_TIMEOUT)
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
         return restart[0]
@@ -384,6 +418,7 @@ class SequencerTimeouts(SequencerTest):
         timer = (await self.read("SEQ_STATUS")) >> 16
         assert 1 <= timer <= 2, f"SEQ_STATUS.TIMER {timer} about 100 cycles into CMA"
         restart = await self.expect_timeout(CMA, 3, entry)
+        restart = await self.expect_timeout(CMA, 3, restart)
         await self.write("SEQ_TIMEOUT_CMA", 0)
         await self.cycles(4)
 

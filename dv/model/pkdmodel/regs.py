@@ -47,18 +47,19 @@ SEQ_FINE = 4
 SEQ_LOCKED = 5
 SEQ_STATE_MANUAL = 7
 SEQ_TIMEOUT_UNIT = 256
-SEQ_TIMEOUT_RESET = {"SETTLE": 40, "CMA": 192, "RDE": 160, "FINE": 40}
+SEQ_TIMEOUT_RESET = {"SETTLE": 40, "CMA": 192, "RDE": 160, "FINE": 96}
 SEQ_ALIAS_LIMIT_RESET = 4
 
 
 def frame_timeout(length):
-    """FRAME timeout in units of 256 symbols, ceil(L / 128)."""
-    return -(-length // 128)
+    """FRAME timeout in units of 256 symbols, ceil(L / 128) + 16."""
+    return -(-length // 128) + 16
 
 
 TIM_LOOP_RESET = (1 << 8) | (13 << 16)
 EQ_STEP_RESET = 4 | (5 << 8) | (7 << 16)
 EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
+EQ_CONV_RESET = 7 | (84 << 8) | (4 << 16)
 
 
 def register_map(lanes=16):
@@ -117,6 +118,8 @@ def register_map(lanes=16):
         Register("EQ_BLOCK", 0x108, RW, 0x000003FF, 15),
         Register("EQ_SING", 0x10C, RW, 0x0000FFF3, EQ_SING_RESET),
         Register("EQ_STATUS", 0x110, RO, 0xFFFF1F03, 0),
+        Register("EQ_CONV", 0x114, RW, 0x000FFF0F, EQ_CONV_RESET),
+        Register("EQ_CONV_STATUS", 0x118, RO, 0x001FFFFF, 0),
         Register("MON_CTRL", 0x120, RW, 0x0000010F, 8),
         Register("MON_SNR", 0x124, RO, 0xFFFFFFFF, 0),
         Register("MON_EVM_PILOT", 0x128, RO, 0xFFFFFFFF, 0),
