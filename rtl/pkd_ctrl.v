@@ -263,6 +263,8 @@ module pkd_ctrl #(
       .eq_block         (eq_block),
       .eq_sing          (eq_sing),
       .eq_status        (eq_status),
+      .eq_conv          (eq_conv),
+      .eq_conv_status   (eq_conv_status),
       .epoch_flip       (epoch_flip),
       .sync_lof         (sync_lof),
       .sf_discard       (sf_discard),
@@ -339,12 +341,6 @@ module pkd_ctrl #(
       .commit_accepted(commit_accepted),
       .commit_refused (commit_refused)
   );
-
-  assign eq_conv = 20'h45407;
-  // eq_conv_status pending register
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] unused_conv_status = eq_conv_status;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Acquisition sequencer

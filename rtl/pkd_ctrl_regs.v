@@ -99,6 +99,8 @@ module pkd_ctrl_regs #(
     output wire [`PKD_EQ_BLOCK_W-1:0] eq_block,
     output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
     input  wire [               31:0] eq_status,
+    output wire [ `PKD_EQ_CONV_W-1:0] eq_conv,
+    input  wire [               31:0] eq_conv_status,
 
     // Events and status
     input wire                  epoch_flip,
@@ -618,7 +620,9 @@ module pkd_ctrl_regs #(
       .eq_step   (eq_step),
       .eq_block  (eq_block),
       .eq_sing   (eq_sing),
-      .eq_status (eq_status)
+      .eq_status (eq_status),
+      .eq_conv   (eq_conv),
+      .eq_conv_status(eq_conv_status)
   );
 
   pkd_ctrl_monitor u_monitor (

@@ -50,7 +50,7 @@ module pkd_ctrl_seq_fields (
   localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_SETTLE = 16'd40;
   localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_CMA = 16'd192;
   localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_RDE = 16'd160;
-  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_FINE = 16'd40;
+  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_FINE = 16'd96;
   localparam [3:0] RESET_ALIAS_LIMIT = 4'd4;
 
   // ==========================================================================
