@@ -931,11 +931,10 @@ ACQ_RESTART_COUNT and sets SEQ_TIMEOUT like any other timeout.
 
 Frame sync hunts from SETTLE on, so it can find a training while the
 sequencer is still in CMA. A training found in CMA shows that the outputs
-are already separated, and it moves CMA to RDE like the convergence measure.
-It makes no row shift, and an offset event taken there is reported again by
-frame sync at the next training, which is then found in RDE. A frame sync
-state of confirmation or lock that persists into RDE moves RDE to FRAME in
-the next cycle.
+are already separated, and it moves CMA to RDE like the convergence measure,
+without a row shift. Frame sync keeps its state and the offset of its last
+offset event, so the training is still found in the next cycle, and RDE moves
+to FRAME then, with the row shift when it is an offset event.
 
 QPSK has a single ring, so RDE forms the same errors as CMA. It passes
 through the same states, and RDE then continues CMA at the RDE step.

@@ -8,6 +8,7 @@
 no_inline -module "pkd_ctrl"
 
 public_flat_rw -module "pkd_ctrl" -var "tim_lock"
+public_flat_rw -module "pkd_ctrl" -var "eq_converged"
 public_flat_rw -module "pkd_ctrl" -var "sing_restart"
 public_flat_rw -module "pkd_ctrl" -var "freq_acq_done"
 public_flat_rw -module "pkd_ctrl" -var "alias_valid"

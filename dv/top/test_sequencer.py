@@ -249,18 +249,24 @@ class SequencerTransitions(SequencerTest):
         await self.cycles(30)
         await self.expect_state(CMA)
 
-        # CMA to RDE on convergence, and an offset event in CMA makes no row shift
+        # CMA to RDE on convergence. An offset event in CMA moves to RDE without a
+        # shift, and the offset that frame sync keeps showing moves RDE to FRAME
+        # in the next cycle with one shift.
         await self.step_to([("eq_converged", 1)], RDE)
         await self.release("eq_converged")
+        await self.release("tim_lock")
         await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
         await self.cycles(4)
+        await self.expect_state(SETTLE)
         await self.step_to([("tim_lock", 1)], CMA)
         shifts = len(self.recorder.shifts)
-        await self.step_to([("sync_xy_offset", 3)], RDE)
+        event = await self.step_to([("sync_xy_offset", 3)], FRAME, delay=2)
+        assert self.recorder.entered(RDE, event) == event + 1, self.recorder.states[-4:]
         await self.hold("sync_xy_offset", 0)
         await self.cycles(20)
-        await self.expect_state(RDE)
-        assert len(self.recorder.shifts) == shifts, f"row shift {self.recorder.shifts[shifts:]} from CMA"
+        await self.expect_state(FRAME)
+        new_shifts = self.recorder.shifts[shifts:]
+        assert len(new_shifts) == 1 and new_shifts[0][1] == 3, f"row shifts {new_shifts} after an offset in CMA"
         await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
         await self.cycles(4)
         restarts += 2
