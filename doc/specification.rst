@@ -955,8 +955,8 @@ without a timeout, and in MANUAL it stays at zero.
 The state times out when the timer reaches its timeout, that is when the
 symbols counted reach 256 times the timeout. Let the beat that brings the
 count there leave the equalizer in cycle c. Then seq_state shows SETTLE and
-seq_restart is high in cycle c + 3, unless a condition of higher order acts
-first. A timeout of 0 never expires. The timeouts of SETTLE, CMA, RDE and
+seq_restart is high in cycle c + 3, or CMA and seq_eq_restart for a timeout
+in CMA or RDE, unless a condition of higher order acts first. A timeout of 0 never expires. The timeouts of SETTLE, CMA, RDE and
 FINE are programmed in SEQ_TIMEOUT_SETTLE, SEQ_TIMEOUT_CMA, SEQ_TIMEOUT_RDE
 and SEQ_TIMEOUT_FINE. The FRAME timeout is ceil(L / 128) + 16 units, where
 L = M·P of the active bank. The first part lasts at least two superframes,
