@@ -31,7 +31,7 @@ those of make test.
      - L = 65,536 was legal and its acquisition schedule took 246,608 symbols.
      - High
      - L is limited to 32,768, the frame hunt starts in CMA, and confirmation uses the pilots of the same superframe.
-     - test_regs CommitCheckRandom compares every commit error bit and passes. The sequencer is built, and no test of the acquisition time from reset has run yet.
+     - test_regs CommitCheckRandom compares every commit error bit and passes. The sequencer follows SETTLE, CMA, RDE, FRAME, FINE and LOCKED, and test_sequencer checks every transition with the unit inputs forced. Runs from reset with the sequencer and every acquisition register at reset reached LOCKED at 64-QAM, 14 dB and 1e-4 in about 16,600 symbols at LANES = 4 (0 MHz and 0 ppm, +250 MHz and −100 ppm) and in about 35,700 symbols at LANES = 16 (+250 MHz and +100 ppm). These runs are not yet part of make test.
    * - R3
      - Loss of frame at P = 16 and K = 4 left windows and pilots of the old lock in flight, which paired with new beats after relock.
      - High
