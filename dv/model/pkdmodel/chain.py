@@ -1,6 +1,8 @@
 # =============================================================================
 # chain.py : the whole receiver model in datapath order
 # =============================================================================
+import bisect
+import heapq
 from dataclasses import dataclass, field, replace
 
 import numpy as np
@@ -10,7 +12,8 @@ from .cond import CondControls, InputCond
 from .demap import DemapModel
 from .em import EmModel
 from .eq_adapt import EqAdapt, window_mask
-from .freq import CTRL_ALIAS, CTRL_STEP_ALIAS, CTRL_STEP_DOWN, FREQ_CTRL_RESET, FREQ_LOOP_RESET, AliasCheck, FreqRec
+from . import sequencer as sequencer_model
+from .freq import CTRL_ACQUIRE, CTRL_ALIAS, CTRL_LOOP, CTRL_STEP_ALIAS, CTRL_STEP_DOWN, FREQ_CTRL_RESET, FREQ_LOOP_RESET, AliasCheck, FreqRec
 from .kalman import KalmanModel
 from .mimo import MimoEq, centre_spike
 from .phase_out import PhaseOutModel
@@ -332,3 +335,312 @@ def front_half_beats(beats, lanes=16, cond_controls=None, tim_step=None):
     controls = cond_controls or CondControls()
     step = STEP_NOMINAL if tim_step is None else tim_step
     return [timing.step(cond.step(in_beat, controls), step) for in_beat in beats]
+
+
+# =============================================================================
+# Chain under the acquisition sequencer
+# =============================================================================
+# Cycles after the input handshake at which a beat is at each unit
+TIMING_AT = 5
+EQ_AT = 15
+EQ_OUT_AT = 22
+SYNC_AT = 22
+FREQ_AT = 28
+STORE_AT = 35
+PILOT_AT = 48
+TIM_LOCK_DELAY = 19
+KALMAN_RECORD_DELAY = 24
+ROW_FROM_BEAT = 8
+ROW_FROM_RECORD = 5
+ALIAS_VALID_DELAY = 16
+OUTPUT_DECISION_DELAY = 48 + 19 + 9
+# Frame sync state changes after the beat that completes the deciding row
+CONFIRM_FROM_ROW = 7
+VERDICT_FROM_ROW = 9
+LOF_FROM_ROW = 7
+SYNC_CONFIRM = 1
+
+
+class Level:
+    """A level signal as changes from a cycle on."""
+
+    def __init__(self, initial):
+        self.cycles = [-(1 << 40)]
+        self.values = [initial]
+
+    def set(self, cycle, value):
+        while len(self.cycles) > 1 and self.cycles[-1] >= cycle:
+            self.cycles.pop()
+            self.values.pop()
+        if self.values[-1] != value:
+            self.cycles.append(cycle)
+            self.values.append(value)
+
+    def at(self, cycle):
+        return self.values[bisect.bisect_right(self.cycles, cycle) - 1]
+
+    def changes(self):
+        return list(zip(self.cycles[1:], self.values[1:]))
+
+
+class SequencedChain(Chain):
+    """The chain with pkd_ctrl's sequencer driving the units, cycle by cycle.
+
+    Every unit runs at the cycle at which the beat is at its input, counted
+    from the input handshake, and the sequencer is evaluated once a cycle
+    after the units. The equalizer adapts cycle by cycle, so adaptation is
+    always on.
+    """
+
+    def __init__(self, lanes=16, settings=None, controls=None, lof_delay_beats=3, keep_trace=False,
+                 timeouts=None, alias_limit=sequencer_model.ALIAS_LIMIT_RESET, converge=False):
+        self.seq_timeouts = dict(timeouts or {})
+        self.seq_converge = converge
+        self.seq_alias_limit = alias_limit
+        self.sequencer = None
+        super().__init__(lanes, settings, controls, lof_delay_beats, keep_trace)
+        self.enable_adaptation()
+
+    def reset(self):
+        super().reset()
+        self.sequencer = sequencer_model.Sequencer(True, self.seq_alias_limit, self.seq_timeouts, self.seq_converge)
+        self.sequencer.set_frame_length(self.banks[self.active_epoch].length)
+        self.tasks = []
+        self.task_count = 0
+        self.now = None
+        self.state_level = Level(self.sequencer.state)
+        self.status_level = Level(self.sequencer.status())
+        self.sync_level = Level(0)
+        self.offset_level = Level(0)
+        self.gen_level = Level(0)
+        self.lock_level = Level(False)
+        self.eq_lanes = {}
+        self.alias_pulses = {}
+        self.restart_writes = set()
+        self.restart_cycles = []
+        self.restarts_applied = 0
+        self.alias_restarts_applied = 0
+        self.row_cycles = []
+        self.last_release = -(1 << 40)
+        self.last_output = -(1 << 40)
+        self.freq_mode = None
+        self.freq.loop_at = lambda when: self.state_level.at(when) in (sequencer_model.FINE, sequencer_model.LOCKED)
+        self.seq_events = []
+        self.row_shifts = []
+        if self.adapt is not None:
+            self.adapt.set_seq_state(self.last_cycle, self.sequencer.state)
+
+    def enable_adaptation(self):
+        super().enable_adaptation()
+        self.adapt.set_seq_state(0, self.sequencer.state)
+
+    # -------------------------------------------------------------------------
+    # Scheduler
+    # -------------------------------------------------------------------------
+    def _push(self, cycle, action, *args):
+        self.task_count += 1
+        heapq.heappush(self.tasks, (cycle, self.task_count, action, args))
+
+    def _run_until(self, last):
+        if self.now is None:
+            self.now = min(last, self.tasks[0][0] if self.tasks else last) - 1
+        while self.now < last:
+            cycle = self.now + 1
+            self._cycle_start(cycle)
+            while self.tasks and self.tasks[0][0] <= cycle:
+                _, _, action, args = heapq.heappop(self.tasks)
+                action(cycle, *args)
+            self._sequencer_cycle(cycle)
+            self.now = cycle
+
+    def finish(self, margin=400):
+        """Run every unit and the sequencer past the last scheduled task."""
+        while self.tasks:
+            self._run_until(max(task[0] for task in self.tasks))
+        if self.now is not None:
+            self._run_until(self.now + margin)
+        self.freq.flush(until=self.now)
+
+    def segments(self):
+        self.finish()
+        return super().segments()
+
+    def seq_restart_write(self, cycle):
+        """SEQ_CTRL written with RESTART and ENABLE, first access cycle."""
+        self.restart_writes.add(cycle + 1)
+
+    # -------------------------------------------------------------------------
+    # Beats
+    # -------------------------------------------------------------------------
+    def step(self, in_beat, cycle=None):
+        self.last_cycle = self.beats_in if cycle is None else cycle
+        accepted = self.last_cycle
+        self.beats_in += 1
+        self._push(accepted + EQ_AT, self._front, in_beat, accepted)
+        self._run_until(accepted + EQ_AT)
+
+    def _front(self, cycle, in_beat, accepted):
+        timing_cycle = accepted + TIMING_AT
+        while self.restarts_applied < len(self.restart_cycles) \
+                and self.restart_cycles[self.restarts_applied] < timing_cycle:
+            self.tim_loop.clear()
+            self.restarts_applied += 1
+        cond_beat = self.cond.step(in_beat, self.controls.cond)
+        running = self.state_level.at(timing_cycle) != sequencer_model.MANUAL
+        step = self.tim_loop.nco_step(timing_cycle, self.controls.tim_step, running)
+        half_beat = self.timing.step(cond_beat, step)
+        readings = len(self.tim_loop.readings)
+        self.tim_loop.beat(half_beat, timing_cycle, self.controls.tim_step, running,
+                           self.controls.tim_kp_shift, self.controls.tim_ki_shift)
+        if len(self.tim_loop.readings) > readings:
+            self.lock_level.set(timing_cycle + TIM_LOCK_DELAY, self.tim_loop.readings[-1].lock)
+        sym_beat = self.adapt.beat(cycle, half_beat)
+        lanes = bin(sym_beat.lane_valid).count("1")
+        self.eq_lanes[accepted + EQ_OUT_AT] = lanes
+        if self.keep_trace:
+            self.trace.symbol_counts.append(bin(half_beat.lane_valid).count("1"))
+            self.trace.head_lanes.append(half_beat.head_lane)
+        self._push(accepted + SYNC_AT, self._sync, sym_beat, accepted)
+
+    def _sync(self, cycle, sym_beat, accepted):
+        sync = self.sync
+        confirmation = sync.confirmation
+        lof_before = sync.lof_at_beat
+        before = len(sync.events)
+        tagged = sync.step(sym_beat, self.controls.sync)
+        self._watch_flips(before)
+        rows = sync.history.size // self.lanes
+        while len(self.row_cycles) < rows:
+            self.row_cycles.append(cycle)
+
+        for event in sync.events[before:]:
+            if event.kind in ("confirm", "offset"):
+                when = self.row_cycles[event.symbol // self.lanes + 1] + CONFIRM_FROM_ROW
+                if event.kind == "confirm":
+                    self.sync_level.set(when, SYNC_CONFIRM)
+                    self.offset_level.set(when, 0)
+                else:
+                    self.offset_level.set(when, event.detail["delta"])
+            elif event.kind in ("lock", "confirm_failed"):
+                last_pilot_row = confirmation["points"][-1] // self.lanes
+                when = self.row_cycles[last_pilot_row + 7] + VERDICT_FROM_ROW
+                self.sync_level.set(when, LOCK if event.kind == "lock" else 0)
+        if lof_before is None and sync.lof_at_beat is not None:
+            self.lof_cycle = cycle + LOF_FROM_ROW
+            self.sync_level.set(self.lof_cycle, 0)
+            self.gen_level.set(self.lof_cycle, (sync.lock_gen + 1) % 8)
+        self._push(accepted + FREQ_AT, self._back, tagged, accepted)
+
+    def _back(self, cycle, tagged, accepted):
+        derotated, pilot = self.freq.step(tagged, self.controls.freq_step, cycle, self.banks)
+        if self.sync.lock_gen != self.lock_gen:
+            self.lock_gen = self.sync.lock_gen
+            self.kalman.set_lock_gen(self.lock_gen)
+            self.store.set_lock_gen(self.lock_gen)
+        self.store.beat(derotated)
+        release = accepted + STORE_AT + ROW_FROM_BEAT
+        if pilot is not None:
+            records = self.kalman.pilot(pilot.phase_x, pilot.phase_y, pilot.block_seq, pilot.sf,
+                                        pilot.epoch, pilot.gen, self.controls.n0_default,
+                                        n0_feedback=self.controls.n0_feedback)
+            for record in records:
+                self.store.record(record)
+            if records:
+                release = accepted + PILOT_AT + KALMAN_RECORD_DELAY + ROW_FROM_RECORD
+            if self.keep_trace:
+                self.trace.pilots.append(pilot)
+                self.trace.records.extend(records)
+        if self.keep_trace:
+            self.trace.tags.append(tagged.tag)
+        rows = self.store.take()
+        if not rows:
+            self._push(release + OUTPUT_DECISION_DELAY, self._output_event)
+        for row in rows:
+            self.last_release = max(release, self.last_release + 1)
+            self._push(self.last_release, self._row, row)
+
+    def _row(self, cycle, row):
+        while self.alias_restarts_applied < len(self.freq.alias_restarts):
+            if self.freq.alias_restarts[self.alias_restarts_applied] + 1 > cycle:
+                break
+            if self.alias.running:
+                self.alias.restart()
+            self.alias_restarts_applied += 1
+        self.alias.set_running(self.state_level.at(cycle) == sequencer_model.FINE)
+        word = self.controls.freq_ctrl
+        verdicts = len(self.alias.verdicts)
+        self.alias.row(row, self.banks, (word >> 8) & 0xF, (word >> 12) & 0xF)
+        if len(self.alias.verdicts) > verdicts:
+            verdict = self.alias.verdicts[-1]
+            self.alias_pulses[cycle + ALIAS_VALID_DELAY] = (verdict.false_lock, verdict.down)
+        em_row = self.em.row(row.beat, row.rec_head, row.rec_next, self.banks)
+        for phase_row in self.phase_out.row(em_row, self.banks):
+            self.last_output = max(cycle + OUTPUT_DECISION_DELAY, self.last_output + 1)
+            self._push(self.last_output, self._output_row, phase_row)
+
+    def _output_row(self, cycle, phase_row):
+        out_enable = self.state_level.at(cycle) == sequencer_model.LOCKED
+        self.output.extend(self.demap.row(phase_row, self.banks, out_enable, self.gen_level.at(cycle),
+                                          avg_log2=self.controls.mon_avg_log2))
+        self._monitor_events(self.demap.events)
+
+    def _output_event(self, cycle):
+        self.demap.event(self.state_level.at(cycle) == sequencer_model.LOCKED, self.gen_level.at(cycle))
+
+    # -------------------------------------------------------------------------
+    # Sequencer
+    # -------------------------------------------------------------------------
+    def _cycle_start(self, cycle):
+        """Frequency recovery takes the writes due before the cycle and the mode of the cycle."""
+        freq = self.freq
+        freq.flush(until=cycle - 1)
+        state = self.state_level.at(cycle)
+        mode = (state == sequencer_model.FRAME, state in (sequencer_model.FINE, sequencer_model.LOCKED))
+        if mode != self.freq_mode:
+            if mode[0] and not (self.freq_mode or (False,))[0]:
+                freq.applied = False
+            if not mode[1]:
+                freq.e_last = 0
+            freq.ctrl = (freq.ctrl & ~(CTRL_ACQUIRE | CTRL_LOOP)) | (CTRL_ACQUIRE if mode[0] else 0) \
+                | (CTRL_LOOP if mode[1] else 0)
+            self.freq_mode = mode
+
+    def _sequencer_cycle(self, cycle):
+        sequencer = self.sequencer
+        applied = any(entry[0] == cycle - 1 and entry[2] for entry in self.freq.estimates[-2:])
+        verdict = self.alias_pulses.pop(cycle, None)
+        inputs = sequencer_model.SequencerInputs(
+            sync_state=self.sync_level.at(cycle), sync_xy_offset=self.offset_level.at(cycle),
+            tim_lock=self.lock_level.at(cycle), freq_acq_done=applied,
+            alias_valid=verdict is not None, alias_false=bool(verdict and verdict[0]),
+            restart_write=cycle in self.restart_writes, eq_lanes=self.eq_lanes.pop(cycle, 0),
+            eq_converged=self.seq_converge and self.adapt.eq_converged(cycle))
+        sequencer.set_frame_length(self.banks[self.active_epoch].length)
+        before = sequencer.state
+        out = sequencer.cycle(inputs)
+        shown = cycle + 1
+        if out.eq_restart:
+            self.adapt.seq_restart(shown)
+        if out.state != before or out.restart or out.eq_restart:
+            self.state_level.set(shown, out.state)
+            self.adapt.set_seq_state(shown, out.state)
+            self.seq_events.append((shown, out.state, out.restart, list(out.events)))
+        elif out.events:
+            self.seq_events.append((shown, out.state, out.restart, list(out.events)))
+        if out.restart:
+            self.restart_cycles.append(shown)
+            self.adapt.seq_restart(shown)
+            self.freq.schedule(shown, "restart")
+            self.lock_level.set(shown + 1, False)
+        if out.alias_step:
+            self.freq.schedule(shown, "alias", (out.alias_step_down, self.banks))
+        if out.row_shift:
+            self.adapt.row_shift(shown, out.row_shift_symbols)
+            self.row_shifts.append((shown, out.row_shift_symbols))
+        self.status_level.set(shown, sequencer.status())
+
+    def entries(self):
+        """(cycle, state) of every state entered, with FINE again after an alias fix and SETTLE after a restart."""
+        return [(cycle, state) for cycle, state, restart, events in self.seq_events
+                if restart or "ALIAS_FIX" in events or "SEQ_TIMEOUT" in events
+                or state != self.state_level.at(cycle - 1)]

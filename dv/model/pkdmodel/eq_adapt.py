@@ -272,6 +272,9 @@ SPAN = MAX_TAPS
 EQ_STEP_RESET = 4 | (5 << 8) | (7 << 16)
 EQ_BLOCK_RESET = 15
 EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
+EQ_CONV_RESET = 7 | (84 << 8) | (4 << 16)
+COST_LIMIT = 65535
+RUN_LIMIT = 15
 
 
 def fixed_levels(fmt):
@@ -459,6 +462,13 @@ class EqAdapt(TapBank):
         self.eq_step = Schedule(EQ_STEP_RESET)
         self.eq_block = Schedule(EQ_BLOCK_RESET)
         self.eq_sing = Schedule(EQ_SING_RESET)
+        self.eq_conv = Schedule(EQ_CONV_RESET)
+        self.cost_sum = 0
+        self.cost_count = 0
+        self.cost_mean = 0
+        self.cost_run = 0
+        self.converged = Schedule(False)
+        self.conv_status_log = []
         self.restarts = set()
         self.trainings = set()
         self.dd_terms = {}
@@ -513,6 +523,9 @@ class EqAdapt(TapBank):
     def set_eq_sing(self, cycle, value):
         self.eq_sing.set(cycle, value)
 
+    def set_eq_conv(self, cycle, value):
+        self.eq_conv.set(cycle, value)
+
     def seq_restart(self, cycle):
         self.restarts.add(cycle)
         self.events[cycle + RESTART_DELAY].append(("reset",))
@@ -557,6 +570,7 @@ class EqAdapt(TapBank):
             self.stat_sums = None
             self.stat_count = 0
             self.skip_next = False
+            self._measure_clear(cycle)
             for when in [when for when in self.updates if when >= cycle + 2]:
                 del self.updates[when]
             for when in [when for when in self.detections if when >= cycle + 1]:
@@ -565,6 +579,8 @@ class EqAdapt(TapBank):
             term = None
             if blind is not None and blind[0] == mode:
                 term = blind[1]
+                if mode == CMA:
+                    self._measure(cycle, blind[2])
             elif dd is not None and mode == DD and self.mode_at(cycle - DD_ADDED_AT) == DD:
                 term = self._dd_gradient(cycle, dd)
             if term is not None:
@@ -595,6 +611,43 @@ class EqAdapt(TapBank):
         update = self.updates.pop(cycle, None)
         if update is not None:
             self.events[cycle].insert(0, ("update", update[0], update[1]))
+
+    # -------------------------------------------------------------------------
+    # Convergence measure
+    # -------------------------------------------------------------------------
+    def _measure(self, cycle, cost):
+        """A CMA cost term added in cycle, so in the sum from cycle + 1."""
+        word = self.eq_conv.at(cycle)
+        terms = 1 << min(max(word & 0xF, 4), 10)
+        self.cost_sum += cost
+        self.cost_count += 1
+        if self.cost_count < terms:
+            return
+        self.cost_mean = min(self.cost_sum // terms, COST_LIMIT)
+        passed = self.cost_mean <= (word >> 8) & 0xFF
+        self.cost_run = min(self.cost_run + 1, RUN_LIMIT) if passed else 0
+        self.cost_sum = 0
+        self.cost_count = 0
+        hold = max((word >> 16) & 0xF, 1)
+        self.converged.set(cycle + 2, self.cost_run >= hold)
+        self.conv_status_log.append((cycle + 2, self.conv_status()))
+
+    def _measure_clear(self, cycle):
+        self.cost_sum = 0
+        self.cost_count = 0
+        if self.cost_run:
+            self.cost_run = 0
+            self.converged.set(cycle + 1, False)
+            self.conv_status_log.append((cycle + 1, self.conv_status()))
+
+    def conv_status(self):
+        """EQ_CONV_STATUS: mean, run and eq_converged."""
+        return self.cost_mean | (self.cost_run << 16) | (int(self.cost_run >= max((self.eq_conv.at(self.cycle) >> 16) & 0xF, 1)) << 20)
+
+    def eq_converged(self, cycle):
+        """eq_converged in cycle, once every cycle before it is computed."""
+        self.advance(cycle - 1)
+        return self.converged.at(cycle)
 
     def _dd_gradient(self, cycle, dd):
         pilot, error_word, regressor_word = dd
@@ -693,7 +746,9 @@ class EqAdapt(TapBank):
                 else:
                     radius = nearest_ring(y_i * y_i + y_q * y_q, rde_rings(fmt))
                 err_i, err_q = blind_error(y_i, y_q, radius)
-                self.blind_terms[cycle + TERM_ADDED_AT] = (mode, gradient(err_i, err_q, reg_i, reg_q))
+                distance = (y_i * y_i + y_q * y_q - radius + (1 << 9)) >> 10
+                cost = min(int(distance[0] ** 2 + distance[1] ** 2) >> 10, COST_LIMIT)
+                self.blind_terms[cycle + TERM_ADDED_AT] = (mode, gradient(err_i, err_q, reg_i, reg_q), cost)
             enable = sing_fields(self.eq_sing.at(cycle + 1))[0]
             if enable and mode in (CMA, RDE):
                 newest = SPAN + position

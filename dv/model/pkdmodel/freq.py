@@ -24,6 +24,7 @@ FRACTION = 8
 STEP_MOD = 1 << 24
 SLOPE_FACTOR = 49164
 LOOP_WRITE_CYCLES = 24
+PILOT_VALID_CYCLES = 20
 ESTIMATE_WRITE_CYCLES = 182
 
 # FREQ_CTRL and FREQ_LOOP
@@ -113,6 +114,8 @@ class FreqRec:
         self.status_log = []
         self.estimates = []
         self.loop_updates = []
+        # loop_at(cycle), when given, says whether the loop ran in a past cycle
+        self.loop_at = None
         self.reset()
 
     def reset(self, freq_step=0):
@@ -208,6 +211,10 @@ class FreqRec:
                 continue
             if kind == "estimate":
                 applied = self._apply_estimate(cycle, payload)
+            elif kind == "restart":
+                applied = self._apply_restart(cycle)
+            elif kind == "alias":
+                applied = self._apply_alias(cycle, payload)
             else:
                 applied = self._apply_loop(cycle, payload)
             if applied:
@@ -225,8 +232,29 @@ class FreqRec:
         self.estimates.append((cycle, estimate, True))
         return True
 
+    def _apply_restart(self, cycle):
+        # an estimate in flight is dropped by the step change
+        self.last_pilot = None
+        self.training = None
+        self.applied = False
+        self._write(cycle, (self.freq_step << FRACTION) % STEP_MOD, False)
+        return True
+
+    def _apply_alias(self, cycle, payload):
+        down, banks = payload
+        alias = banks[self.pilot_epoch].recip_p * 8
+        self._write(cycle, (self.nco_step + (-alias if down else alias)) % STEP_MOD, False)
+        return True
+
+    def schedule(self, cycle, kind, payload=None):
+        """A seq_restart (priority over every write) or sequencer alias step, written in cycle."""
+        priority = {"restart": -1, "alias": 1}[kind]
+        self.scheduled.append((cycle, priority, kind, payload))
+
     def _apply_loop(self, cycle, payload):
         earlier, later, banks, running_then = payload
+        if self.loop_at is not None:
+            running_then = self.loop_at(later.cycle + PILOT_VALID_CYCLES)
         if not (running_then and self.loop_running()):
             self.e_last = 0
             return False

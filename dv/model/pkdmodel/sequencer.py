@@ -40,6 +40,8 @@ class SequencerInputs:
     timed_out: bool = False
     restart_write: bool = False
     shift_passed: bool = True
+    eq_lanes: int = 0
+    eq_converged: bool = False
 
 
 @dataclass
@@ -50,21 +52,71 @@ class SequencerOutputs:
     alias_step: bool = False
     alias_step_down: bool = False
     events: list = field(default_factory=list)
+    row_shift: bool = False
+    row_shift_symbols: int = 0
+    eq_restart: bool = False
 
 
+# =============================================================================
+# Symbol timer
+# =============================================================================
+class SymbolTimer:
+    """Lane count, 8-bit prescaler and unit count, each a register."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.lanes = 0
+        self.prescaler = 0
+        self.units = 0
+
+    def clock(self, eq_lanes):
+        total = self.prescaler + self.lanes
+        self.prescaler = total % TIMER_UNIT
+        self.units = min(self.units + total // TIMER_UNIT, TIMER_MAX)
+        self.lanes = eq_lanes
+
+
+# =============================================================================
+# Sequencer
+# =============================================================================
 class Sequencer:
-    """Transitions, FREQ_DONE, alias fixes and output enable, one cycle per call.
+    """Transitions, timer, FREQ_DONE, row shift, alias fixes and output enable, one cycle per call.
 
-    The timer is left to the caller, which passes timed_out in the cycle that
-    the specification gives for a timeout (three cycles after the beat that
-    reaches it, as the new state shows). Row shifts are taken as passed when
-    shift_passed is high.
+    eq_lanes is the lane count of the beat at the equalizer output in the
+    cycle. timed_out forces a timeout in the cycle, for tests that leave the
+    timer out. A waiting row shift is passed in a cycle with shift_passed
+    high, from the first cycle of FRAME on.
+
+    With converge set, CMA leaves for RDE on eq_converged or a training, only
+    RDE goes to FRAME, and a timeout in CMA or RDE repeats CMA with
+    seq_eq_restart. Without it, CMA goes to FRAME on a training and every
+    timeout restarts from SETTLE.
     """
 
-    def __init__(self, enable=False, alias_limit=ALIAS_LIMIT_RESET):
+    def __init__(self, enable=False, alias_limit=ALIAS_LIMIT_RESET, timeouts=None, converge=False):
         self.enable = enable
+        self.converge = converge
         self.alias_limit = alias_limit
+        self.timeouts = {SETTLE: TIMEOUT_SETTLE_RESET, CMA: TIMEOUT_CMA_RESET, RDE: TIMEOUT_RDE_RESET,
+                         FRAME: 0, FINE: TIMEOUT_FINE_RESET}
+        self.timeouts.update(timeouts or {})
+        self.timer = SymbolTimer()
         self.reset()
+
+    def set_frame_length(self, length):
+        """FRAME timeout from L = M·P of the active bank."""
+        self.timeouts[FRAME] = -(-length // 128)
+
+    def timed_out(self):
+        limit = self.timeouts.get(self.state, 0)
+        return limit != 0 and self.timer.units >= limit
+
+    def status(self):
+        """SEQ_STATUS as the register shows it."""
+        return (self.state | (int(self.freq_done) << 4) | (int(self.shift_waiting) << 5)
+                | ((self.fixes & 0xF) << 8) | (self.timer.units << 16))
 
     def reset(self):
         """aresetn: SETTLE with ENABLE, MANUAL without, and nothing pulses."""
@@ -75,7 +127,9 @@ class Sequencer:
         self.pulses = []
         self.step_down = False
         self.shift_waiting = False
+        self.shift_symbols = 0
         self.restarts = 0
+        self.timer.clear()
 
     def _enter(self, state, restart=False):
         self.state = state
@@ -90,6 +144,7 @@ class Sequencer:
         """Evaluate one cycle; the outputs are those seen in the next cycle."""
         events = []
         restart = False
+        eq_restart = False
         fell_to_hunt = inputs.sync_state == SYNC_HUNT and self.previous_sync != SYNC_HUNT
         self.previous_sync = inputs.sync_state
         found = inputs.sync_state != SYNC_HUNT or inputs.sync_xy_offset != 0
@@ -100,6 +155,9 @@ class Sequencer:
         elif inputs.sync_state == SYNC_HUNT:
             self.freq_done = False
         state = self.state
+        fixes = self.fixes
+        timed_out = inputs.timed_out or self.timed_out()
+        shift_now = state == FRAME and self.shift_waiting and inputs.shift_passed
 
         if not self.enable:
             if state != MANUAL:
@@ -140,24 +198,42 @@ class Sequencer:
             self._enter(SETTLE)
         elif state == SETTLE and inputs.tim_lock:
             self._enter(CMA)
+        elif self.converge and state == CMA and (found or inputs.eq_converged):
+            self._enter(RDE)
         elif state in (CMA, RDE) and found:
             self.shift_waiting = inputs.sync_xy_offset != 0
+            self.shift_symbols = inputs.sync_xy_offset
             self._enter(FRAME)
+            shift_now = False
         elif state == FRAME and inputs.sync_state == SYNC_LOCK and freq_done and not self.shift_waiting:
             self.fixes = 0
             self._enter(FINE)
-        elif state in (SETTLE, CMA, RDE, FRAME, FINE) and inputs.timed_out:
+        elif self.converge and state in (CMA, RDE) and timed_out:
+            self.restarts += 1
+            self._enter(CMA)
+            eq_restart = True
+            events.append("SEQ_TIMEOUT")
+        elif state in (SETTLE, CMA, RDE, FRAME, FINE) and timed_out:
             self._enter(SETTLE, restart=True)
             restart = True
             events.append("SEQ_TIMEOUT")
-        if self.state == FRAME and self.shift_waiting and inputs.shift_passed:
+        row_shift = shift_now and self.state == FRAME and state == FRAME
+        if row_shift:
             self.shift_waiting = False
+        elif self.state != state:
+            self.shift_waiting = self.shift_waiting and self.state == FRAME
         if self.state != FINE:
             self.pulses = []
         step = self.pulses.pop(0) if self.pulses else False
+
+        if self.state == MANUAL or self.state != state or self.fixes != fixes or restart or eq_restart:
+            self.timer.clear()
+        else:
+            self.timer.clock(inputs.eq_lanes)
 
         if self.state == MANUAL:
             out_enable = inputs.sync_state == SYNC_LOCK
         else:
             out_enable = self.state == LOCKED
-        return SequencerOutputs(self.state, restart, out_enable, step, self.step_down, events)
+        return SequencerOutputs(self.state, restart, out_enable, step, self.step_down, events,
+                                row_shift, self.shift_symbols, eq_restart)

@@ -1,0 +1,157 @@
+# =============================================================================
+# test_sequencer_timer.py : sequencer timer, row shift and sequenced chain
+# =============================================================================
+from dataclasses import replace
+
+import numpy as np
+
+from pkdmodel import channel
+from pkdmodel.beat import InputBeat, Settings
+from pkdmodel.chain import EQ_OUT_AT, Controls, SequencedChain
+from pkdmodel.cond import CondControls
+from pkdmodel.sequencer import (CMA, FINE, FRAME, LOCKED, RDE, SETTLE, TIMER_UNIT, Sequencer, SequencerInputs)
+from pkdmodel.sync import SyncControls
+
+
+def run_beats(sequencer, lanes, cycles, **fields):
+    """Cycles with a beat of the given lane count at the equalizer output in each."""
+    outputs = []
+    for _ in range(cycles):
+        outputs.append(sequencer.cycle(SequencerInputs(eq_lanes=lanes, **fields)))
+    return outputs
+
+
+# =============================================================================
+# Timer
+# =============================================================================
+def test_timeout_shows_three_cycles_after_the_beat_that_reaches_it():
+    sequencer = Sequencer(enable=True, timeouts={SETTLE: 2})
+    beats = 2 * TIMER_UNIT // 4
+    outputs = run_beats(sequencer, 4, beats)
+    assert all(out.state == SETTLE and not out.restart for out in outputs)
+    assert sequencer.timer.units == 1
+    # the last counted beat was in the last cycle above, call it c
+    later = run_beats(sequencer, 0, 3)
+    assert [out.restart for out in later] == [False, True, False]
+    assert later[1].events == ["SEQ_TIMEOUT"] and sequencer.restarts == 1
+    assert sequencer.timer.units == 0 and sequencer.timer.prescaler == 0
+
+
+def test_timer_counts_from_the_first_cycle_of_the_state():
+    sequencer = Sequencer(enable=True)
+    run_beats(sequencer, 4, 10)
+    sequencer.cycle(SequencerInputs(tim_lock=True, eq_lanes=4))
+    assert sequencer.state == CMA and sequencer.timer.prescaler == 0 and sequencer.timer.lanes == 0
+    run_beats(sequencer, 3, 3)
+    sequencer.cycle(SequencerInputs())
+    assert sequencer.timer.prescaler == 9
+
+
+def test_timer_saturates_and_locked_never_times_out():
+    sequencer = Sequencer(enable=True, timeouts={SETTLE: 0})
+    sequencer.timer.units = 65534
+    run_beats(sequencer, 16, 40)
+    assert sequencer.timer.units == 65535 and sequencer.state == SETTLE
+    sequencer.state = LOCKED
+    run_beats(sequencer, 16, 40, sync_state=2)
+    assert sequencer.state == LOCKED
+
+
+def test_frame_timeout_follows_the_frame_length():
+    sequencer = Sequencer(enable=True)
+    sequencer.set_frame_length(32 * 33)
+    assert sequencer.timeouts[FRAME] == 9
+    sequencer.cycle(SequencerInputs(tim_lock=True))
+    sequencer.cycle(SequencerInputs(sync_state=1))
+    assert sequencer.state == FRAME
+    outputs = run_beats(sequencer, 16, 9 * TIMER_UNIT // 16 + 2, sync_state=1)
+    assert outputs[-1].restart and outputs[-1].state == SETTLE
+
+
+def test_alias_fix_clears_the_fine_timer():
+    sequencer = Sequencer(enable=True)
+    sequencer.cycle(SequencerInputs(tim_lock=True))
+    sequencer.cycle(SequencerInputs(sync_state=2, freq_acq_done=True))
+    sequencer.cycle(SequencerInputs(sync_state=2))
+    assert sequencer.state == FINE
+    run_beats(sequencer, 16, 40, sync_state=2)
+    assert sequencer.timer.units > 0
+    out = sequencer.cycle(SequencerInputs(sync_state=2, alias_valid=True, alias_false=True, eq_lanes=16))
+    assert out.events == ["ALIAS_FIX"] and sequencer.timer.units == 0 and sequencer.timer.lanes == 0
+
+
+# =============================================================================
+# Row shift
+# =============================================================================
+def test_row_shift_is_sent_once_in_the_first_cycle_of_frame():
+    sequencer = Sequencer(enable=True)
+    sequencer.cycle(SequencerInputs(tim_lock=True))
+    entry = sequencer.cycle(SequencerInputs(sync_xy_offset=-3))
+    assert entry.state == FRAME and not entry.row_shift and sequencer.status() & (1 << 5)
+    first = sequencer.cycle(SequencerInputs(sync_xy_offset=-3))
+    assert first.row_shift and first.row_shift_symbols == -3 and not sequencer.status() & (1 << 5)
+    later = run_beats(sequencer, 0, 20, sync_xy_offset=-3)
+    assert not any(out.row_shift for out in later) and sequencer.state == FRAME
+
+
+def test_waiting_shift_is_dropped_when_frame_is_left():
+    sequencer = Sequencer(enable=True)
+    sequencer.cycle(SequencerInputs(tim_lock=True))
+    sequencer.cycle(SequencerInputs(sync_state=1, sync_xy_offset=2))
+    sequencer.cycle(SequencerInputs(sync_state=1, shift_passed=False))
+    out = sequencer.cycle(SequencerInputs(sync_state=0, shift_passed=True))
+    assert out.state == RDE and not out.row_shift and not sequencer.shift_waiting
+
+
+# =============================================================================
+# Sequenced chain
+# =============================================================================
+def sequenced_chain(lanes, frame, timeouts=None):
+    controls = replace(Controls(cond=CondControls(), sync=SyncControls()), n0_default=1310)
+    chain = SequencedChain(lanes, Settings().with_recip(), controls, timeouts=timeouts)
+    chain.commit(frame.with_recip())
+    chain.eq_control(0, "eq_sing", 1 | (8 << 4) | (128 << 8))
+    chain.eq_control(0, "eq_step", 4 | (5 << 8) | (31 << 16))
+    return chain
+
+
+def test_chain_settle_timeout_restarts_every_unit():
+    lanes = 4
+    chain = sequenced_chain(lanes, Settings(format=0, p=32, m=32, k=2), timeouts={SETTLE: 2})
+    chain.keep_trace = True
+    zero = np.zeros((2, 2 * lanes), dtype=np.int64)
+    for cycle in range(400):
+        chain.step(InputBeat(zero.copy(), zero.copy()), 100 + cycle)
+    chain.finish()
+    restarts = [cycle for cycle, _, restart, _ in chain.seq_events if restart]
+
+    # the beat that brings the count to 2 units leaves the equalizer in cycle c
+    counted = np.cumsum(chain.trace.symbol_counts)
+    beat = int(np.searchsorted(counted, 2 * TIMER_UNIT))
+    expected = 100 + beat + EQ_OUT_AT + 3
+    assert restarts and restarts[0] == expected, f"restart at {restarts[:1]}, expected {expected}"
+    assert len(restarts) >= 2 and chain.sequencer.restarts == len(restarts)
+    assert all(state == SETTLE for _, state, _, _ in chain.seq_events)
+    assert restarts[0] in chain.freq.write_cycles and restarts[0] in chain.adapt.restarts
+    assert not chain.lock_level.at(restarts[-1] + 1)
+
+
+def test_chain_acquires_from_reset_to_locked():
+    lanes = 4
+    frame = Settings(format=0, p=32, m=32, k=2)
+    config = channel.ChannelConfig(fmt=0, p=32, m=32, symbols=24_000, frame_offset=300, seed=11, snr_db=16.0,
+                                   timing_offset=15 / 16 + 0.25, lanes=lanes, freq_offset_hz=80e6, ppm=30.0,
+                                   jones=channel.random_jones(np.random.default_rng(5)))
+    chain = sequenced_chain(lanes, frame)
+    for index, in_beat in enumerate(channel.generate(config).beats):
+        chain.step(in_beat, 50 + index)
+    segments = chain.segments()
+    order = [state for _, state in chain.entries()]
+    assert order == [CMA, FRAME, FINE, LOCKED], order
+    assert chain.sequencer.restarts == 0
+    lock_cycle = [cycle for cycle, state in chain.entries() if state == LOCKED][-1]
+    sent = [sf for segment in segments for sf in segment if not sf.discarded]
+    assert len(sent) >= 8
+    assert chain.freq.estimates and chain.freq.estimates[0][2]
+    assert chain.alias.verdicts and not chain.alias.verdicts[-1].false_lock
+    assert lock_cycle < chain.now
