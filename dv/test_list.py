@@ -140,6 +140,12 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_acquisition",
     },
+    {
+        "name": "top_lanes4_seq_chain",
+        "model": "top_lanes4",
+        "module": "test_seq_chain",
+        "testcases": ["SeqLock64Qam", "SeqLockQpsk", "SeqSettleTimeout"],
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
@@ -222,6 +228,12 @@ BENCHES = [
         "model": "top_lanes16",
         "module": "test_acquisition",
         "testcases": ["TimingPlus100ppm", "FrequencyMinus500MHz", "AliasStartHigh"],
+    },
+    {
+        "name": "top_lanes16_seq_chain",
+        "model": "top_lanes16",
+        "module": "test_seq_chain",
+        "testcases": ["SeqLock64Qam"],
     },
     {
         "name": "settings_lanes16",
