@@ -393,9 +393,8 @@ class SequencedChain(Chain):
     """
 
     def __init__(self, lanes=16, settings=None, controls=None, lof_delay_beats=3, keep_trace=False,
-                 timeouts=None, alias_limit=sequencer_model.ALIAS_LIMIT_RESET, converge=False):
+                 timeouts=None, alias_limit=sequencer_model.ALIAS_LIMIT_RESET):
         self.seq_timeouts = dict(timeouts or {})
-        self.seq_converge = converge
         self.seq_alias_limit = alias_limit
         self.sequencer = None
         super().__init__(lanes, settings, controls, lof_delay_beats, keep_trace)
@@ -403,7 +402,7 @@ class SequencedChain(Chain):
 
     def reset(self):
         super().reset()
-        self.sequencer = sequencer_model.Sequencer(True, self.seq_alias_limit, self.seq_timeouts, self.seq_converge)
+        self.sequencer = sequencer_model.Sequencer(True, self.seq_alias_limit, self.seq_timeouts)
         self.sequencer.set_frame_length(self.banks[self.active_epoch].length)
         self.tasks = []
         self.task_count = 0
@@ -614,7 +613,7 @@ class SequencedChain(Chain):
             tim_lock=self.lock_level.at(cycle), freq_acq_done=applied,
             alias_valid=verdict is not None, alias_false=bool(verdict and verdict[0]),
             restart_write=cycle in self.restart_writes, eq_lanes=self.eq_lanes.pop(cycle, 0),
-            eq_converged=self.seq_converge and self.adapt.eq_converged(cycle))
+            eq_converged=self.adapt.eq_converged(cycle))
         sequencer.set_frame_length(self.banks[self.active_epoch].length)
         before = sequencer.state
         out = sequencer.cycle(inputs)

@@ -467,7 +467,7 @@ class EqAdapt(TapBank):
         self.cost_count = 0
         self.cost_mean = 0
         self.cost_run = 0
-        self.converged = Schedule(False)
+        self.run_level = Schedule(0)
         self.conv_status_log = []
         self.restarts = set()
         self.trainings = set()
@@ -617,37 +617,38 @@ class EqAdapt(TapBank):
     # -------------------------------------------------------------------------
     def _measure(self, cycle, cost):
         """A CMA cost term added in cycle, so in the sum from cycle + 1."""
-        word = self.eq_conv.at(cycle)
-        terms = 1 << min(max(word & 0xF, 4), 10)
+        terms = 1 << min(max(self.eq_conv.at(cycle) & 0xF, 4), 10)
         self.cost_sum += cost
         self.cost_count += 1
         if self.cost_count < terms:
             return
         self.cost_mean = min(self.cost_sum // terms, COST_LIMIT)
-        passed = self.cost_mean <= (word >> 8) & 0xFF
+        passed = self.cost_mean <= (self.eq_conv.at(cycle + 1) >> 8) & 0xFF
         self.cost_run = min(self.cost_run + 1, RUN_LIMIT) if passed else 0
         self.cost_sum = 0
         self.cost_count = 0
-        hold = max((word >> 16) & 0xF, 1)
-        self.converged.set(cycle + 2, self.cost_run >= hold)
-        self.conv_status_log.append((cycle + 2, self.conv_status()))
+        self.run_level.set(cycle + 2, self.cost_run)
+        self.conv_status_log.append((cycle + 2, self.cost_mean | (self.cost_run << 16)))
 
     def _measure_clear(self, cycle):
         self.cost_sum = 0
         self.cost_count = 0
-        if self.cost_run:
-            self.cost_run = 0
-            self.converged.set(cycle + 1, False)
-            self.conv_status_log.append((cycle + 1, self.conv_status()))
-
-    def conv_status(self):
-        """EQ_CONV_STATUS: mean, run and eq_converged."""
-        return self.cost_mean | (self.cost_run << 16) | (int(self.cost_run >= max((self.eq_conv.at(self.cycle) >> 16) & 0xF, 1)) << 20)
+        self.cost_run = 0
+        if self.run_level.at(cycle + 1):
+            self.run_level.set(cycle + 1, 0)
+            self.conv_status_log.append((cycle + 1, self.cost_mean))
 
     def eq_converged(self, cycle):
         """eq_converged in cycle, once every cycle before it is computed."""
         self.advance(cycle - 1)
-        return self.converged.at(cycle)
+        return self.run_level.at(cycle) >= max((self.eq_conv.at(cycle) >> 16) & 0xF, 1)
+
+    def conv_status(self, cycle):
+        """EQ_CONV_STATUS in cycle."""
+        self.advance(cycle - 1)
+        run = self.run_level.at(cycle)
+        mean = next((word & 0xFFFF for when, word in reversed(self.conv_status_log) if when <= cycle), 0)
+        return mean | (run << 16) | (int(self.eq_converged(cycle)) << 20)
 
     def _dd_gradient(self, cycle, dd):
         pilot, error_word, regressor_word = dd

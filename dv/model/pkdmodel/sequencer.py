@@ -21,7 +21,8 @@ TIMER_MAX = 65535
 TIMEOUT_SETTLE_RESET = 40
 TIMEOUT_CMA_RESET = 192
 TIMEOUT_RDE_RESET = 160
-TIMEOUT_FINE_RESET = 40
+TIMEOUT_FINE_RESET = 96
+FRAME_TIMEOUT_EXTRA = 16
 ALIAS_LIMIT_RESET = 4
 SYNC_HUNT = 0
 SYNC_LOCK = 2
@@ -88,16 +89,10 @@ class Sequencer:
     cycle. timed_out forces a timeout in the cycle, for tests that leave the
     timer out. A waiting row shift is passed in a cycle with shift_passed
     high, from the first cycle of FRAME on.
-
-    With converge set, CMA leaves for RDE on eq_converged or a training, only
-    RDE goes to FRAME, and a timeout in CMA or RDE repeats CMA with
-    seq_eq_restart. Without it, CMA goes to FRAME on a training and every
-    timeout restarts from SETTLE.
     """
 
-    def __init__(self, enable=False, alias_limit=ALIAS_LIMIT_RESET, timeouts=None, converge=False):
+    def __init__(self, enable=False, alias_limit=ALIAS_LIMIT_RESET, timeouts=None):
         self.enable = enable
-        self.converge = converge
         self.alias_limit = alias_limit
         self.timeouts = {SETTLE: TIMEOUT_SETTLE_RESET, CMA: TIMEOUT_CMA_RESET, RDE: TIMEOUT_RDE_RESET,
                          FRAME: 0, FINE: TIMEOUT_FINE_RESET}
@@ -107,7 +102,7 @@ class Sequencer:
 
     def set_frame_length(self, length):
         """FRAME timeout from L = M·P of the active bank."""
-        self.timeouts[FRAME] = -(-length // 128)
+        self.timeouts[FRAME] = -(-length // 128) + FRAME_TIMEOUT_EXTRA
 
     def timed_out(self):
         limit = self.timeouts.get(self.state, 0)
@@ -198,9 +193,9 @@ class Sequencer:
             self._enter(SETTLE)
         elif state == SETTLE and inputs.tim_lock:
             self._enter(CMA)
-        elif self.converge and state == CMA and (found or inputs.eq_converged):
+        elif state == CMA and (found or inputs.eq_converged):
             self._enter(RDE)
-        elif state in (CMA, RDE) and found:
+        elif state == RDE and found:
             self.shift_waiting = inputs.sync_xy_offset != 0
             self.shift_symbols = inputs.sync_xy_offset
             self._enter(FRAME)
@@ -208,12 +203,12 @@ class Sequencer:
         elif state == FRAME and inputs.sync_state == SYNC_LOCK and freq_done and not self.shift_waiting:
             self.fixes = 0
             self._enter(FINE)
-        elif self.converge and state in (CMA, RDE) and timed_out:
+        elif state in (CMA, RDE) and timed_out:
             self.restarts += 1
             self._enter(CMA)
             eq_restart = True
             events.append("SEQ_TIMEOUT")
-        elif state in (SETTLE, CMA, RDE, FRAME, FINE) and timed_out:
+        elif state in (SETTLE, FRAME, FINE) and timed_out:
             self._enter(SETTLE, restart=True)
             restart = True
             events.append("SEQ_TIMEOUT")

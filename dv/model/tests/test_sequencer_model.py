@@ -7,6 +7,7 @@ from pkdmodel.sequencer import CMA, FINE, FRAME, LOCKED, MANUAL, RDE, SETTLE, Se
 def walk_to_fine(sequencer):
     states = [sequencer.cycle(SequencerInputs(tim_lock=True)).state]
     states.append(sequencer.cycle(SequencerInputs(sync_state=1)).state)
+    states.append(sequencer.cycle(SequencerInputs(sync_state=1)).state)
     states.append(sequencer.cycle(SequencerInputs(sync_state=2, freq_acq_done=True)).state)
     states.append(sequencer.cycle(SequencerInputs(sync_state=2)).state)
     return states
@@ -23,7 +24,7 @@ def test_manual_follows_frame_lock():
 def test_walk_to_locked_enables_output():
     sequencer = Sequencer(enable=True)
     assert sequencer.state == SETTLE
-    assert walk_to_fine(sequencer) == [CMA, FRAME, FRAME, FINE]
+    assert walk_to_fine(sequencer) == [CMA, RDE, FRAME, FRAME, FINE]
     out = sequencer.cycle(SequencerInputs(sync_state=2, alias_valid=True))
     assert out.state == LOCKED and out.out_enable and out.events == ["SEQ_LOCKED"]
 
@@ -76,6 +77,7 @@ def test_restart_write_wins_over_loss_of_frame_and_timeout():
 def test_offset_event_holds_frame_until_the_shift_passes():
     sequencer = Sequencer(enable=True)
     sequencer.cycle(SequencerInputs(tim_lock=True))
+    sequencer.cycle(SequencerInputs(eq_converged=True))
     out = sequencer.cycle(SequencerInputs(sync_state=0, sync_xy_offset=3, shift_passed=False))
     assert out.state == FRAME and sequencer.shift_waiting
     sequencer.cycle(SequencerInputs(sync_state=2, freq_acq_done=True, shift_passed=False))

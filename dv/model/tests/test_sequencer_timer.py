@@ -60,17 +60,19 @@ def test_timer_saturates_and_locked_never_times_out():
 def test_frame_timeout_follows_the_frame_length():
     sequencer = Sequencer(enable=True)
     sequencer.set_frame_length(32 * 33)
-    assert sequencer.timeouts[FRAME] == 9
+    assert sequencer.timeouts[FRAME] == 9 + 16
     sequencer.cycle(SequencerInputs(tim_lock=True))
     sequencer.cycle(SequencerInputs(sync_state=1))
+    sequencer.cycle(SequencerInputs(sync_state=1))
     assert sequencer.state == FRAME
-    outputs = run_beats(sequencer, 16, 9 * TIMER_UNIT // 16 + 2, sync_state=1)
+    outputs = run_beats(sequencer, 16, 25 * TIMER_UNIT // 16 + 2, sync_state=1)
     assert outputs[-1].restart and outputs[-1].state == SETTLE
 
 
 def test_alias_fix_clears_the_fine_timer():
     sequencer = Sequencer(enable=True)
     sequencer.cycle(SequencerInputs(tim_lock=True))
+    sequencer.cycle(SequencerInputs(sync_state=2))
     sequencer.cycle(SequencerInputs(sync_state=2, freq_acq_done=True))
     sequencer.cycle(SequencerInputs(sync_state=2))
     assert sequencer.state == FINE
@@ -86,6 +88,7 @@ def test_alias_fix_clears_the_fine_timer():
 def test_row_shift_is_sent_once_in_the_first_cycle_of_frame():
     sequencer = Sequencer(enable=True)
     sequencer.cycle(SequencerInputs(tim_lock=True))
+    sequencer.cycle(SequencerInputs(eq_converged=True))
     entry = sequencer.cycle(SequencerInputs(sync_xy_offset=-3))
     assert entry.state == FRAME and not entry.row_shift and sequencer.status() & (1 << 5)
     first = sequencer.cycle(SequencerInputs(sync_xy_offset=-3))
@@ -97,6 +100,7 @@ def test_row_shift_is_sent_once_in_the_first_cycle_of_frame():
 def test_waiting_shift_is_dropped_when_frame_is_left():
     sequencer = Sequencer(enable=True)
     sequencer.cycle(SequencerInputs(tim_lock=True))
+    sequencer.cycle(SequencerInputs(eq_converged=True))
     sequencer.cycle(SequencerInputs(sync_state=1, sync_xy_offset=2))
     sequencer.cycle(SequencerInputs(sync_state=1, shift_passed=False))
     out = sequencer.cycle(SequencerInputs(sync_state=0, shift_passed=True))
@@ -147,7 +151,7 @@ def test_chain_acquires_from_reset_to_locked():
         chain.step(in_beat, 50 + index)
     segments = chain.segments()
     order = [state for _, state in chain.entries()]
-    assert order == [CMA, FRAME, FINE, LOCKED], order
+    assert order == [CMA, RDE, FRAME, FINE, LOCKED], order
     assert chain.sequencer.restarts == 0
     lock_cycle = [cycle for cycle, state in chain.entries() if state == LOCKED][-1]
     sent = [sf for segment in segments for sf in segment if not sf.discarded]
@@ -155,3 +159,68 @@ def test_chain_acquires_from_reset_to_locked():
     assert chain.freq.estimates and chain.freq.estimates[0][2]
     assert chain.alias.verdicts and not chain.alias.verdicts[-1].false_lock
     assert lock_cycle < chain.now
+
+
+# =============================================================================
+# Convergence rule
+# =============================================================================
+def test_cma_leaves_for_rde_on_convergence_and_only_rde_shifts():
+    sequencer = Sequencer(enable=True)
+    sequencer.cycle(SequencerInputs(tim_lock=True))
+    assert sequencer.cycle(SequencerInputs(eq_converged=False)).state == CMA
+    assert sequencer.cycle(SequencerInputs(eq_converged=True)).state == RDE
+    out = sequencer.cycle(SequencerInputs(sync_xy_offset=2))
+    assert out.state == FRAME and sequencer.shift_waiting
+    assert sequencer.cycle(SequencerInputs(sync_xy_offset=2)).row_shift
+
+
+def test_training_in_cma_goes_to_rde_without_a_shift():
+    sequencer = Sequencer(enable=True)
+    sequencer.cycle(SequencerInputs(tim_lock=True))
+    out = sequencer.cycle(SequencerInputs(sync_xy_offset=-1))
+    assert out.state == RDE and not sequencer.shift_waiting
+    # the offset level persists into RDE, which then enters FRAME
+    assert sequencer.cycle(SequencerInputs(sync_xy_offset=-1)).state == FRAME
+
+
+def test_cma_and_rde_timeouts_repeat_cma():
+    sequencer = Sequencer(enable=True, timeouts={CMA: 1, RDE: 1})
+    sequencer.cycle(SequencerInputs(tim_lock=True))
+    outputs = run_beats(sequencer, 16, TIMER_UNIT // 16 + 2)
+    assert outputs[-1].eq_restart and not outputs[-1].restart and outputs[-1].state == CMA
+    assert outputs[-1].events == ["SEQ_TIMEOUT"] and sequencer.restarts == 1 and sequencer.timer.units == 0
+    sequencer.cycle(SequencerInputs(eq_converged=True))
+    assert sequencer.state == RDE
+    outputs = run_beats(sequencer, 16, TIMER_UNIT // 16 + 2)
+    assert outputs[-1].eq_restart and outputs[-1].state == CMA and sequencer.restarts == 2
+
+
+def test_convergence_measure_blocks_run_and_clear():
+    from pkdmodel.eq_adapt import EqAdapt
+    adapt = EqAdapt(4, keep_history=False)
+    adapt.set_eq_conv(0, 4 | (10 << 8) | (2 << 16))
+    cycle = 100
+    # two passing blocks of 16 terms, then one failing block
+    for mean in (10, 9, 11):
+        for _ in range(16):
+            cycle += 1
+            adapt._measure(cycle, mean)
+    first, second, third = adapt.conv_status_log
+    assert first == (100 + 16 + 2, 10 | (1 << 16))
+    assert second == (100 + 32 + 2, 9 | (2 << 16))
+    assert third == (100 + 48 + 2, 11)
+    assert not adapt.eq_converged(100 + 33) and adapt.eq_converged(100 + 34)
+    assert not adapt.eq_converged(100 + 50)
+    assert adapt.conv_status(100 + 40) == 9 | (2 << 16) | (1 << 20)
+    # a clear drops the run from the next cycle, also over a result due then
+    for _ in range(32):
+        cycle += 1
+        adapt._measure(cycle, 0)
+    assert adapt.eq_converged(cycle + 2)
+    adapt._measure_clear(cycle + 5)
+    assert adapt.eq_converged(cycle + 5) and not adapt.eq_converged(cycle + 6)
+    for _ in range(16):
+        cycle += 1
+        adapt._measure(cycle + 10, 0)
+    adapt._measure_clear(cycle + 11)
+    assert adapt.run_level.at(cycle + 12) == 0 and adapt.conv_status(cycle + 12) == 0
