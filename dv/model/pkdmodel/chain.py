@@ -418,7 +418,7 @@ class SequencedChain(Chain):
         self.restart_writes = set()
         self.restart_cycles = []
         self.restarts_applied = 0
-        self.alias_restarts_applied = 0
+        self.alias_restarts = []
         self.row_cycles = []
         self.last_release = -(1 << 40)
         self.last_output = -(1 << 40)
@@ -559,12 +559,10 @@ class SequencedChain(Chain):
             self._push(self.last_release, self._row, row)
 
     def _row(self, cycle, row):
-        while self.alias_restarts_applied < len(self.freq.alias_restarts):
-            if self.freq.alias_restarts[self.alias_restarts_applied] + 1 > cycle:
-                break
+        while self.alias_restarts and self.alias_restarts[0] <= cycle:
+            self.alias_restarts.pop(0)
             if self.alias.running:
                 self.alias.restart()
-            self.alias_restarts_applied += 1
         self.alias.set_running(self.state_level.at(cycle) == sequencer_model.FINE)
         word = self.controls.freq_ctrl
         verdicts = len(self.alias.verdicts)
@@ -589,23 +587,35 @@ class SequencedChain(Chain):
     # -------------------------------------------------------------------------
     # Sequencer
     # -------------------------------------------------------------------------
-    def _cycle_start(self, cycle):
-        """Frequency recovery takes the writes due before the cycle and the mode of the cycle."""
-        freq = self.freq
-        freq.flush(until=cycle - 1)
+    def _freq_mode(self, cycle):
         state = self.state_level.at(cycle)
-        mode = (state == sequencer_model.FRAME, state in (sequencer_model.FINE, sequencer_model.LOCKED))
+        return state == sequencer_model.FRAME, state in (sequencer_model.FINE, sequencer_model.LOCKED)
+
+    def _freq_ctrl(self, mode):
+        freq = self.freq
+        freq.ctrl = (freq.ctrl & ~(CTRL_ACQUIRE | CTRL_LOOP)) | (CTRL_ACQUIRE if mode[0] else 0) \
+            | (CTRL_LOOP if mode[1] else 0)
+
+    def _cycle_start(self, cycle):
+        """Frequency recovery runs the functions of the cycle's state."""
+        freq = self.freq
+        mode = self._freq_mode(cycle)
         if mode != self.freq_mode:
             if mode[0] and not (self.freq_mode or (False,))[0]:
                 freq.applied = False
             if not mode[1]:
                 freq.e_last = 0
-            freq.ctrl = (freq.ctrl & ~(CTRL_ACQUIRE | CTRL_LOOP)) | (CTRL_ACQUIRE if mode[0] else 0) \
-                | (CTRL_LOOP if mode[1] else 0)
             self.freq_mode = mode
+        self._freq_ctrl(mode)
 
     def _sequencer_cycle(self, cycle):
         sequencer = self.sequencer
+        # A step written in cycle w applies from the beat at cycle w + 2, so
+        # the writes of the last cycle are taken once that cycle's beat has
+        # passed, each under the functions that ran in its own cycle.
+        self._freq_ctrl(self._freq_mode(cycle - 1))
+        self.freq.flush(until=cycle - 1)
+        self._freq_ctrl(self.freq_mode)
         applied = any(entry[0] == cycle - 1 and entry[2] for entry in self.freq.estimates[-2:])
         verdict = self.alias_pulses.pop(cycle, None)
         inputs = sequencer_model.SequencerInputs(
@@ -630,9 +640,11 @@ class SequencedChain(Chain):
             self.restart_cycles.append(shown)
             self.adapt.seq_restart(shown)
             self.freq.schedule(shown, "restart")
+            self.alias_restarts.append(shown + 1)
             self.lock_level.set(shown + 1, False)
         if out.alias_step:
             self.freq.schedule(shown, "alias", (out.alias_step_down, self.banks))
+            self.alias_restarts.append(shown + 1)
         if out.row_shift:
             self.adapt.row_shift(shown, out.row_shift_symbols)
             self.row_shifts.append((shown, out.row_shift_symbols))
