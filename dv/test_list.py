@@ -144,7 +144,13 @@ BENCHES = [
         "name": "top_lanes4_seq_chain",
         "model": "top_lanes4",
         "module": "test_seq_chain",
-        "testcases": ["SeqLock64Qam", "SeqLockQpsk", "SeqSettleTimeout"],
+        "testcases": ["SeqLock64Qam", "SeqLockQpsk", "SeqRestartInLocked"],
+    },
+    {
+        "name": "top_lanes4_seq_timeout",
+        "model": "top_lanes4",
+        "module": "test_seq_chain",
+        "testcases": ["SeqSettleTimeout"],
     },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.

@@ -22,6 +22,11 @@ EQ_STEP_NO_DD = 4 | (5 << 8) | (31 << 16)
 # Reads of SEQ_STATUS show the register a few cycles after the cycle that
 # the poller takes as the read's own.
 ENTRY_SLACK_CYCLES = 4
+# A state shorter than this can fall between two reads of SEQ_STATUS.
+UNSEEN_CYCLES = 8
+# Every row that can leave the store without a new record reaches the
+# output before the restart, so its cycle does not decide the cut.
+RESTART_DRAIN_CYCLES = 1000
 TIMEOUT_REGISTERS = {SETTLE: "SEQ_TIMEOUT_SETTLE", CMA: "SEQ_TIMEOUT_CMA", RDE: "SEQ_TIMEOUT_RDE",
                      FINE: "SEQ_TIMEOUT_FINE"}
 
@@ -63,8 +68,9 @@ class SequencedAcquisition(TrafficTest):
     """From reset with SEQ_CTRL.ENABLE set, centre-spike taps, TIM_STEP nominal and FREQ_STEP 0.
 
     Every LLR and tuser field, the SEQ_STATUS states with the cycle at which
-    each is entered, and the restart and alias fix counts must equal the
-    sequenced chain model.
+    each is entered, the NCO step along the run, the restart and alias fix
+    counts, the unit status registers and the 60 taps at the end must equal
+    the sequenced chain model.
     """
 
     frame = Settings(format=2, p=32, m=32, k=2, pn_var=pn_var_at(1e-4))
@@ -154,8 +160,7 @@ class SequencedAcquisition(TrafficTest):
         self.freq_reads = []
         self.polling = True
         poller = cocotb.start_soon(self.poll())
-        self.send(self.idle_beats() + list(self.traffic_output.beats))
-        await self.env.input.wait_sent()
+        await self.stream_traffic(self.idle_beats() + list(self.traffic_output.beats))
         await self.cycles(self.drain_cycles)
         self.polling = False
         await poller
@@ -167,6 +172,10 @@ class SequencedAcquisition(TrafficTest):
         self.taps = await self.read_taps()
         self.compare_states()
         self.drop_objection()
+
+    async def stream_traffic(self, beats):
+        self.send(beats)
+        await self.env.input.wait_sent()
 
     # -------------------------------------------------------------------------
     # Checks
@@ -242,13 +251,22 @@ class SequencedAcquisition(TrafficTest):
         seen = self.seen_entries
 
         assert self.start_status & 0x7 == SETTLE, f"SEQ_STATUS {self.start_status:#x} after ENABLE"
-        # a restart from SETTLE shows in the reads only through the counts
-        states = [state for _, state in model_entries]
-        assert [state for _, _, state in seen] == states, "the state sequence differs from the model"
+        # A restart from SETTLE shows in the reads only through the counts, and
+        # a state of a few cycles only as the model's.
         late = []
-        for (low, high, state), (cycle, _) in zip(seen[1:], model_entries[1:]):
+        index = 1
+        for low, high, state in seen[1:]:
+            while index < len(model_entries) and model_entries[index][1] != state:
+                following = model_entries[index + 1][0] if index + 1 < len(model_entries) else None
+                assert following is not None and following - model_entries[index][0] < UNSEEN_CYCLES, \
+                    f"{names[model_entries[index][1]]} at {model_entries[index][0]} in the model was not read"
+                index += 1
+            assert index < len(model_entries), f"{names[state]} read between {low} and {high}, not in the model"
+            cycle = model_entries[index][0]
             if not low - ENTRY_SLACK_CYCLES <= cycle <= high + ENTRY_SLACK_CYCLES:
                 late.append(f"{names[state]} read between {low} and {high}, model {cycle}")
+            index += 1
+        assert index == len(model_entries), f"the reads end before {names[model_entries[index][1]]} of the model"
         assert not late, late[:4]
         assert model_entries and model_entries[-1][1] == LOCKED, "the model did not end in LOCKED"
         fixes = sum("ALIAS_FIX" in events for _, _, _, events in chain.seq_events)
@@ -289,3 +307,33 @@ class SeqSettleTimeout(SequencedAcquisition):
     seed = 903
     idle_symbols = 1_500
     timeouts = {SETTLE: 2}
+
+
+@pyuvm.test()
+class SeqRestartInLocked(SequencedAcquisition):
+    """SEQ_CTRL.RESTART written in LOCKED with the input idle, then acquisition again from the centre spike."""
+
+    seed = 905
+    restart_symbol = 24_000
+
+    @property
+    def symbols(self):
+        return 60_000
+
+    async def stream_traffic(self, beats):
+        split = int(self.restart_symbol / (15.0 * self.lanes / 16.0))
+        self.send(beats[:split])
+        await self.env.input.wait_sent()
+        await self.cycles(RESTART_DRAIN_CYCLES)
+        first_access = self.env.counter.count + 1
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
+        self.env.scoreboard.markers.append(
+            Marker("model", len(self.env.input.accepted), lambda chain: chain.seq_restart_write(first_access)))
+        await self.cycles(4)
+        self.send(beats[split:])
+        await self.env.input.wait_sent()
+
+    def check_phase(self):
+        super().check_phase()
+        names = [STATE_NAMES[state] for _, state in self.model_entries]
+        assert names.count("LOCKED") >= 2, f"LOCKED entered once only: {names}"

@@ -154,6 +154,8 @@ class Sequencer:
         timed_out = inputs.timed_out or self.timed_out()
         shift_now = state == FRAME and self.shift_waiting and inputs.shift_passed
 
+        if state == LOCKED and (not self.enable or inputs.restart_write):
+            events.append("LOCK_LOSS")
         if not self.enable:
             if state != MANUAL:
                 self._enter(MANUAL)
