@@ -340,7 +340,10 @@ def front_half_beats(beats, lanes=16, cond_controls=None, tim_step=None):
 # =============================================================================
 # Chain under the acquisition sequencer
 # =============================================================================
-# Cycles after the input handshake at which a beat is at each unit
+# Cycles after the input handshake at which a beat is at each unit. Rows
+# leave the store at the first of these times that their record allows,
+# one a cycle, without the store's own queueing, so an alias verdict or an
+# output decision near a record can be placed a cycle away from the block.
 TIMING_AT = 5
 EQ_AT = 15
 EQ_OUT_AT = 22

@@ -224,3 +224,49 @@ def test_convergence_measure_blocks_run_and_clear():
         adapt._measure(cycle + 10, 0)
     adapt._measure_clear(cycle + 11)
     assert adapt.run_level.at(cycle + 12) == 0 and adapt.conv_status(cycle + 12) == 0
+
+
+# =============================================================================
+# Other state changes
+# =============================================================================
+def walk_to(sequencer, state):
+    sequencer.cycle(SequencerInputs(tim_lock=True))
+    sequencer.cycle(SequencerInputs(sync_state=1))
+    sequencer.cycle(SequencerInputs(sync_state=1))
+    if state == FRAME:
+        return
+    sequencer.cycle(SequencerInputs(sync_state=2, freq_acq_done=True))
+    sequencer.cycle(SequencerInputs(sync_state=2))
+    if state == LOCKED:
+        sequencer.cycle(SequencerInputs(sync_state=2, alias_valid=True))
+    assert sequencer.state == state
+
+
+def test_frame_falls_to_rde_on_a_failed_confirmation():
+    sequencer = Sequencer(enable=True)
+    walk_to(sequencer, FRAME)
+    out = sequencer.cycle(SequencerInputs(sync_state=0))
+    assert out.state == RDE and not out.restart and out.events == []
+
+
+def test_fine_timeout_restarts_from_settle():
+    sequencer = Sequencer(enable=True, timeouts={FINE: 1})
+    walk_to(sequencer, FINE)
+    outputs = run_beats(sequencer, 16, TIMER_UNIT // 16 + 2, sync_state=2)
+    assert outputs[-1].restart and outputs[-1].state == SETTLE and outputs[-1].events == ["SEQ_TIMEOUT"]
+    assert not sequencer.freq_done and sequencer.fixes == 0
+
+
+def test_false_lock_in_locked_repeats_fine_with_lock_loss():
+    sequencer = Sequencer(enable=True)
+    walk_to(sequencer, LOCKED)
+    out = sequencer.cycle(SequencerInputs(sync_state=2, alias_valid=True, alias_false=True))
+    assert out.state == FINE and out.events == ["LOCK_LOSS", "ALIAS_FIX"] and not out.out_enable
+    assert out.alias_step and not out.alias_step_down
+
+
+def test_restart_write_in_locked_sets_lock_loss():
+    sequencer = Sequencer(enable=True)
+    walk_to(sequencer, LOCKED)
+    out = sequencer.cycle(SequencerInputs(sync_state=2, restart_write=True))
+    assert out.state == SETTLE and out.restart and out.events == ["LOCK_LOSS"]
