@@ -144,7 +144,7 @@ BENCHES = [
         "name": "top_lanes4_seq_chain",
         "model": "top_lanes4",
         "module": "test_seq_chain",
-        "testcases": ["SeqLock64Qam", "SeqLockQpsk", "SeqRestartInLocked"],
+        "testcases": ["SeqLock64Qam", "SeqLockQpsk", "SeqXyShift", "SeqRestartInLocked"],
     },
     {
         "name": "top_lanes4_seq_timeout",

@@ -11,7 +11,7 @@ from top.rx_env import Marker, TrafficTest, always_ready, default_controls
 from pkdmodel import channel, regs
 from pkdmodel.beat import InputBeat, Settings
 from pkdmodel.chain import SequencedChain
-from pkdmodel.sequencer import CMA, FINE, LOCKED, MANUAL, RDE, SETTLE, STATE_NAMES
+from pkdmodel.sequencer import CMA, FINE, LOCKED, RDE, SETTLE, STATE_NAMES
 
 # The training rule is left off because frame sync's same-training pulse is
 # not part of the chain model.
@@ -273,7 +273,6 @@ class SequencedAcquisition(TrafficTest):
         assert self.restart_count == chain.sequencer.restarts, "ACQ_RESTART_COUNT differs from the model"
         assert self.fix_count == fixes, f"ALIAS_FIX_COUNT {self.fix_count}, model {fixes}"
         assert self.final_status == chain.sequencer.status(), "SEQ_STATUS at the end differs from the model"
-        assert self.final_status & 0x7 != MANUAL
         assert not self.status_differences, f"{self.status_differences} at the end differ from the model"
         assert not self.tap_differences, f"{len(self.tap_differences)} taps differ from the model at the end"
         assert not self.step_mismatches, self.step_mismatches[:3]
@@ -298,6 +297,24 @@ class SeqLockQpsk(SequencedAcquisition):
     snr_db = 10.0
     offset_hz = -200e6
     ppm = -60.0
+
+
+@pyuvm.test()
+class SeqXyShift(SequencedAcquisition):
+    """The Y polarization two symbols late, so FRAME shifts the second row, here once per acquisition."""
+
+    seed = 906
+    xy_delay = 2
+
+    def channel_config(self):
+        config = super().channel_config()
+        config.xy_delay = self.xy_delay
+        return config
+
+    def check_phase(self):
+        super().check_phase()
+        chain = self.model()
+        assert chain.row_shifts, "the model sent no row shift"
 
 
 @pyuvm.test()

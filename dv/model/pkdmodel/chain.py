@@ -516,21 +516,19 @@ class SequencedChain(Chain):
             self.row_cycles.append(cycle)
 
         for event in sync.events[before:]:
-            if event.kind in ("confirm", "offset"):
+            if event.kind in ("confirm", "offset", "match_held_off"):
+                # a match clears sync_xy_offset even when the hold-off keeps it from confirmation
                 when = self.row_cycles[event.symbol // self.lanes + 1] + CONFIRM_FROM_ROW
+                self.offset_level.set(when, event.detail.get("delta", 0))
                 if event.kind == "confirm":
                     self.sync_level.set(when, SYNC_CONFIRM)
-                    self.offset_level.set(when, 0)
-                else:
-                    self.offset_level.set(when, event.detail["delta"])
             elif event.kind in ("lock", "confirm_failed"):
                 last_pilot_row = confirmation["points"][-1] // self.lanes
                 when = self.row_cycles[last_pilot_row + 7] + VERDICT_FROM_ROW
                 self.sync_level.set(when, LOCK if event.kind == "lock" else 0)
         if lof_before is None and sync.lof_at_beat is not None:
-            self.lof_cycle = cycle + LOF_FROM_ROW
-            self.sync_level.set(self.lof_cycle, 0)
-            self.gen_level.set(self.lof_cycle, (sync.lock_gen + 1) % 8)
+            self.sync_level.set(cycle + LOF_FROM_ROW, 0)
+            self.gen_level.set(cycle + LOF_FROM_ROW, (sync.lock_gen + 1) % 8)
         self._push(accepted + FREQ_AT, self._back, tagged, accepted)
 
     def _back(self, cycle, tagged, accepted):

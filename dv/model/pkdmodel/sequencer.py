@@ -87,8 +87,9 @@ class Sequencer:
 
     eq_lanes is the lane count of the beat at the equalizer output in the
     cycle. timed_out forces a timeout in the cycle, for tests that leave the
-    timer out. A waiting row shift is passed in a cycle with shift_passed
-    high, from the first cycle of FRAME on.
+    timer out. shift_passed says that the tap bank can take a request in the
+    next cycle, so a row shift is pulsed in the first cycle of FRAME when it
+    is high in the cycle that enters FRAME.
     """
 
     def __init__(self, enable=False, alias_limit=ALIAS_LIMIT_RESET, timeouts=None):
@@ -153,6 +154,7 @@ class Sequencer:
         fixes = self.fixes
         timed_out = inputs.timed_out or self.timed_out()
         shift_now = state == FRAME and self.shift_waiting and inputs.shift_passed
+        entered_frame = False
 
         if state == LOCKED and (not self.enable or inputs.restart_write):
             events.append("LOCK_LOSS")
@@ -201,7 +203,8 @@ class Sequencer:
             self.shift_waiting = inputs.sync_xy_offset != 0
             self.shift_symbols = inputs.sync_xy_offset
             self._enter(FRAME)
-            shift_now = False
+            entered_frame = True
+            shift_now = self.shift_waiting and inputs.shift_passed
         elif state == FRAME and inputs.sync_state == SYNC_LOCK and freq_done and not self.shift_waiting:
             self.fixes = 0
             self._enter(FINE)
@@ -214,7 +217,7 @@ class Sequencer:
             self._enter(SETTLE, restart=True)
             restart = True
             events.append("SEQ_TIMEOUT")
-        row_shift = shift_now and self.state == FRAME and state == FRAME
+        row_shift = shift_now and self.state == FRAME and (state == FRAME or entered_frame)
         if row_shift:
             self.shift_waiting = False
         elif self.state != state:

@@ -90,9 +90,8 @@ def test_row_shift_is_sent_once_in_the_first_cycle_of_frame():
     sequencer.cycle(SequencerInputs(tim_lock=True))
     sequencer.cycle(SequencerInputs(eq_converged=True))
     entry = sequencer.cycle(SequencerInputs(sync_xy_offset=-3))
-    assert entry.state == FRAME and not entry.row_shift and sequencer.status() & (1 << 5)
-    first = sequencer.cycle(SequencerInputs(sync_xy_offset=-3))
-    assert first.row_shift and first.row_shift_symbols == -3 and not sequencer.status() & (1 << 5)
+    assert entry.state == FRAME and entry.row_shift and entry.row_shift_symbols == -3
+    assert not sequencer.status() & (1 << 5)
     later = run_beats(sequencer, 0, 20, sync_xy_offset=-3)
     assert not any(out.row_shift for out in later) and sequencer.state == FRAME
 
@@ -101,7 +100,8 @@ def test_waiting_shift_is_dropped_when_frame_is_left():
     sequencer = Sequencer(enable=True)
     sequencer.cycle(SequencerInputs(tim_lock=True))
     sequencer.cycle(SequencerInputs(eq_converged=True))
-    sequencer.cycle(SequencerInputs(sync_state=1, sync_xy_offset=2))
+    sequencer.cycle(SequencerInputs(sync_state=1, sync_xy_offset=2, shift_passed=False))
+    assert sequencer.status() & (1 << 5)
     sequencer.cycle(SequencerInputs(sync_state=1, shift_passed=False))
     out = sequencer.cycle(SequencerInputs(sync_state=0, shift_passed=True))
     assert out.state == RDE and not out.row_shift and not sequencer.shift_waiting
@@ -170,8 +170,7 @@ def test_cma_leaves_for_rde_on_convergence_and_only_rde_shifts():
     assert sequencer.cycle(SequencerInputs(eq_converged=False)).state == CMA
     assert sequencer.cycle(SequencerInputs(eq_converged=True)).state == RDE
     out = sequencer.cycle(SequencerInputs(sync_xy_offset=2))
-    assert out.state == FRAME and sequencer.shift_waiting
-    assert sequencer.cycle(SequencerInputs(sync_xy_offset=2)).row_shift
+    assert out.state == FRAME and out.row_shift and out.row_shift_symbols == 2
 
 
 def test_training_in_cma_goes_to_rde_without_a_shift():
