@@ -144,7 +144,13 @@ BENCHES = [
         "name": "top_lanes4_seq_chain",
         "model": "top_lanes4",
         "module": "test_seq_chain",
-        "testcases": ["SeqLock64Qam", "SeqLockQpsk", "SeqXyShift", "SeqRestartInLocked"],
+        "testcases": ["SeqLock64Qam", "SeqLockQpsk", "SeqRestartInLocked"],
+    },
+    {
+        "name": "top_lanes4_seq_xy",
+        "model": "top_lanes4",
+        "module": "test_seq_chain",
+        "testcases": ["SeqXyShift"],
     },
     {
         "name": "top_lanes4_seq_timeout",
