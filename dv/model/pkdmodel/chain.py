@@ -3,6 +3,7 @@
 # =============================================================================
 import bisect
 import heapq
+from collections import deque
 from dataclasses import dataclass, field, replace
 
 import numpy as np
@@ -20,7 +21,7 @@ from .phase_out import PhaseOutModel
 from .regs import commit_errors
 from .store import StoreModel
 from .sync import LOCK, FrameSync, SyncControls
-from .timing import STEP_NOMINAL, TIM_KI_RESET, TIM_KP_RESET, GardnerLoop, TimingRec
+from .timing import STEP_NOMINAL, TIM_KI_RESET, TIM_KP_RESET, U_W, GardnerLoop, TimingRec, saturate
 
 
 # =============================================================================
@@ -352,6 +353,9 @@ FREQ_AT = 28
 STORE_AT = 35
 PILOT_AT = 48
 TIM_LOCK_DELAY = 19
+TIM_UPDATE_DELAY = 17
+TIM_NCO_CLEARED = 4
+TIM_RESULT_DELAY = 22
 KALMAN_RECORD_DELAY = 24
 ROW_FROM_BEAT = 8
 ROW_FROM_RECORD = 5
@@ -421,6 +425,7 @@ class SequencedChain(Chain):
         self.restart_writes = set()
         self.restart_cycles = []
         self.restarts_applied = 0
+        self.loop_restarts_applied = 0
         self.alias_restarts = []
         self.row_cycles = []
         self.last_release = -(1 << 40)
@@ -483,19 +488,21 @@ class SequencedChain(Chain):
 
     def _front(self, cycle, in_beat, accepted):
         timing_cycle = accepted + TIMING_AT
+        loop = self.tim_loop
+        # After a restart in cycle r the NCO takes tim_step from beats entering
+        # in r + 4, and drops the results of beats updated before the clear.
         while self.restarts_applied < len(self.restart_cycles) \
-                and self.restart_cycles[self.restarts_applied] < timing_cycle:
-            self.tim_loop.clear()
+                and self.restart_cycles[self.restarts_applied] + TIM_NCO_CLEARED <= timing_cycle:
+            restart = self.restart_cycles[self.restarts_applied]
+            loop.pending = deque(item for item in loop.pending
+                                 if item[0] > restart + TIM_RESULT_DELAY - TIM_UPDATE_DELAY)
+            loop.loop_output = 0
             self.restarts_applied += 1
         cond_beat = self.cond.step(in_beat, self.controls.cond)
         running = self.state_level.at(timing_cycle) != sequencer_model.MANUAL
-        step = self.tim_loop.nco_step(timing_cycle, self.controls.tim_step, running)
+        step = loop.nco_step(timing_cycle, self.controls.tim_step, running)
         half_beat = self.timing.step(cond_beat, step)
-        readings = len(self.tim_loop.readings)
-        self.tim_loop.beat(half_beat, timing_cycle, self.controls.tim_step, running,
-                           self.controls.tim_kp_shift, self.controls.tim_ki_shift)
-        if len(self.tim_loop.readings) > readings:
-            self.lock_level.set(timing_cycle + TIM_LOCK_DELAY, self.tim_loop.readings[-1].lock)
+        self._push(timing_cycle + TIM_UPDATE_DELAY, self._loop_update, half_beat, timing_cycle, running)
         sym_beat = self.adapt.beat(cycle, half_beat)
         lanes = bin(sym_beat.lane_valid).count("1")
         self.eq_lanes[accepted + EQ_OUT_AT] = lanes
@@ -503,6 +510,36 @@ class SequencedChain(Chain):
             self.trace.symbol_counts.append(bin(half_beat.lane_valid).count("1"))
             self.trace.head_lanes.append(half_beat.head_lane)
         self._push(accepted + SYNC_AT, self._sync, sym_beat, accepted)
+
+    def _loop_update(self, cycle, half_beat, timing_cycle, running):
+        """The loop takes a beat's detector terms when F takes its update, so a restart clears the state first."""
+        loop = self.tim_loop
+        # The clear in cycle r wins over the updates made at that edge: F of
+        # the beat that enters in r - 16 is lost, while its I and averages,
+        # made an edge later, start from zero.
+        after = [restart for restart in self.restart_cycles if restart < cycle]
+        lose_f = False
+        if len(after) > self.loop_restarts_applied:
+            self.loop_restarts_applied = len(after)
+            lose_f = after[-1] == cycle - 1
+            loop.integrator = 0
+            loop.output = 0
+            loop.average_q = 0
+            loop.average_w = 0
+            loop.lock = False
+            if not lose_f:
+                loop.smoothed = 0
+        readings = len(loop.readings)
+        loop.beat(half_beat, timing_cycle, self.controls.tim_step, running,
+                  self.controls.tim_kp_shift, self.controls.tim_ki_shift)
+        if lose_f and running:
+            loop.smoothed = 0
+            loop.output = saturate(loop.integrator >> 16, U_W)
+            loop.pending[-1] = (loop.pending[-1][0], loop.output)
+        lock_cycle = timing_cycle + TIM_LOCK_DELAY
+        cleared = any(restart < lock_cycle for restart in self.restart_cycles[self.loop_restarts_applied:])
+        if len(loop.readings) > readings and not cleared:
+            self.lock_level.set(lock_cycle, loop.readings[-1].lock)
 
     def _sync(self, cycle, sym_beat, accepted):
         sync = self.sync
