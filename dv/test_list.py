@@ -140,6 +140,24 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_acquisition",
     },
+    {
+        "name": "top_lanes4_seq_chain",
+        "model": "top_lanes4",
+        "module": "test_seq_chain",
+        "testcases": ["SeqLock64Qam", "SeqLockQpsk", "SeqRestartInLocked"],
+    },
+    {
+        "name": "top_lanes4_seq_xy",
+        "model": "top_lanes4",
+        "module": "test_seq_chain",
+        "testcases": ["SeqXyShift"],
+    },
+    {
+        "name": "top_lanes4_seq_timeout",
+        "model": "top_lanes4",
+        "module": "test_seq_chain",
+        "testcases": ["SeqSettleTimeout"],
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {
@@ -222,6 +240,12 @@ BENCHES = [
         "model": "top_lanes16",
         "module": "test_acquisition",
         "testcases": ["TimingPlus100ppm", "TimingSweep", "FrequencyMinus500MHz", "AliasStartHigh"],
+    },
+    {
+        "name": "top_lanes16_seq_chain",
+        "model": "top_lanes16",
+        "module": "test_seq_chain",
+        "testcases": ["SeqLock64Qam"],
     },
     {
         "name": "settings_lanes16",
