@@ -7,7 +7,7 @@ BUILD    := build
 BUILDS   := 16 4
 RTL_LIST := rtl/pkd_rx.f
 
-.PHONY: all lint lint-verilator lint-slang test test-model test-benches test-full \
+.PHONY: all lint lint-verilator lint-slang test test-model test-benches test-full test-lock test-slips \
         elab coverage formal mutants synth pnr clean
 
 all: lint test elab
@@ -45,6 +45,19 @@ test-benches:
 # The other top-level tests at LANES = 16, outside CI because of their run time
 test-full:
 	cd dv && $(PYTHON) run_tests.py --jobs $(JOBS) --full
+
+# Acquisition from reset over the offset grid, and cycle slips over 300,000
+# symbols, outside CI because of their run time. Each run adds a line with its
+# lock time to lock_results.jsonl in its test folder, so old lines go first.
+LOCK_RESULTS = $(BUILD)/test/*/lock_results.jsonl
+
+test-lock:
+	rm -f $(LOCK_RESULTS)
+	cd dv && $(PYTHON) run_tests.py --jobs 2 --lock; status=$$?; cat ../$(LOCK_RESULTS); exit $$status
+
+test-slips:
+	rm -f $(LOCK_RESULTS)
+	cd dv && $(PYTHON) run_tests.py --jobs 1 --slips
 
 # =============================================================================
 # Accuracy

@@ -10,7 +10,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
-from test_list import ACCURACY_BENCHES, BENCHES, FULL_BENCHES
+from test_list import ACCURACY_BENCHES, BENCHES, FULL_BENCHES, LOCK_BENCHES, SLIP_BENCHES
 
 ROOT = Path(__file__).resolve().parent.parent
 MODEL_DIR = ROOT / "build" / "models"
@@ -85,6 +85,8 @@ def main():
     parser.add_argument("--only", action="append", help="bench names to run")
     parser.add_argument("--full", action="store_true", help="the LANES = 16 top level instead")
     parser.add_argument("--accuracy", action="store_true", help="the accuracy grid instead")
+    parser.add_argument("--lock", action="store_true", help="the lock grid from reset instead")
+    parser.add_argument("--slips", action="store_true", help="the cycle slip run instead")
     args = parser.parse_args()
 
     # The benches build side by side, so they share the cores between them.
@@ -93,12 +95,14 @@ def main():
     log_dir = ROOT / "build" / "test" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
     chosen = ACCURACY_BENCHES if args.accuracy else FULL_BENCHES if args.full else BENCHES
+    if args.lock or args.slips:
+        chosen = LOCK_BENCHES if args.lock else SLIP_BENCHES
     benches = [b for b in chosen if not args.only or b["name"] in args.only]
     known = known_failures()
 
     # A bench with a "model" key runs on the model of the bench it names, so
     # each model is built once and its benches then run side by side.
-    everything = {b["name"]: b for b in BENCHES + FULL_BENCHES + ACCURACY_BENCHES}
+    everything = {b["name"]: b for b in BENCHES + FULL_BENCHES + ACCURACY_BENCHES + LOCK_BENCHES + SLIP_BENCHES}
     owners = {b["name"]: everything[b.get("model", b["name"])] for b in benches}
 
     passed = failed = known_failed = 0

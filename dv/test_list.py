@@ -142,6 +142,19 @@ BENCHES = [
     },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
+    # Acquisition from reset with the sequencer, at the corners of the offset grid
+    {
+        "name": "top_lanes4_lock_qam64",
+        "model": "top_lanes4",
+        "module": "test_lock",
+        "testcases": ["LockQam64Plus500MHzPlus100ppm"],
+    },
+    {
+        "name": "top_lanes4_lock_qpsk",
+        "model": "top_lanes4",
+        "module": "test_lock",
+        "testcases": ["LockQpskMinus500MHzMinus100ppm"],
+    },
     {
         "name": "settings_lanes4",
         "model": "top_lanes4",
@@ -222,6 +235,12 @@ BENCHES = [
         "model": "top_lanes16",
         "module": "test_acquisition",
         "testcases": ["TimingPlus100ppm", "FrequencyMinus500MHz", "AliasStartHigh"],
+    },
+    {
+        "name": "top_lanes16_lock",
+        "model": "top_lanes16",
+        "module": "test_lock",
+        "testcases": ["LockQam64Plus250MHzMinus100ppm"],
     },
     {
         "name": "settings_lanes16",
@@ -351,5 +370,49 @@ ACCURACY_BENCHES = [
         "model": "top_lanes16",
         "module": "test_accuracy",
         "testcases": ["Qam64Snr14Linewidth1e4"],
+    },
+]
+
+
+# Acquisition from reset over the whole offset grid and the slip run, by make
+# test-lock and make test-slips outside CI because of their run time. The
+# names follow the classes that test_lock builds.
+def lock_cases(format_name):
+    def signed(value, unit):
+        if value == 0:
+            return f"Zero{unit}"
+        return f"{'Plus' if value > 0 else 'Minus'}{abs(value)}{unit}"
+
+    return [f"Lock{format_name}{signed(freq, 'MHz')}{signed(ppm, 'ppm')}"
+            for freq in (-500, -250, 0, 250, 500) for ppm in (-100, 0, 100)]
+
+
+LOCK_BENCHES = [
+    {
+        "name": "lock_lanes4_qam64",
+        "model": "top_lanes4",
+        "module": "test_lock",
+        "testcases": lock_cases("Qam64"),
+    },
+    {
+        "name": "lock_lanes4_qpsk",
+        "model": "top_lanes4",
+        "module": "test_lock",
+        "testcases": lock_cases("Qpsk"),
+    },
+    {
+        "name": "lock_lanes16",
+        "model": "top_lanes16",
+        "module": "test_lock",
+        "testcases": ["LockQam64Minus500MHzMinus100ppm", "LockQam64ZeroMHzZeroppm", "LockQpskPlus500MHzPlus100ppm"],
+    },
+]
+
+SLIP_BENCHES = [
+    {
+        "name": "slips_lanes4",
+        "model": "top_lanes4",
+        "module": "test_lock",
+        "testcases": ["SlipsQam64Snr10"],
     },
 ]

@@ -1,0 +1,468 @@
+# =============================================================================
+# test_lock.py : acquisition from reset and cycle slips
+# =============================================================================
+import json
+import os
+from dataclasses import replace
+from pathlib import Path
+
+import numpy as np
+import pyuvm
+
+from top.rx_env import TrafficTest, always_ready
+from pkdmodel import accuracy, channel, demap, frame, regs, slips, twin, twin_chain
+from pkdmodel.beat import Settings
+from pkdmodel.timing import STEP_NOMINAL
+
+LOCK_LIMIT_SYMBOLS = 100_000
+POLL_CYCLES = 128
+QUEUE_BEATS = 512
+MATCH_LIMIT = 0.25
+RESULTS_NAME = "lock_results.jsonl"
+
+STATE_NAMES = {0: "SETTLE", 1: "CMA", 2: "RDE", 3: "FRAME", 4: "FINE", 5: "LOCKED", 7: "MANUAL"}
+
+
+def pn_var_at(linewidth):
+    return int(round(2.0 * np.pi * linewidth * 2**32))
+
+
+def results_dir():
+    """The run's own test folder, where results.xml is written."""
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    return Path(results).resolve().parent if results else Path.cwd()
+
+
+# =============================================================================
+# Status record
+# =============================================================================
+class StatusRead:
+    def __init__(self, cycle, beats, seq_status, irq_status):
+        self.cycle = cycle
+        self.beats = beats
+        self.seq_status = seq_status
+        self.irq_status = irq_status
+
+    @property
+    def state(self):
+        return self.seq_status & 0x7
+
+
+# =============================================================================
+# Base test
+# =============================================================================
+class LockTest(TrafficTest):
+    """Acquisition from reset with the sequencer driving every loop.
+
+    Software writes the frame settings, commits them and sets SEQ_CTRL.ENABLE,
+    and nothing else. The taps stay at reset, TIM_STEP and FREQ_STEP keep their
+    reset values, and the channel carries a random polarization rotation, a
+    random sampling phase, a carrier offset and a symbol-rate offset.
+    """
+
+    fmt = 2
+    snr_db = 14.0
+    linewidth = 1e-4
+    freq_offset_mhz = 0.0
+    ppm = 0.0
+    seed = 1
+    superframes_after_lock = 24
+    min_compared = accuracy.MIN_SUPERFRAMES
+    measure_twin = True
+    compare_output = False
+    ready_fraction = 1.0
+    backpressure = False
+    min_superframes = 0
+    drain_cycles = 1500
+
+    @property
+    def frame(self):
+        return Settings(format=self.fmt, p=32, m=32, k=2, pn_var=pn_var_at(self.linewidth))
+
+    @property
+    def length(self):
+        return self.frame.p * self.frame.m
+
+    @property
+    def after_lock_symbols(self):
+        return (self.superframes_after_lock + 2) * self.length
+
+    @property
+    def channel_symbols(self):
+        return LOCK_LIMIT_SYMBOLS + self.after_lock_symbols + 4 * self.length
+
+    @property
+    def max_cycles(self):
+        per_beat = 15.0 * self.lanes / 16.0
+        return int(self.channel_symbols / per_beat) + 40_000
+
+    def ready_pattern(self):
+        return always_ready()
+
+    # -------------------------------------------------------------------------
+    # Channel
+    # -------------------------------------------------------------------------
+    def channel_config(self):
+        if getattr(self, "drawn_config", None) is not None:
+            return replace(self.drawn_config)
+        config = super().channel_config()
+        config.symbols = self.channel_symbols
+        config.linewidth_ts = self.linewidth
+        config.freq_offset_hz = self.freq_offset_mhz * 1e6
+        config.ppm = self.ppm
+        # own generators, so that the twin's channel keeps the data, phase noise and noise
+        draws = np.random.default_rng([self.seed, 3])
+        config.jones = channel.random_jones(draws)
+        config.timing_offset = float(draws.random())
+        self.drawn_config = replace(config)
+        return config
+
+    def symbols_in(self, beats):
+        """Channel symbols spanned by the first beats of the input."""
+        samples = beats * 2 * self.lanes
+        return samples * (1.0 + self.ppm * 1e-6) / channel.ADC_SAMPLES_PER_SYMBOL
+
+    # -------------------------------------------------------------------------
+    # Run
+    # -------------------------------------------------------------------------
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.write("SEQ_CTRL", 1)
+        self.traffic_output = channel.generate(self.channel_config())
+        self.reads = []
+        self.lock_read = None
+        await self.feed()
+        await self.env.input.wait_sent()
+        await self.cycles(self.drain_cycles)
+        self.final = {name: await self.read(name) for name in (
+            "SEQ_STATUS", "IRQ_STATUS", "SYNC_STATUS", "ACQ_RESTART_COUNT", "ALIAS_FIX_COUNT", "LOF_COUNT",
+            "DISCARD_COUNT", "SF_SENT_COUNT", "STORE_LOSS_COUNT", "PILOT_SLIP_COUNT")}
+        self.drop_objection()
+
+    async def feed(self):
+        """Stream the channel while polling the sequencer, and stop a fixed span after lock."""
+        beats = self.traffic_output.beats
+        source = self.env.input.source
+        sent = 0
+        stop_symbols = LOCK_LIMIT_SYMBOLS + self.length
+        while sent < len(beats):
+            if source.count() < QUEUE_BEATS:
+                chunk = beats[sent:sent + QUEUE_BEATS]
+                self.send(chunk)
+                sent += len(chunk)
+            await self.poll()
+            accepted = self.symbols_in(len(self.env.input.accepted))
+            if self.lock_read is not None:
+                stop_symbols = self.symbols_in(self.lock_read.beats) + self.after_lock_symbols
+            if accepted >= stop_symbols:
+                break
+            await self.cycles(POLL_CYCLES)
+        # only what is already queued is sent after the stop
+        self.stop_beat = sent
+
+    async def poll(self):
+        seq_status = await self.read("SEQ_STATUS")
+        irq_status = await self.read("IRQ_STATUS")
+        read = StatusRead(self.env.counter.count, len(self.env.input.accepted), seq_status, irq_status)
+        if not self.reads or self.reads[-1].state != read.state:
+            self.logger.info(f"cycle {read.cycle}, symbol {self.symbols_in(read.beats):.0f}: "
+                             f"SEQ_STATUS {seq_status:#010x} ({STATE_NAMES.get(read.state, read.state)}), "
+                             f"IRQ_STATUS {irq_status:#05x}")
+        self.reads.append(read)
+        if self.lock_read is None and read.state == regs.SEQ_LOCKED:
+            self.lock_read = read
+
+    # -------------------------------------------------------------------------
+    # Checks
+    # -------------------------------------------------------------------------
+    def check_phase(self):
+        super().check_phase()
+        errors = []
+        record = self.lock_record()
+        self.write_record(record)
+        if self.lock_read is None:
+            raise AssertionError(f"LOCKED not reached in {record['symbols_run']:.0f} symbols; states seen "
+                                 f"{record['states']}, {self.final['ACQ_RESTART_COUNT']} restarts")
+        lock_symbols = record["lock_symbols"]
+        self.logger.info(f"lock time {lock_symbols:.0f} symbols (previous read {record['lock_after']:.0f}), "
+                         f"limit {LOCK_LIMIT_SYMBOLS}")
+        if lock_symbols > LOCK_LIMIT_SYMBOLS:
+            errors.append(f"LOCKED first read at symbol {lock_symbols:.0f}, limit {LOCK_LIMIT_SYMBOLS}")
+        if not self.lock_read.irq_status & regs.IRQ_SEQ_LOCKED:
+            errors.append(f"IRQ_STATUS {self.lock_read.irq_status:#05x} without SEQ_LOCKED in LOCKED")
+        errors += self.check_held_lock()
+        self.delivered = self.delivered_in_order(errors)
+        errors += self.check_after_lock()
+        for text in errors:
+            self.logger.error(text)
+        assert not errors, f"{len(errors)} errors: {errors[0]}"
+
+    def lock_record(self):
+        states = []
+        for read in self.reads:
+            name = STATE_NAMES.get(read.state, str(read.state))
+            if not states or states[-1][0] != name:
+                states.append((name, round(self.symbols_in(read.beats))))
+        record = {
+            "test": type(self).__name__, "lanes": self.lanes, "format": self.fmt, "snr_db": self.snr_db,
+            "freq_offset_mhz": self.freq_offset_mhz, "ppm": self.ppm, "seed": self.seed,
+            "limit": LOCK_LIMIT_SYMBOLS, "symbols_run": self.symbols_in(len(self.env.input.accepted)),
+            "lock_symbols": None, "lock_after": None, "states": states,
+            "restarts": self.final["ACQ_RESTART_COUNT"], "alias_fixes": self.final["ALIAS_FIX_COUNT"],
+            "loss_of_frame": self.final["LOF_COUNT"],
+        }
+        if self.lock_read is not None:
+            index = self.reads.index(self.lock_read)
+            record["lock_symbols"] = self.symbols_in(self.lock_read.beats)
+            record["lock_after"] = self.symbols_in(self.reads[index - 1].beats) if index else 0.0
+        return record
+
+    def write_record(self, record):
+        with open(results_dir() / RESULTS_NAME, "a") as handle:
+            handle.write(json.dumps(record) + "\n")
+
+    def check_held_lock(self):
+        errors = []
+        index = self.reads.index(self.lock_read)
+        left = [read for read in self.reads[index:] if read.state != regs.SEQ_LOCKED]
+        if left:
+            errors.append(f"left LOCKED after lock: SEQ_STATUS {left[0].seq_status:#010x} at cycle {left[0].cycle}")
+        final_status = self.final["SEQ_STATUS"]
+        if final_status & 0x7 != regs.SEQ_LOCKED:
+            errors.append(f"SEQ_STATUS {final_status:#010x} at the end, expected LOCKED")
+        irq = self.final["IRQ_STATUS"]
+        if irq & (regs.IRQ_LOCK_LOSS | regs.IRQ_SF_DISCARD | regs.IRQ_STORE_LOSS):
+            errors.append(f"IRQ_STATUS {irq:#05x} at the end shows LOCK_LOSS, SF_DISCARD or STORE_LOSS")
+        return errors
+
+    # -------------------------------------------------------------------------
+    # Delivered superframes
+    # -------------------------------------------------------------------------
+    def output_superframes(self):
+        """Every superframe seen on m_axis, whole or cut, as its output beats."""
+        found, current = [], []
+        for item in self.env.output.received:
+            if item is None:
+                current = []
+                continue
+            current.append(item)
+            if item.llr_beat.tlast:
+                found.append(current)
+                current = []
+        return found
+
+    def locate(self, hard, candidates):
+        """Channel superframe that hard decisions [pol][symbol, bit] of the payload decode to."""
+        output = self.traffic_output
+        layout = frame.FrameLayout(self.frame.p, self.frame.m)
+        data = layout.kinds()[accuracy.TRAIN_LEN:] == frame.KIND_DATA
+        width = hard[0].shape[1]
+        best = None
+        for start in candidates:
+            if start + self.length > len(output.positions):
+                continue
+            wrong = 0
+            for pol in range(2):
+                truth = output.labels[pol][start + accuracy.TRAIN_LEN:start + self.length][data][:, :width]
+                wrong += np.count_nonzero(hard[pol][data] != truth)
+            rate = wrong / (2 * np.count_nonzero(data) * width)
+            if best is None or rate < best[1]:
+                best = (int(start), rate)
+        return best
+
+    def delivered_in_order(self, errors):
+        """Payload LLRs of the delivered superframes with the channel start of each.
+
+        Every superframe must be whole, decode to a channel superframe, and
+        follow the one before it by exactly one superframe.
+        """
+        width = 2 * demap.BITS_PER_DIM[self.fmt]
+        starts = [int(start) for start in np.flatnonzero(self.traffic_output.positions == 0)]
+        delivered = []
+        previous = None
+        for beats in self.output_superframes():
+            if any(entry.llr_beat.tuser.discard for entry in beats):
+                errors.append(f"superframe from cycle {beats[0].cycle} cut by the output stage")
+                continue
+            payload = accuracy.payload_llrs([entry.llr_beat for entry in beats])
+            if payload.shape[1] != self.length - accuracy.TRAIN_LEN:
+                errors.append(f"superframe from cycle {beats[0].cycle} holds {payload.shape[1]} symbols")
+                continue
+            hard = [(payload[pol][:, :width] < 0).astype(int) for pol in range(2)]
+            found = None
+            if previous is not None:
+                found = self.locate(hard, [previous + self.length])
+            if found is None or found[1] > MATCH_LIMIT:
+                found = self.locate(hard, starts)
+            start, rate = found
+            if rate > MATCH_LIMIT:
+                errors.append(f"superframe from cycle {beats[0].cycle} decodes to no channel superframe "
+                              f"(best {start} at {rate:.3f} of bits wrong)")
+                continue
+            if previous is not None and start != previous + self.length:
+                errors.append(f"superframe from cycle {beats[0].cycle} is channel superframe {start}, "
+                              f"expected {previous + self.length}")
+            delivered.append({"start": start, "payload": payload, "cycle": beats[0].cycle, "rate": rate})
+            previous = start
+        return delivered
+
+    def check_after_lock(self):
+        errors = []
+        delivered = self.delivered
+        lock_symbol = self.symbols_in(self.lock_read.beats)
+        sent_symbols = self.symbols_in(len(self.env.input.accepted))
+        if not delivered:
+            return ["no superframe delivered after lock"]
+
+        # the first delivered superframe is the first that starts after LOCKED was entered
+        first = delivered[0]["start"]
+        earliest = self.symbols_in(self.reads[self.reads.index(self.lock_read) - 1].beats) - 2 * self.length
+        if not earliest <= first <= lock_symbol + self.length:
+            errors.append(f"first delivered superframe starts at symbol {first}, LOCKED read at {lock_symbol:.0f}")
+
+        # every channel superframe that was in the input in whole by the end is delivered
+        starts = [int(start) for start in np.flatnonzero(self.traffic_output.positions == 0)]
+        expected = [start for start in starts if first <= start and start + self.length + 400 <= sent_symbols]
+        got = [item["start"] for item in delivered]
+        missing = sorted(set(expected) - set(got))
+        if missing:
+            errors.append(f"{len(missing)} channel superframes not delivered, first at symbol {missing[0]}")
+        if len(set(got)) != len(got):
+            errors.append("a channel superframe delivered twice")
+        self.logger.info(f"{len(got)} superframes delivered in order from channel symbol {first}, "
+                         f"{len(expected)} expected, bit error rate of the first {delivered[0]['rate']:.4f}")
+        if self.measure_twin:
+            errors += self.against_twin()
+        return errors
+
+    # -------------------------------------------------------------------------
+    # Twin
+    # -------------------------------------------------------------------------
+    def twin_config(self):
+        settings = self.frame.with_recip()
+        return twin_chain.TwinConfig(
+            lanes=self.lanes, fmt=settings.format, p=settings.p, m=settings.m, k=settings.k,
+            em_iter=settings.em_iter, em_cand=settings.em_cand, ma_len=settings.ma_len, eq_taps=settings.eq_taps,
+            pn_var=settings.pn_var / 2**32, n0=float(regs.REGISTERS["N0_DEFAULT"].reset), tim_step=STEP_NOMINAL,
+            freq_step=0)
+
+    def genie_channel(self):
+        """The same data, phase noise and noise without rotation, offsets or symbol-rate error."""
+        config = self.channel_config()
+        config.jones = np.eye(2)
+        config.freq_offset_hz = 0.0
+        config.ppm = 0.0
+        config.timing_offset = 15.0 / 16.0
+        return channel.generate(config)
+
+    def against_twin(self):
+        config = self.twin_config()
+        genie = self.genie_channel()
+        result = twin_chain.run(twin_chain.samples_from_beats(genie.beats), config)
+        if not result.locks:
+            return ["the twin never locked"]
+        payloads = [item["payload"] for item in self.delivered]
+        pairs, covered, unpaired = accuracy.pair_superframes(payloads, result, self.traffic_output, config,
+                                                             demap.LLR_STEP_NATS)
+        self.logger.info(f"{len(payloads)} superframes delivered, {len(result.superframes())} from the twin, "
+                         f"{len(covered)} paired, unpaired (index, channel start) {unpaired}")
+        if not pairs:
+            return ["no delivered superframe is covered by the twin"]
+        measured = accuracy.paired(pairs)
+        per_superframe = measured.fixed_errors / measured.bits
+        twin_per_superframe = measured.twin_errors / measured.bits
+        self.logger.info(f"accuracy after lock: {measured.summary()}")
+        self.logger.info("BER by superframe, block against twin: " + ", ".join(
+            f"{ours:.3f}/{theirs:.3f}" for ours, theirs in zip(per_superframe, twin_per_superframe)))
+        self.accuracy = measured
+        return measured.failures(None, self.min_compared)
+
+
+# =============================================================================
+# Lock grid
+# =============================================================================
+FORMATS = {"Qam64": (2, 14.0), "Qpsk": (0, 8.0)}
+FREQ_OFFSETS_MHZ = (-500, -250, 0, 250, 500)
+PPM_OFFSETS = (-100, 0, 100)
+
+
+def signed_name(value, unit):
+    if value == 0:
+        return f"Zero{unit}"
+    return f"{'Plus' if value > 0 else 'Minus'}{abs(value)}{unit}"
+
+
+def lock_case_name(format_name, freq_mhz, ppm):
+    return f"Lock{format_name}{signed_name(freq_mhz, 'MHz')}{signed_name(ppm, 'ppm')}"
+
+
+LOCK_CASES = []
+for format_index, (format_name, (format_code, format_snr)) in enumerate(FORMATS.items()):
+    for freq_index, freq_mhz in enumerate(FREQ_OFFSETS_MHZ):
+        for ppm_index, ppm_value in enumerate(PPM_OFFSETS):
+            name = lock_case_name(format_name, freq_mhz, ppm_value)
+            case = type(name, (LockTest,), {
+                "__doc__": f"Lock from reset, {format_name} at {format_snr:g} dB, {freq_mhz:+d} MHz, "
+                           f"{ppm_value:+d} ppm.",
+                "__module__": __name__,
+                "fmt": format_code, "snr_db": format_snr, "freq_offset_mhz": float(freq_mhz),
+                "ppm": float(ppm_value), "seed": 900 + 100 * format_index + 10 * freq_index + ppm_index,
+            })
+            globals()[name] = pyuvm.test()(case)
+            LOCK_CASES.append(name)
+
+
+# =============================================================================
+# Cycle slips
+# =============================================================================
+@pyuvm.test()
+class SlipsQam64Snr10(LockTest):
+    """No cycle slip in 300,000 data symbols per polarization after lock, 64-QAM at 10 dB and 1e-4.
+
+    Slips are found from the transmitted data: the quarter turn that maps the
+    delivered hard decisions best onto the sent symbols is taken over windows
+    of 64 data symbols, and a slip is a change of it that holds for three
+    windows.
+    """
+
+    seed = 1201
+    snr_db = 10.0
+    freq_offset_mhz = 150.0
+    ppm = 40.0
+    measure_twin = False
+    slip_symbols = 300_000
+    slip_window = 64
+    slip_hold = 3
+
+    @property
+    def superframes_after_lock(self):
+        data = frame.FrameLayout(self.frame.p, self.frame.m).data_count()
+        return int(np.ceil(self.slip_symbols / data)) + 2
+
+    def check_after_lock(self):
+        errors = super().check_after_lock()
+        layout = frame.FrameLayout(self.frame.p, self.frame.m)
+        data = layout.kinds()[accuracy.TRAIN_LEN:] == frame.KIND_DATA
+        width = 2 * demap.BITS_PER_DIM[self.fmt]
+        spacing = 2.0 * twin.level_spacing(self.fmt)
+        for pol in range(2):
+            decided, sent = [], []
+            for item in self.delivered:
+                bits = (item["payload"][pol][data][:, :width] < 0).astype(int)
+                decided.append(frame.map_exact(bits, self.fmt))
+                span = slice(item["start"] + accuracy.TRAIN_LEN, item["start"] + self.length)
+                sent.append(self.traffic_output.tx_exact[pol][span][data])
+            decided = np.concatenate(decided) if decided else np.zeros(0, dtype=complex)
+            sent = np.concatenate(sent) if sent else np.zeros(0, dtype=complex)
+            report = slips.find_slips(decided, sent, spacing, self.slip_window, self.slip_hold)
+            self.logger.info(f"polarization {'XY'[pol]}: {len(decided)} data symbols, {report.summary()}")
+            if len(decided) < self.slip_symbols:
+                errors.append(f"polarization {'XY'[pol]}: {len(decided)} data symbols after lock, "
+                              f"{self.slip_symbols} needed")
+            if report.windows and report.rotations[0] != 0:
+                errors.append(f"polarization {'XY'[pol]}: first window turned by {report.rotations[0]} quarters")
+            for slip in report.slips[:4]:
+                errors.append(f"polarization {'XY'[pol]}: slip from {slip.before} to {slip.after} quarter turns "
+                              f"at data symbol {slip.symbol}")
+        return errors
