@@ -17,7 +17,7 @@ from pkdmodel.timing import STEP_NOMINAL
 LOCK_LIMIT_SYMBOLS = 100_000
 POLL_CYCLES = 128
 QUEUE_BEATS = 512
-MATCH_LIMIT = 0.25
+MATCH_LIMIT = 0.45
 RESULTS_NAME = "lock_results.jsonl"
 
 STATE_NAMES = {0: "SETTLE", 1: "CMA", 2: "RDE", 3: "FRAME", 4: "FINE", 5: "LOCKED", 7: "MANUAL"}
@@ -128,6 +128,8 @@ class LockTest(TrafficTest):
     async def run_phase(self):
         self.raise_objection()
         await self.begin()
+        # the status polls would otherwise log every access
+        self.env.registers.apb.log.setLevel("WARNING")
         await self.write("SEQ_CTRL", 1)
         self.traffic_output = channel.generate(self.channel_config())
         self.reads = []
@@ -457,6 +459,10 @@ class SlipsQam64Snr10(LockTest):
             sent = np.concatenate(sent) if sent else np.zeros(0, dtype=complex)
             report = slips.find_slips(decided, sent, spacing, self.slip_window, self.slip_hold)
             self.logger.info(f"polarization {'XY'[pol]}: {len(decided)} data symbols, {report.summary()}")
+            for window in np.flatnonzero(report.rotations != report.settled)[:8]:
+                self.logger.info(f"polarization {'XY'[pol]}: window {window} (data symbol {window * report.window}) "
+                                 f"turned by {report.rotations[window]} quarters, "
+                                 f"{report.matches[window]:.2f} of its symbols matched")
             if len(decided) < self.slip_symbols:
                 errors.append(f"polarization {'XY'[pol]}: {len(decided)} data symbols after lock, "
                               f"{self.slip_symbols} needed")
