@@ -66,7 +66,9 @@ class LockTest(TrafficTest):
     freq_offset_mhz = 0.0
     ppm = 0.0
     seed = 1
-    superframes_after_lock = 24
+    # The interval of the BER ratio narrows with the square root of the count,
+    # and 29 superframes left it near ±0.15 at QPSK, so about 80 are compared.
+    superframes_after_lock = 80
     min_compared = accuracy.MIN_SUPERFRAMES
     measure_twin = True
     compare_output = False
@@ -319,7 +321,8 @@ class LockTest(TrafficTest):
 
         # the first delivered superframe is the first that starts after LOCKED was entered
         first = delivered[0]["start"]
-        earliest = self.symbols_in(self.reads[self.reads.index(self.lock_read) - 1].beats) - 2 * self.length
+        index = self.reads.index(self.lock_read)
+        earliest = (self.symbols_in(self.reads[index - 1].beats) if index else 0.0) - 2 * self.length
         if not earliest <= first <= lock_symbol + self.length:
             errors.append(f"first delivered superframe starts at symbol {first}, LOCKED read at {lock_symbol:.0f}")
 
@@ -359,6 +362,11 @@ class LockTest(TrafficTest):
         return channel.generate(config)
 
     def against_twin(self):
+        """BER and GMI of the delivered superframes against the twin on the genie channel.
+
+        Software writes no N0 in this test, so the block runs on the reset
+        N0_DEFAULT, and the twin is given the same value.
+        """
         config = self.twin_config()
         genie = self.genie_channel()
         result = twin_chain.run(twin_chain.samples_from_beats(genie.beats), config)
