@@ -3,9 +3,16 @@ pkd_alias_check.v
 pkd_cmul.v
 pkd_cordic.v
 pkd_ctrl.v
+pkd_ctrl_adapt.v
 pkd_ctrl_commit.v
+pkd_ctrl_counters.v
+pkd_ctrl_freq.v
+pkd_ctrl_irq.v
+pkd_ctrl_monitor.v
 pkd_ctrl_regs.v
 pkd_ctrl_seq.v
+pkd_ctrl_seq_fields.v
+pkd_ctrl_timing.v
 pkd_demap.v
 pkd_demap_llr.v
 pkd_demap_mon.v
@@ -17,6 +24,7 @@ pkd_em_prior.v
 pkd_em_soft.v
 pkd_eq_adapt.v
 pkd_eq_blind.v
+pkd_eq_conv.v
 pkd_eq_gradient.v
 pkd_eq_reg_delay.v
 pkd_eq_sing.v

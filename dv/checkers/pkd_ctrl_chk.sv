@@ -38,6 +38,7 @@ module pkd_ctrl_chk (
     input wire [1:0] sync_state,
     input wire [2:0] seq_state,
     input wire       seq_restart,
+    input wire       seq_eq_restart,
     input wire       seq_out_enable,
     input wire       alias_step,
     input wire       seq_locked,
@@ -57,6 +58,7 @@ module pkd_ctrl_chk (
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   localparam [2:0] SETTLE = 3'd0;
+  localparam [2:0] CMA = 3'd1;
   localparam [2:0] RDE = 3'd2;
   localparam [2:0] FRAME = 3'd3;
   localparam [2:0] FINE = 3'd4;
@@ -251,7 +253,21 @@ module pkd_ctrl_chk (
 
   timeout_restarts :
   assert property (disable iff (!presetn || !aresetn)
-      seq_timeout |-> seq_restart && (seq_state == SETTLE));
+      seq_timeout |-> (seq_restart && (seq_state == SETTLE)) || (seq_eq_restart && (seq_state == CMA)));
+
+  cma_restart_after_timeout :
+  assert property (disable iff (!presetn || !aresetn)
+      checked && seq_eq_restart |-> seq_timeout && (seq_state == CMA) &&
+      ((previous_state == CMA) || (previous_state == RDE)));
+
+  cma_leaves_for_rde :
+  assert property (disable iff (!presetn || !aresetn)
+      checked && (previous_state == CMA) && (seq_state != CMA) |->
+      (seq_state == RDE) || (seq_state == SETTLE) || (seq_state == MANUAL));
+
+  frame_entered_from_rde :
+  assert property (disable iff (!presetn || !aresetn)
+      checked && (seq_state == FRAME) && (previous_state != FRAME) |-> (previous_state == RDE));
 
   restart_goes_to_settle :
   assert property (disable iff (!presetn || !aresetn) seq_restart |-> (seq_state == SETTLE));
@@ -294,11 +310,11 @@ bind pkd_ctrl pkd_ctrl_chk u_pkd_ctrl_chk (
     .commit_start(commit_start),
     .commit_bank(commit_bank),
     .epoch_flip(epoch_flip),
-    .irq_events(u_regs.irq_events),
-    .irq_status(u_regs.irq_status_reg),
-    .counts(u_regs.live_counts),
+    .irq_events(u_regs.u_irq.irq_events),
+    .irq_status(u_regs.u_irq.irq_status_reg),
+    .counts(u_regs.u_counters.live_counts),
     .amounts({
-      u_regs.slip_amount,
+      u_regs.u_counters.slip_amount,
       1'b0,
       u_regs.seq_alias_fix,
       1'b0,
@@ -317,14 +333,15 @@ bind pkd_ctrl pkd_ctrl_chk u_pkd_ctrl_chk (
       1'b0,
       u_regs.sync_lof
     }),
-    .clears(u_regs.clear_bits),
-    .snapshot(u_regs.snapshot_reg),
-    .snapshot_take(u_regs.snapshot_take),
+    .clears(u_regs.u_counters.clear_bits),
+    .snapshot(u_regs.u_counters.snapshot_reg),
+    .snapshot_take(u_regs.u_counters.snapshot_take),
     .seq_enable(seq_enable),
     .seq_restart_write(seq_restart_write),
     .sync_state(sync_state),
     .seq_state(seq_state),
     .seq_restart(seq_restart),
+    .seq_eq_restart(seq_eq_restart),
     .seq_out_enable(seq_out_enable),
     .alias_step(seq_alias_step),
     .seq_locked(seq_locked),
