@@ -162,8 +162,6 @@ class LockTest(TrafficTest):
             if accepted >= stop_symbols:
                 break
             await self.cycles(POLL_CYCLES)
-        # only what is already queued is sent after the stop
-        self.stop_beat = sent
 
     async def poll(self):
         seq_status = await self.read("SEQ_STATUS")
@@ -214,7 +212,9 @@ class LockTest(TrafficTest):
             "limit": LOCK_LIMIT_SYMBOLS, "symbols_run": self.symbols_in(len(self.env.input.accepted)),
             "lock_symbols": None, "lock_after": None, "states": states,
             "restarts": self.final["ACQ_RESTART_COUNT"], "alias_fixes": self.final["ALIAS_FIX_COUNT"],
-            "loss_of_frame": self.final["LOF_COUNT"],
+            "loss_of_frame": self.final["LOF_COUNT"], "discards": self.final["DISCARD_COUNT"],
+            "store_losses": self.final["STORE_LOSS_COUNT"], "superframes_sent": self.final["SF_SENT_COUNT"],
+            "pilot_slips": self.final["PILOT_SLIP_COUNT"], "sync_status": self.final["SYNC_STATUS"],
         }
         if self.lock_read is not None:
             index = self.reads.index(self.lock_read)
