@@ -162,6 +162,7 @@ Offset  Name                  Type    Contents
 0x108   EQ_BLOCK              RW      adaptation block length
 0x10C   EQ_SING               RW      singularity detector controls
 0x110   EQ_STATUS             RO      adaptation mode, last detection, updates
+0x11C   EQ_DD                 RW      DD reference scale and tap tracking
 0x120   MON_CTRL              RW      monitor window and N0 feedback
 0x124   MON_SNR               RO      pilot SNR of both polarizations
 0x128   MON_EVM_PILOT         RO      pilot EVM of both polarizations
@@ -452,8 +453,8 @@ EQ_CTRL    1:0     MODE            0       0 follow the sequencer, 1 CMA, 2 RDE,
 EQ_CTRL    4       FREEZE          0       stop adaptation, the bank keeps its taps
 EQ_STEP    4:0     CMA_SHIFT       4       update shift in CMA
 EQ_STEP    12:8    RDE_SHIFT       5       update shift in RDE
-EQ_STEP    20:16   DD_SHIFT        7       update shift in DD
-EQ_STEP    25:24   PILOT_GAIN      0       pilot errors weighted by 2^PILOT_GAIN in DD
+EQ_STEP    20:16   DD_SHIFT        9       update shift in DD
+EQ_STEP    25:24   PILOT_GAIN      2       pilot errors weighted by 2^PILOT_GAIN in DD
 EQ_BLOCK   9:0     LENGTH          15      terms per block, minus one
 EQ_SING    0       ENABLE          1       correlation rule of the singularity detector
 EQ_SING    1       TRAINING        1       training rule of the singularity detector
@@ -463,13 +464,17 @@ EQ_STATUS  1:0     MODE            0       0 FROZEN, 1 CMA, 2 RDE, 3 DD
 EQ_STATUS  11:8    LAG             0       signed lag of the last detection, symbols
 EQ_STATUS  12      RULE            0       the last detection came from the training rule
 EQ_STATUS  31:16   UPDATES         0       updates applied, modulo 2^16
+EQ_DD      5:0     REF_SCALE       15      DD reference scale 1 + REF_SCALE/512
+EQ_DD      12:8    TRACK_SHIFT     8       tap velocity gain 2^−TRACK_SHIFT, 0 for none
 =========  ======  ==============  ======  ==============================================
 
 With MODE = 0 the mode follows the sequencer state, and the bank is frozen in
 SETTLE and in MANUAL. MANUAL is the state after aresetn in this release, so
 the taps keep the values written through the tap window until software sets a
 mode. ENABLE on its own does not start the detector, which runs only in CMA
-and RDE. EQ_STATUS reads as zero while aresetn is low.
+and RDE. EQ_STATUS reads as zero while aresetn is low. REF_SCALE acts on the
+DD error of each row that leaves phase output after the write, and
+TRACK_SHIFT on each DD block that completes after it.
 
 Each detection pulses sing_restart to the interrupt and counter logic.
 

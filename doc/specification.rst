@@ -464,6 +464,7 @@ eq_ctrl             in   5               EQ_CTRL bits 4:0
 eq_step             in   26              EQ_STEP bits 25:0
 eq_block            in   10              EQ_BLOCK bits 9:0
 eq_sing             in   16              EQ_SING bits 15:0
+eq_dd_track         in   5               EQ_DD.TRACK_SHIFT
 eq_status           out  32              EQ_STATUS
 sync_same_training  in   1               both outputs matched one training, pulse
 sing_restart        out  1               second row reloaded, one-cycle pulse
@@ -673,6 +674,7 @@ s_reg_valid         in   1               the row's regressor is valid
 s_regressor         in   360             regressor of the row
 s_reg_phase         in   16              NCO phase of the regressor symbol
 sync_hypothesis     in   2               swap and conjugation of frame sync
+dd_ref_scale        in   6               EQ_DD.REF_SCALE
 m_dd_valid          out  1               DD term valid, one-cycle pulse
 m_dd_pilot          out  1               the DD term used a known symbol
 m_dd_error          out  64              error of X at 0 and Y at 32, {Q, I}

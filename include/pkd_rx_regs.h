@@ -61,6 +61,7 @@
 #define PKD_EQ_BLOCK                  0x108u
 #define PKD_EQ_SING                   0x10Cu
 #define PKD_EQ_STATUS                 0x110u
+#define PKD_EQ_DD                     0x11Cu
 #define PKD_MON_CTRL                  0x120u
 #define PKD_MON_SNR                   0x124u
 #define PKD_MON_EVM_PILOT             0x128u
@@ -344,7 +345,7 @@
 #define PKD_EQ_STEP_PILOT_GAIN_SHIFT  24u
 #define PKD_EQ_STEP_FIELD_MASK        0x1Fu
 #define PKD_EQ_STEP_PILOT_GAIN_MASK   0x03000000u
-#define PKD_EQ_STEP_RESET             0x00070504u
+#define PKD_EQ_STEP_RESET             0x02090504u
 
 #define PKD_EQ_BLOCK_LENGTH_MASK      0x000003FFu
 #define PKD_EQ_BLOCK_RESET            0x0000000Fu
@@ -364,6 +365,12 @@
 #define PKD_EQ_STATUS_RULE            0x00001000u
 #define PKD_EQ_STATUS_UPDATES_SHIFT   16u
 #define PKD_EQ_STATUS_UPDATES_MASK    0xFFFF0000u
+
+#define PKD_EQ_DD_REF_SCALE_SHIFT     0u
+#define PKD_EQ_DD_REF_SCALE_MASK      0x0000003Fu
+#define PKD_EQ_DD_TRACK_SHIFT_SHIFT   8u
+#define PKD_EQ_DD_TRACK_SHIFT_MASK    0x00001F00u
+#define PKD_EQ_DD_RESET               0x0000080Fu
 
 // ----------------------------------------------------------------------------
 // Signal monitors

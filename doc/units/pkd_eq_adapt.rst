@@ -120,7 +120,8 @@ Decision-directed and pilot errors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In DD the terms come from pkd_phase_out, one for each row that leaves it with
-a valid regressor (chapter Phase output, section Decision-directed error). A
+a valid regressor (chapter Phase output, section Decision-directed error). The
+error is taken against a reference scaled by 1 + EQ_DD.REF_SCALE/512. A
 term carries the error of both outputs in the equalizer's output frame,
 dd_error, the row's regressor, dd_regressor, and dd_pilot, which is set when
 the error was taken against a known symbol. A pilot term enters the gradient
@@ -153,15 +154,50 @@ With S the shift of the block's mode (EQ_STEP.CMA_SHIFT, RDE_SHIFT or
 DD_SHIFT, read one cycle after the block completes), every tap part of every
 filter becomes
 
-   h' = sat16(h − Δ),   Δ = floor((A + 2^(S−1)) / 2^S),
+   h' = sat16(h − Δ − ν),   Δ = floor((A + 2^(S−1)) / 2^S),
 
-where A is the part's block sum and Δ = A when S is 0. h is the tap as the
+where A is the part's block sum, Δ = A when S is 0, and ν is the tracking
+step of section Tracking, which is zero outside DD. h is the tap as the
 bank holds it in the cycle before the update shows, so a window write or row
 operation that showed earlier is included. The window mask of the MIMO
 equalizer chapter is applied after the update, so taps outside the window stay
 zero. The reset step values give a CMA step near 2^−5 of a tap of 1.0 per unit
 of normalized gradient over a block, which converges from the centre spike
 within the acquisition budget.
+
+Tracking
+~~~~~~~~
+
+At 64-QAM near 14 dB about 40 % of the hard decisions are wrong. LMS on such
+decisions settles at an output gain near 0.92 rather than 1, and a first-order
+update that is quiet enough to keep the output SNR lags a turning
+polarization. Two additions to the DD update address this. The reference of
+every DD and pilot error is scaled up by 1 + F/512 (F = EQ_DD.REF_SCALE), which
+moves the settled gain back to 1, and each tap part carries a velocity that
+follows the steady drift of the taps, so that DD_SHIFT can be large.
+
+Each of the 120 tap parts has a velocity V, a signed 24-bit value in units of
+2^−8 of a tap LSB. With U = EQ_DD.TRACK_SHIFT, a DD block with sum A gives
+
+* ν = floor((V + 2^7) / 2^8),
+* V' = sat24(V + floor((A + 2^(U−1)) / 2^U)),
+
+where V is the velocity that every earlier block left and sat24 clamps to
+−2^23 to 2^23 − 1. For a block whose last term is added in cycle c, U is read
+with S in cycle c + 1, V' is formed in the same cycle and holds from cycle
+c + 2, and ν is applied with the block's update. With U = 0 both ν and V' are
+zero. The blocks of CMA and RDE have ν = 0 and leave V unchanged. A clear in
+cycle c sets V to zero from cycle c + 1, ahead of a V' formed in cycle c, so
+the velocity starts from zero in each DD run.
+
+The reset values of DD_SHIFT, PILOT_GAIN, REF_SCALE and TRACK_SHIFT in the
+interface description come from a double-precision study at 64-QAM, 14 dB,
+linewidth·Ts = 1e-4 and LANES = 4, with the polarization turning at 3e-5 rad
+per symbol. Over four channel seeds they kept the settled BER 6 % to 10 %
+above that of an equalizer that tracks the rotation perfectly, where the
+former first-order rule with DD_SHIFT = 7 and PILOT_GAIN = 1 gave 17 % to
+26 %. REF_SCALE depends on the SNR, since the gain bias of LMS grows with the
+noise.
 
 Singularity detector
 ~~~~~~~~~~~~~~~~~~~~
@@ -239,7 +275,8 @@ Clears
 
 A clear occurs in cycle c when the registered bank_reset or seq_restart
 request is high in c or the effective mode in c differs from that in c − 1.
-It empties the gradient and statistic accumulators and both counts, drops
+It empties the gradient and statistic accumulators, the velocities and both
+counts, drops
 the terms that would be added in cycle c, cancels any update that would show
 on the tap bus in cycle c + 2 or later, cancels any detection that would be
 made in cycle c + 1 or later, and ends the skipped-block state of the
@@ -294,5 +331,5 @@ EQ_STATUS gives the effective mode of the cycle, the lag and rule of the last
 detection and the number of updates applied modulo 2^16. The count rises in
 the cycle in which an update shows on the tap bus. Updates that are cancelled
 or lost to a bank reset are not counted. EQ_STEP.PILOT_GAIN is read in the
-cycle of dd_valid. aresetn clears the status, the accumulators,
-the counts and the per-lane histories.
+cycle of dd_valid. aresetn clears the status, the accumulators, the
+velocities, the counts and the per-lane histories.

@@ -100,8 +100,10 @@ regressor symbol in the equalizer's output frame. The symbol's lane λ is
 TAG_GRID_LANE when TAG_GRID is set and LANES − 1 otherwise. For polarization
 p, with z the derotated symbol of lane λ and φ its final phase,
 
-#. the reference x is the known point of TAG_GRID_SYM_X or TAG_GRID_SYM_Y
+#. the point v is the known point of TAG_GRID_SYM_X or TAG_GRID_SYM_Y
    (±362 on each axis) when TAG_GRID is set, and the hard decision otherwise,
+#. each part of v is scaled to the reference x = v + floor((v·F + 2^8) / 2^9),
+   where F is EQ_DD.REF_SCALE,
 #. e = z − x, exact in 13 bits,
 #. ψ = (φ + θ) mod 2^16, where θ is the row's s_reg_phase,
 #. w = e·(c + j·s), where (c, s) are the outputs of pkd_sincos at OUT_W = 16
@@ -112,7 +114,10 @@ p, with z the derotated symbol of lane λ and φ its final phase,
 #. and it is sent as the error of output p XOR bit 0 of sync_hypothesis.
 
 This undoes the carrier and NCO derotations and then the conjugation and swap
-of frame sync. sync_hypothesis is read in the cycle of m_valid. It cannot
+of frame sync. The scale F/512 offsets the gain bias of the LMS solution,
+which would otherwise settle below one at low SNR (section Tracking of the
+equalizer adaptation chapter). EQ_DD.REF_SCALE is read in the cycle of
+m_valid, and so is sync_hypothesis. The hypothesis cannot
 change within a lock generation, and the rows of an older generation are
 flushed at a change. m_dd_pilot is TAG_GRID, and m_dd_regressor is the row's
 regressor. The regressor, its phase and its valid bit move with the row
