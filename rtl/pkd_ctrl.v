@@ -70,6 +70,8 @@ module pkd_ctrl #(
     output wire [ `PKD_EQ_STEP_W-1:0] eq_step,
     output wire [`PKD_EQ_BLOCK_W-1:0] eq_block,
     output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
+    output wire [                4:0] eq_dd_track,
+    output wire [                5:0] eq_dd_ref_scale,
     input  wire [               31:0] eq_status,
 
     // Frame sync and output status
@@ -258,6 +260,8 @@ module pkd_ctrl #(
       .eq_step          (eq_step),
       .eq_block         (eq_block),
       .eq_sing          (eq_sing),
+      .eq_dd_track      (eq_dd_track),
+      .eq_dd_ref_scale  (eq_dd_ref_scale),
       .eq_status        (eq_status),
       .epoch_flip       (epoch_flip),
       .sync_lof         (sync_lof),

@@ -21,6 +21,8 @@ module pkd_ctrl_adapt (
     output wire [ `PKD_EQ_STEP_W-1:0] eq_step,
     output wire [`PKD_EQ_BLOCK_W-1:0] eq_block,
     output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
+    output wire [                4:0] eq_dd_track,
+    output wire [                5:0] eq_dd_ref_scale,
     input  wire [               31:0] eq_status
 );
 
@@ -33,16 +35,19 @@ module pkd_ctrl_adapt (
   localparam [ADDR_W-1:0] ADDR_EQ_BLOCK = 10'h042;
   localparam [ADDR_W-1:0] ADDR_EQ_SING = 10'h043;
   localparam [ADDR_W-1:0] ADDR_EQ_STATUS = 10'h044;
+  localparam [ADDR_W-1:0] ADDR_EQ_DD = 10'h047;
 
   localparam [31:0] RESET_EQ_CTRL = 32'h0000_0000;
-  localparam [31:0] RESET_EQ_STEP = 32'h0007_0504;
+  localparam [31:0] RESET_EQ_STEP = 32'h0209_0504;
   localparam [31:0] RESET_EQ_BLOCK = 32'h0000_000F;
   localparam [31:0] RESET_EQ_SING = 32'h0000_8083;
+  localparam [31:0] RESET_EQ_DD = 32'h0000_080F;
 
   localparam [31:0] MASK_EQ_CTRL = 32'h0000_0013;
   localparam [31:0] MASK_EQ_STEP = 32'h031F_1F1F;
   localparam [31:0] MASK_EQ_BLOCK = 32'h0000_03FF;
   localparam [31:0] MASK_EQ_SING = 32'h0000_FFF3;
+  localparam [31:0] MASK_EQ_DD = 32'h0000_1F3F;
 
   // ==========================================================================
   // Registers
@@ -51,6 +56,7 @@ module pkd_ctrl_adapt (
   reg  [31:0] eq_step_reg;
   reg  [31:0] eq_block_reg;
   reg  [31:0] eq_sing_reg;
+  reg  [31:0] eq_dd_reg;
 
   always @(posedge clk) begin
     if (!presetn) begin
@@ -58,12 +64,14 @@ module pkd_ctrl_adapt (
       eq_step_reg  <= RESET_EQ_STEP;
       eq_block_reg <= RESET_EQ_BLOCK;
       eq_sing_reg  <= RESET_EQ_SING;
+      eq_dd_reg    <= RESET_EQ_DD;
     end else if (write) begin
       case (word)
         ADDR_EQ_CTRL:  eq_ctrl_reg <= pwdata & MASK_EQ_CTRL;
         ADDR_EQ_STEP:  eq_step_reg <= pwdata & MASK_EQ_STEP;
         ADDR_EQ_BLOCK: eq_block_reg <= pwdata & MASK_EQ_BLOCK;
         ADDR_EQ_SING:  eq_sing_reg <= pwdata & MASK_EQ_SING;
+        ADDR_EQ_DD:    eq_dd_reg <= pwdata & MASK_EQ_DD;
         default:       ;
       endcase
     end
@@ -84,6 +92,7 @@ module pkd_ctrl_adapt (
       ADDR_EQ_STEP:  read_value = eq_step_reg;
       ADDR_EQ_BLOCK: read_value = eq_block_reg;
       ADDR_EQ_SING:  read_value = eq_sing_reg;
+      ADDR_EQ_DD:    read_value = eq_dd_reg;
       ADDR_EQ_STATUS: begin
         read_only  = 1'b1;
         read_value = status_eq;
@@ -99,5 +108,8 @@ module pkd_ctrl_adapt (
   assign eq_step  = eq_step_reg[`PKD_EQ_STEP_W-1:0];
   assign eq_block = eq_block_reg[`PKD_EQ_BLOCK_W-1:0];
   assign eq_sing  = eq_sing_reg[`PKD_EQ_SING_W-1:0];
+
+  assign eq_dd_track     = eq_dd_reg[12:8];
+  assign eq_dd_ref_scale = eq_dd_reg[5:0];
 
 endmodule

@@ -98,6 +98,8 @@ module pkd_ctrl_regs #(
     output wire [ `PKD_EQ_STEP_W-1:0] eq_step,
     output wire [`PKD_EQ_BLOCK_W-1:0] eq_block,
     output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
+    output wire [                4:0] eq_dd_track,
+    output wire [                5:0] eq_dd_ref_scale,
     input  wire [               31:0] eq_status,
 
     // Events and status
@@ -618,6 +620,8 @@ module pkd_ctrl_regs #(
       .eq_step   (eq_step),
       .eq_block  (eq_block),
       .eq_sing   (eq_sing),
+      .eq_dd_track(eq_dd_track),
+      .eq_dd_ref_scale(eq_dd_ref_scale),
       .eq_status (eq_status)
   );
 

@@ -37,6 +37,7 @@ module pkd_eq_adapt #(
     input  wire [               `PKD_EQ_BLOCK_W-1:0] eq_block,
     input  wire [                `PKD_EQ_SING_W-1:0] eq_sing,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [                               4:0] eq_dd_track,
     output wire [                              31:0] eq_status,
     input  wire                                      sync_same_training,
     output wire                                      sing_restart,
@@ -305,6 +306,7 @@ module pkd_eq_adapt #(
       .shift_cma     (eq_step[`PKD_EQ_STEP_CMA]),
       .shift_rde     (eq_step[`PKD_EQ_STEP_RDE]),
       .shift_dd      (eq_step[`PKD_EQ_STEP_DD]),
+      .track_shift   (eq_dd_track),
       .delta_valid   (delta_valid),
       .delta         (delta)
   );

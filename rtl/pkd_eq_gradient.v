@@ -16,6 +16,7 @@ module pkd_eq_gradient (
     input  wire [                     4:0] shift_cma,
     input  wire [                     4:0] shift_rde,
     input  wire [                     4:0] shift_dd,
+    input  wire [                     4:0] track_shift,
     output wire                            delta_valid,
     output wire [4*`PKD_MAX_TAPS*2*18-1:0] delta
 );
@@ -35,12 +36,20 @@ module pkd_eq_gradient (
   localparam ACC_W = 34;
   localparam ROUNDED_W = ACC_W + 1;
   localparam DELTA_W = 18;
+  localparam VELOCITY_W = 24;
+  localparam VELOCITY_FRAC = 8;
+  localparam NU_W = VELOCITY_W - VELOCITY_FRAC + 1;
+  localparam STEP_W = ROUNDED_W + 1;
+  localparam signed [VELOCITY_W:0] VELOCITY_HALF = 1 << (VELOCITY_FRAC - 1);
 
   localparam [MODE_W-1:0] MODE_CMA = `PKD_EQ_MODE_CMA;
   localparam [MODE_W-1:0] MODE_RDE = `PKD_EQ_MODE_RDE;
+  localparam [MODE_W-1:0] MODE_DD = `PKD_EQ_MODE_DD;
 
-  localparam signed [ROUNDED_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
-  localparam signed [ROUNDED_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
+  localparam signed [STEP_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
+  localparam signed [STEP_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
+  localparam signed [STEP_W-1:0] VELOCITY_MAX = (1 << (VELOCITY_W - 1)) - 1;
+  localparam signed [STEP_W-1:0] VELOCITY_MIN = -(1 << (VELOCITY_W - 1));
 
   genvar out_pol;
   genvar in_pol;
@@ -182,8 +191,14 @@ module pkd_eq_gradient (
   // 2^(S - 1) for S > 0, nothing for S = 0
   wire [ROUNDED_W-1:0] half_step = {{(ROUNDED_W - 1) {1'b0}}, (shift != 5'd0)} << (shift - (shift != 5'd0));
 
+  // Velocity rounding constant 2^(U - 1), used only when U > 0
+  wire tracking = (final_mode_reg == MODE_DD) && (track_shift != 5'd0);
+  wire [4:0] track_half_shift = track_shift - (track_shift != 5'd0);
+  wire [ROUNDED_W-1:0] track_half = {{(ROUNDED_W - 1) {1'b0}}, 1'b1} << track_half_shift;
+
   reg delta_valid_reg;
   reg [DELTA_W-1:0] delta_reg[0:PARTS-1];
+  reg signed [VELOCITY_W-1:0] velocity_reg[0:PARTS-1];
 
   always @(posedge clk) begin
     if (!aresetn || clear) begin
@@ -195,16 +210,47 @@ module pkd_eq_gradient (
 
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_delta
-      wire signed [ROUNDED_W-1:0] rounded = $signed({final_reg[part][ACC_W-1], final_reg[part]}) + $signed(half_step);
+      wire signed [ROUNDED_W-1:0] block_sum = $signed({final_reg[part][ACC_W-1], final_reg[part]});
+      wire signed [ROUNDED_W-1:0] rounded = block_sum + $signed(half_step);
       wire signed [ROUNDED_W-1:0] shifted = rounded >>> shift;
 
+      // Tracking step from the velocity before this block
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [VELOCITY_W:0] velocity_rounded =
+          $signed({velocity_reg[part][VELOCITY_W-1], velocity_reg[part]}) + VELOCITY_HALF;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [NU_W-1:0] nu = velocity_rounded[VELOCITY_W:VELOCITY_FRAC];
+      wire signed [STEP_W-1:0] step = $signed({shifted[ROUNDED_W-1], shifted}) +
+          (tracking ? $signed({{(STEP_W - NU_W) {nu[NU_W-1]}}, nu}) : $signed({STEP_W{1'b0}}));
+
+      wire signed [ROUNDED_W-1:0] track_rounded = block_sum + $signed(track_half);
+      wire signed [ROUNDED_W-1:0] track_increment = track_rounded >>> track_shift;
+      wire signed [STEP_W-1:0] velocity_sum = $signed({{(STEP_W - VELOCITY_W) {velocity_reg[part][VELOCITY_W-1]}}, velocity_reg[part]}) +
+          $signed({track_increment[ROUNDED_W-1], track_increment});
+
       always @(posedge clk) begin
-        if (shifted > DELTA_MAX) begin
+        if (step > DELTA_MAX) begin
           delta_reg[part] <= DELTA_MAX[DELTA_W-1:0];
-        end else if (shifted < DELTA_MIN) begin
+        end else if (step < DELTA_MIN) begin
           delta_reg[part] <= DELTA_MIN[DELTA_W-1:0];
         end else begin
-          delta_reg[part] <= shifted[DELTA_W-1:0];
+          delta_reg[part] <= step[DELTA_W-1:0];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!aresetn || clear) begin
+          velocity_reg[part] <= {VELOCITY_W{1'b0}};
+        end else if (final_valid_reg && (final_mode_reg == MODE_DD)) begin
+          if (!tracking) begin
+            velocity_reg[part] <= {VELOCITY_W{1'b0}};
+          end else if (velocity_sum > VELOCITY_MAX) begin
+            velocity_reg[part] <= VELOCITY_MAX[VELOCITY_W-1:0];
+          end else if (velocity_sum < VELOCITY_MIN) begin
+            velocity_reg[part] <= VELOCITY_MIN[VELOCITY_W-1:0];
+          end else begin
+            velocity_reg[part] <= velocity_sum[VELOCITY_W-1:0];
+          end
         end
       end
 

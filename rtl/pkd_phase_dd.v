@@ -20,6 +20,7 @@ module pkd_phase_dd #(
     input  wire [      `PKD_EQ_REG_W-1:0] s_regressor,
     input  wire [                   15:0] s_reg_phase,
     input  wire [                    1:0] sync_hypothesis,
+    input  wire [                    5:0] ref_scale,
     output wire                           m_dd_valid,
     output wire                           m_dd_pilot,
     output wire [`PKD_EQ_ERROR_BUS_W-1:0] m_dd_error,
@@ -42,6 +43,10 @@ module pkd_phase_dd #(
   localparam integer LAST_LANE_VALUE = LANES - 1;
   localparam [LANE_BITS-1:0] LAST_LANE = LAST_LANE_VALUE[LANE_BITS-1:0];
   localparam signed [SYM_W-1:0] KNOWN_AMP = `PKD_QPSK_AMP;
+  localparam SCALE_SHIFT = 9;
+  localparam SCALED_W = SYM_W + 7;
+  localparam signed [SCALED_W-1:0] SCALE_HALF = 1 << (SCALE_SHIFT - 1);
+  localparam OFFSET_W = SCALED_W - SCALE_SHIFT;
 
   localparam signed [ERROR_W-1:0] ERROR_MAX = {1'b0, {(ERROR_W - 1) {1'b1}}};
   localparam signed [ERROR_W-1:0] ERROR_MIN = {1'b1, {(ERROR_W - 1) {1'b0}}};
@@ -93,14 +98,24 @@ module pkd_phase_dd #(
       wire [      PHASE_W-1:0] final_phase = pol_phase[reg_lane*PHASE_W+:PHASE_W];
       wire [              1:0] code = known_codes[2*pol+:2];
 
-      wire signed [SYM_W-1:0] ref_i = grid ? (code[0] ? KNOWN_AMP : -KNOWN_AMP) : decided[SYM_W-1:0];
-      wire signed [SYM_W-1:0] ref_q = grid ? (code[1] ? KNOWN_AMP : -KNOWN_AMP) : decided[CPX_W-1:SYM_W];
+      wire signed [SYM_W-1:0] point_i = grid ? (code[0] ? KNOWN_AMP : -KNOWN_AMP) : decided[SYM_W-1:0];
+      wire signed [SYM_W-1:0] point_q = grid ? (code[1] ? KNOWN_AMP : -KNOWN_AMP) : decided[CPX_W-1:SYM_W];
       wire signed [SYM_W-1:0] z_i = symbol[SYM_W-1:0];
       wire signed [SYM_W-1:0] z_q = symbol[CPX_W-1:SYM_W];
 
+      // Reference scaled by 1 + F/512
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [SCALED_W-1:0] scaled_i = point_i * $signed({1'b0, ref_scale}) + SCALE_HALF;
+      wire signed [SCALED_W-1:0] scaled_q = point_q * $signed({1'b0, ref_scale}) + SCALE_HALF;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [OFFSET_W-1:0] offset_i = scaled_i[SCALED_W-1:SCALE_SHIFT];
+      wire signed [OFFSET_W-1:0] offset_q = scaled_q[SCALED_W-1:SCALE_SHIFT];
+      wire signed [DIFF_W-1:0] ref_i = {point_i[SYM_W-1], point_i} + {{(DIFF_W - OFFSET_W) {offset_i[OFFSET_W-1]}}, offset_i};
+      wire signed [DIFF_W-1:0] ref_q = {point_q[SYM_W-1], point_q} + {{(DIFF_W - OFFSET_W) {offset_q[OFFSET_W-1]}}, offset_q};
+
       always @(posedge clk) begin
-        d1_error_i_reg[pol] <= {z_i[SYM_W-1], z_i} - {ref_i[SYM_W-1], ref_i};
-        d1_error_q_reg[pol] <= {z_q[SYM_W-1], z_q} - {ref_q[SYM_W-1], ref_q};
+        d1_error_i_reg[pol] <= {z_i[SYM_W-1], z_i} - ref_i;
+        d1_error_q_reg[pol] <= {z_q[SYM_W-1], z_q} - ref_q;
         d1_angle_reg[pol]   <= final_phase + s_reg_phase;
       end
     end

@@ -113,6 +113,8 @@ module pkd_rx #(
   wire [`PKD_EQ_STEP_W-1:0]  eq_step;
   wire [`PKD_EQ_BLOCK_W-1:0] eq_block;
   wire [`PKD_EQ_SING_W-1:0]  eq_sing;
+  wire [4:0]                 eq_dd_track;
+  wire [5:0]                 eq_dd_ref_scale;
   wire [31:0]                eq_status;
 
   wire [1:0]             sync_state;
@@ -225,6 +227,8 @@ module pkd_rx #(
       .eq_step          (eq_step),
       .eq_block         (eq_block),
       .eq_sing          (eq_sing),
+      .eq_dd_track      (eq_dd_track),
+      .eq_dd_ref_scale  (eq_dd_ref_scale),
       .eq_status        (eq_status),
       .sync_state       (sync_state),
       .sync_hypothesis  (sync_hypothesis),
@@ -368,6 +372,7 @@ module pkd_rx #(
       .eq_step          (eq_step),
       .eq_block         (eq_block),
       .eq_sing          (eq_sing),
+      .eq_dd_track      (eq_dd_track),
       .eq_status        (eq_status),
       .sync_same_training(sync_same_training),
       .sing_restart     (sing_restart),
@@ -663,6 +668,7 @@ module pkd_rx #(
       .s_regressor(em_regressor),
       .s_reg_phase(em_reg_phase),
       .sync_hypothesis(sync_hypothesis),
+      .dd_ref_scale(eq_dd_ref_scale),
       .m_dd_valid (dd_valid),
       .m_dd_pilot (dd_pilot),
       .m_dd_error (dd_error),
