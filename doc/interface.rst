@@ -464,8 +464,9 @@ EQ_STATUS  1:0     MODE            0       0 FROZEN, 1 CMA, 2 RDE, 3 DD
 EQ_STATUS  11:8    LAG             0       signed lag of the last detection, symbols
 EQ_STATUS  12      RULE            0       the last detection came from the training rule
 EQ_STATUS  31:16   UPDATES         0       updates applied, modulo 2^16
-EQ_DD      5:0     REF_SCALE       15      DD reference scale 1 + REF_SCALE/512
+EQ_DD      5:0     REF_SCALE       12      DD reference scale 1 + REF_SCALE/512
 EQ_DD      12:8    TRACK_SHIFT     8       tap velocity gain 2^−TRACK_SHIFT, 0 for none
+EQ_DD      23:16   SETTLE          10      DD blocks at DD_SHIFT − 2 after a clear, units of 16
 =========  ======  ==============  ======  ==============================================
 
 With MODE = 0 the mode follows the sequencer state, and the bank is frozen in
@@ -474,7 +475,7 @@ the taps keep the values written through the tap window until software sets a
 mode. ENABLE on its own does not start the detector, which runs only in CMA
 and RDE. EQ_STATUS reads as zero while aresetn is low. REF_SCALE acts on the
 DD error of each row that leaves phase output after the write, and
-TRACK_SHIFT on each DD block that completes after it.
+TRACK_SHIFT and SETTLE on each DD block that completes after it.
 
 Each detection pulses sing_restart to the interrupt and counter logic.
 

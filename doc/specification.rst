@@ -465,6 +465,7 @@ eq_step             in   26              EQ_STEP bits 25:0
 eq_block            in   10              EQ_BLOCK bits 9:0
 eq_sing             in   16              EQ_SING bits 15:0
 eq_dd_track         in   5               EQ_DD.TRACK_SHIFT
+eq_dd_settle        in   8               EQ_DD.SETTLE
 eq_status           out  32              EQ_STATUS
 sync_same_training  in   1               both outputs matched one training, pulse
 sing_restart        out  1               second row reloaded, one-cycle pulse

@@ -370,7 +370,9 @@
 #define PKD_EQ_DD_REF_SCALE_MASK      0x0000003Fu
 #define PKD_EQ_DD_TRACK_SHIFT_SHIFT   8u
 #define PKD_EQ_DD_TRACK_SHIFT_MASK    0x00001F00u
-#define PKD_EQ_DD_RESET               0x0000080Fu
+#define PKD_EQ_DD_SETTLE_SHIFT        16u
+#define PKD_EQ_DD_SETTLE_MASK         0x00FF0000u
+#define PKD_EQ_DD_RESET               0x000A080Cu
 
 // ----------------------------------------------------------------------------
 // Signal monitors

@@ -72,6 +72,7 @@ module pkd_ctrl #(
     output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
     output wire [                4:0] eq_dd_track,
     output wire [                5:0] eq_dd_ref_scale,
+    output wire [                7:0] eq_dd_settle,
     input  wire [               31:0] eq_status,
 
     // Frame sync and output status
@@ -262,6 +263,7 @@ module pkd_ctrl #(
       .eq_sing          (eq_sing),
       .eq_dd_track      (eq_dd_track),
       .eq_dd_ref_scale  (eq_dd_ref_scale),
+      .eq_dd_settle     (eq_dd_settle),
       .eq_status        (eq_status),
       .epoch_flip       (epoch_flip),
       .sync_lof         (sync_lof),

@@ -23,6 +23,7 @@ module pkd_ctrl_adapt (
     output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
     output wire [                4:0] eq_dd_track,
     output wire [                5:0] eq_dd_ref_scale,
+    output wire [                7:0] eq_dd_settle,
     input  wire [               31:0] eq_status
 );
 
@@ -41,13 +42,13 @@ module pkd_ctrl_adapt (
   localparam [31:0] RESET_EQ_STEP = 32'h0209_0504;
   localparam [31:0] RESET_EQ_BLOCK = 32'h0000_000F;
   localparam [31:0] RESET_EQ_SING = 32'h0000_8083;
-  localparam [31:0] RESET_EQ_DD = 32'h0000_080F;
+  localparam [31:0] RESET_EQ_DD = 32'h000A_080C;
 
   localparam [31:0] MASK_EQ_CTRL = 32'h0000_0013;
   localparam [31:0] MASK_EQ_STEP = 32'h031F_1F1F;
   localparam [31:0] MASK_EQ_BLOCK = 32'h0000_03FF;
   localparam [31:0] MASK_EQ_SING = 32'h0000_FFF3;
-  localparam [31:0] MASK_EQ_DD = 32'h0000_1F3F;
+  localparam [31:0] MASK_EQ_DD = 32'h00FF_1F3F;
 
   // ==========================================================================
   // Registers
@@ -111,5 +112,6 @@ module pkd_ctrl_adapt (
 
   assign eq_dd_track     = eq_dd_reg[12:8];
   assign eq_dd_ref_scale = eq_dd_reg[5:0];
+  assign eq_dd_settle    = eq_dd_reg[23:16];
 
 endmodule

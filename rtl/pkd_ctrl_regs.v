@@ -100,6 +100,7 @@ module pkd_ctrl_regs #(
     output wire [ `PKD_EQ_SING_W-1:0] eq_sing,
     output wire [                4:0] eq_dd_track,
     output wire [                5:0] eq_dd_ref_scale,
+    output wire [                7:0] eq_dd_settle,
     input  wire [               31:0] eq_status,
 
     // Events and status
@@ -622,6 +623,7 @@ module pkd_ctrl_regs #(
       .eq_sing   (eq_sing),
       .eq_dd_track(eq_dd_track),
       .eq_dd_ref_scale(eq_dd_ref_scale),
+      .eq_dd_settle(eq_dd_settle),
       .eq_status (eq_status)
   );
 

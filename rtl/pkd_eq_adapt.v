@@ -38,6 +38,7 @@ module pkd_eq_adapt #(
     input  wire [                `PKD_EQ_SING_W-1:0] eq_sing,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                               4:0] eq_dd_track,
+    input  wire [                               7:0] eq_dd_settle,
     output wire [                              31:0] eq_status,
     input  wire                                      sync_same_training,
     output wire                                      sing_restart,
@@ -307,6 +308,7 @@ module pkd_eq_adapt #(
       .shift_rde     (eq_step[`PKD_EQ_STEP_RDE]),
       .shift_dd      (eq_step[`PKD_EQ_STEP_DD]),
       .track_shift   (eq_dd_track),
+      .settle_blocks (eq_dd_settle),
       .delta_valid   (delta_valid),
       .delta         (delta)
   );

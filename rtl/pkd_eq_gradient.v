@@ -17,6 +17,7 @@ module pkd_eq_gradient (
     input  wire [                     4:0] shift_rde,
     input  wire [                     4:0] shift_dd,
     input  wire [                     4:0] track_shift,
+    input  wire [                     7:0] settle_blocks,
     output wire                            delta_valid,
     output wire [4*`PKD_MAX_TAPS*2*18-1:0] delta
 );
@@ -178,13 +179,28 @@ module pkd_eq_gradient (
   // --------------------------------------------------------------------------
   // Stage 4: rounded steps
   // --------------------------------------------------------------------------
+  // DD blocks since the last clear, saturating
+  localparam SETTLE_W = 12;
+
+  reg  [SETTLE_W-1:0] settle_count_reg;
+  wire                settling = settle_count_reg < {settle_blocks, 4'd0};
+  wire [         4:0] shift_settle = (shift_dd > 5'd2) ? shift_dd - 5'd2 : 5'd0;
+
+  always @(posedge clk) begin
+    if (!aresetn || clear) begin
+      settle_count_reg <= {SETTLE_W{1'b0}};
+    end else if (final_valid_reg && (final_mode_reg == MODE_DD) && (settle_count_reg != {SETTLE_W{1'b1}})) begin
+      settle_count_reg <= settle_count_reg + 1'b1;
+    end
+  end
+
   reg [4:0] shift;
 
   always @* begin
     case (final_mode_reg)
       MODE_CMA: shift = shift_cma;
       MODE_RDE: shift = shift_rde;
-      default:  shift = shift_dd;
+      default:  shift = settling ? shift_settle : shift_dd;
     endcase
   end
 

@@ -115,6 +115,7 @@ module pkd_rx #(
   wire [`PKD_EQ_SING_W-1:0]  eq_sing;
   wire [4:0]                 eq_dd_track;
   wire [5:0]                 eq_dd_ref_scale;
+  wire [7:0]                 eq_dd_settle;
   wire [31:0]                eq_status;
 
   wire [1:0]             sync_state;
@@ -229,6 +230,7 @@ module pkd_rx #(
       .eq_sing          (eq_sing),
       .eq_dd_track      (eq_dd_track),
       .eq_dd_ref_scale  (eq_dd_ref_scale),
+      .eq_dd_settle     (eq_dd_settle),
       .eq_status        (eq_status),
       .sync_state       (sync_state),
       .sync_hypothesis  (sync_hypothesis),
@@ -373,6 +375,7 @@ module pkd_rx #(
       .eq_block         (eq_block),
       .eq_sing          (eq_sing),
       .eq_dd_track      (eq_dd_track),
+      .eq_dd_settle     (eq_dd_settle),
       .eq_status        (eq_status),
       .sync_same_training(sync_same_training),
       .sing_restart     (sing_restart),

@@ -171,10 +171,12 @@ Tracking
 At 64-QAM near 14 dB about 40 % of the hard decisions are wrong. LMS on such
 decisions settles at an output gain near 0.92 rather than 1, and a first-order
 update that is quiet enough to keep the output SNR lags a turning
-polarization. Two additions to the DD update address this. The reference of
-every DD and pilot error is scaled up by 1 + F/512 (F = EQ_DD.REF_SCALE), which
-moves the settled gain back to 1, and each tap part carries a velocity that
-follows the steady drift of the taps, so that DD_SHIFT can be large.
+polarization. Three additions to the DD update address this. The reference
+of every DD and pilot error is scaled up by 1 + F/512 (F = EQ_DD.REF_SCALE),
+which moves the settled gain back to 1. Each tap part carries a velocity that
+follows the steady drift of the taps, so that DD_SHIFT can be large. The
+first DD blocks after a clear use a larger step, so that the taps left by RDE
+converge before the small step takes over.
 
 Each of the 120 tap parts has a velocity V, a signed 24-bit value in units of
 2^−8 of a tap LSB. With U = EQ_DD.TRACK_SHIFT, a DD block with sum A gives
@@ -190,14 +192,24 @@ zero. The blocks of CMA and RDE have ν = 0 and leave V unchanged. A clear in
 cycle c sets V to zero from cycle c + 1, ahead of a V' formed in cycle c, so
 the velocity starts from zero in each DD run.
 
-The reset values of DD_SHIFT, PILOT_GAIN, REF_SCALE and TRACK_SHIFT in the
-interface description come from a double-precision study at 64-QAM, 14 dB,
+The unit counts the DD blocks since the last clear in a 12-bit count n that
+stops at 4,095. A DD block uses the shift S = max(DD_SHIFT − 2, 0) instead of
+DD_SHIFT when n < 16·EQ_DD.SETTLE, where n counts the blocks before it and
+SETTLE is read with DD_SHIFT. The count includes a block from cycle c + 2,
+as V' does, and a clear sets it to zero in the same way as V. SETTLE = 0
+turns the larger step off. The velocity increment does not depend on the
+shift.
+
+The reset values of DD_SHIFT, PILOT_GAIN and TRACK_SHIFT in the interface
+description come from a double-precision study at 64-QAM, 14 dB,
 linewidth·Ts = 1e-4 and LANES = 4, with the polarization turning at 3e-5 rad
 per symbol. Over four channel seeds they kept the settled BER 6 % to 10 %
 above that of an equalizer that tracks the rotation perfectly, where the
 former first-order rule with DD_SHIFT = 7 and PILOT_GAIN = 1 gave 17 % to
-26 %. REF_SCALE depends on the SNR, since the gain bias of LMS grows with the
-noise.
+26 %. The study started from the ideal taps. REF_SCALE and SETTLE were then
+set in top-level runs from the taps that RDE leaves. REF_SCALE depends on the
+SNR, since the gain bias of LMS grows with the noise, and 16·SETTLE blocks
+cover about 10,000 symbols at LANES = 4.
 
 Singularity detector
 ~~~~~~~~~~~~~~~~~~~~
