@@ -151,8 +151,9 @@ Update
 ~~~~~~
 
 With S the shift of the block's mode (EQ_STEP.CMA_SHIFT, RDE_SHIFT or
-DD_SHIFT, read one cycle after the block completes), every tap part of every
-filter becomes
+DD_SHIFT, read one cycle after the block completes, and in DD lowered by 2
+while the block count of section Tracking is below its limit), every tap part
+of every filter becomes
 
    h' = sat16(h − Δ − ν),   Δ = floor((A + 2^(S−1)) / 2^S),
 
@@ -287,9 +288,8 @@ Clears
 
 A clear occurs in cycle c when the registered bank_reset or seq_restart
 request is high in c or the effective mode in c differs from that in c − 1.
-It empties the gradient and statistic accumulators, the velocities and both
-counts, drops
-the terms that would be added in cycle c, cancels any update that would show
+It empties the gradient and statistic accumulators, the velocities, both
+counts and the DD block count, drops the terms that would be added in cycle c, cancels any update that would show
 on the tap bus in cycle c + 2 or later, cancels any detection that would be
 made in cycle c + 1 or later, and ends the skipped-block state of the
 detector. A detection made in cycle c stands, and so does one from a training
