@@ -39,6 +39,8 @@ module pkd_eq_adapt #(
     input  wire [                `PKD_EQ_SING_W-1:0] eq_sing,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                `PKD_EQ_CONV_W-1:0] eq_conv,
+    input  wire [                               4:0] eq_dd_track,
+    input  wire [                               7:0] eq_dd_settle,
     output wire [                              31:0] eq_status,
     output wire [                              31:0] eq_conv_status,
     output wire                                      eq_converged,
@@ -311,6 +313,8 @@ module pkd_eq_adapt #(
       .shift_cma     (eq_step[`PKD_EQ_STEP_CMA]),
       .shift_rde     (eq_step[`PKD_EQ_STEP_RDE]),
       .shift_dd      (eq_step[`PKD_EQ_STEP_DD]),
+      .track_shift   (eq_dd_track),
+      .settle_blocks (eq_dd_settle),
       .delta_valid   (delta_valid),
       .delta         (delta)
   );

@@ -113,6 +113,9 @@ module pkd_rx #(
   wire [`PKD_EQ_STEP_W-1:0]  eq_step;
   wire [`PKD_EQ_BLOCK_W-1:0] eq_block;
   wire [`PKD_EQ_SING_W-1:0]  eq_sing;
+  wire [4:0]                 eq_dd_track;
+  wire [5:0]                 eq_dd_ref_scale;
+  wire [7:0]                 eq_dd_settle;
   wire [31:0]                eq_status;
   wire [`PKD_EQ_CONV_W-1:0]  eq_conv;
   wire [31:0]                eq_conv_status;
@@ -229,6 +232,9 @@ module pkd_rx #(
       .eq_step          (eq_step),
       .eq_block         (eq_block),
       .eq_sing          (eq_sing),
+      .eq_dd_track      (eq_dd_track),
+      .eq_dd_ref_scale  (eq_dd_ref_scale),
+      .eq_dd_settle     (eq_dd_settle),
       .eq_status        (eq_status),
       .eq_conv          (eq_conv),
       .eq_conv_status   (eq_conv_status),
@@ -378,6 +384,8 @@ module pkd_rx #(
       .eq_block         (eq_block),
       .eq_sing          (eq_sing),
       .eq_conv          (eq_conv),
+      .eq_dd_track      (eq_dd_track),
+      .eq_dd_settle     (eq_dd_settle),
       .eq_status        (eq_status),
       .eq_conv_status   (eq_conv_status),
       .eq_converged     (eq_converged),
@@ -675,6 +683,7 @@ module pkd_rx #(
       .s_regressor(em_regressor),
       .s_reg_phase(em_reg_phase),
       .sync_hypothesis(sync_hypothesis),
+      .dd_ref_scale(eq_dd_ref_scale),
       .m_dd_valid (dd_valid),
       .m_dd_pilot (dd_pilot),
       .m_dd_error (dd_error),
