@@ -296,7 +296,9 @@ Signal monitors
 
 The demapper measures the error power of the derotated pilots against their
 known symbols and of the data symbols against their hard decisions, over
-windows of 2^A pilots. Each completed window updates every reading below in
+windows of 2^A pilots. MON_SNR and N0_ESTIMATE take the signal power from the
+correlation of the pilots with their known symbols, so the AGC level does not
+bias them. Each completed window updates every reading below in
 one cycle, and the readings hold until the next window completes. The
 specification gives the sums and the instant of the update in its chapter
 Demapper and output stage, section Signal monitors. The fields are listed
@@ -307,7 +309,7 @@ Register        Bits    Field         Reset    Meaning
 ==============  ======  ============  =======  ==========================================
 MON_CTRL        3:0     AVG_LOG2      8        A, 2^A pilots a window, 6 to 12
 MON_CTRL        8       N0_FEEDBACK   0        the smoother uses the N0 estimate
-MON_SNR         15:0    X             0        Es over the N0 measured on X pilots, U10.6
+MON_SNR         15:0    X             0        X pilot power over its noise power, U10.6
 MON_SNR         31:16   Y             0        the same for Y
 MON_EVM_PILOT   15:0    X             0        pilot error power of X over Es, U0.16
 MON_EVM_PILOT   31:16   Y             0        the same for Y

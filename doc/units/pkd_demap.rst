@@ -56,9 +56,11 @@ Signal monitors
 
 The monitors measure the error power of the derotated pilots against their
 known symbols and of the data symbols against their hard decisions, for each
-polarization. They average over a window of 2^A pilots and turn the in-phase
-part of the pilot error into the N0 estimate that the Kalman smoother can use
-in place of n0_default.
+polarization. They average over a window of 2^A pilots. The SNR readings and
+the N0 estimate take the signal power from the correlation of the pilots with
+their known symbols, so they do not depend on the scale at which the
+constellation arrives. The N0 estimate can replace n0_default in the Kalman
+smoother.
 
 A row counts when it arrives at s_valid in cycle t with TAG_SYNC set and
 TAG_GEN equal to lock_gen, and it is added to the window in cycle t + 5 if
@@ -77,52 +79,82 @@ With z the derotated symbol of s_data, sI = +1 when bit 0 of the code is 1 and
 −1 when it is 0, and sQ likewise from bit 1, each pilot gives
 
 * ep = (zI − xI)² + (zQ − xQ)²,
-* ei = (sI·(zI − xI) + sQ·(zQ − xQ))²,
+* u = sI·zI + sQ·zQ,
 
-and each data lane gives ed = (zI − dI)² + (zQ − dQ)². All three are exact
-integers, and every sum below is exact. ei is twice the squared error along
-the known point, whose mean is N0 for a pilot in complex noise of variance N0.
-The in-phase part is used for SNR and N0 because the final phase of a pilot is
-formed partly from its own sample, which removes part of its quadrature noise.
+and each data lane gives ed = (zI − dI)² + (zQ − dQ)². u is the pilot's
+amplitude along its known point, scaled by sqrt(2), so it is 724 for a pilot
+at the nominal scale, and its variance is N0 for a pilot in complex noise of
+variance N0. Only the part along the known point is used for SNR and N0,
+because the final phase of a pilot is formed partly from its own sample, which
+removes part of its quadrature noise. Every value is an exact integer, and
+every sum below is exact.
 
-The window holds, for each polarization p, the pilot sums SP_p and SI_p, the
-data sum SD_p and, shared by both polarizations, the pilot count n and the data
-count C. A counted row adds its pilot, if any, and all its data lanes. A is
-MON_CTRL.AVG_LOG2 limited to 6 to 12, sampled when the first pilot of each
-window is added. The row whose pilot makes n equal to 2^A completes the window,
-with all its data lanes, and the next window starts empty. The results of a
-window are listed below, where satN limits a value to 0 to 2^N − 1 and a
-quotient with a zero divisor is all ones.
+The window holds, for each polarization p, the pilot sums SP_p = Σ ep,
+SU_p = Σ u and SQ_p = Σ u², the data sum SD_p and, shared by both
+polarizations, the pilot count n and the data count C. A counted row adds its
+pilot, if any, and all its data lanes. A is MON_CTRL.AVG_LOG2 limited to 6 to
+12, sampled when the first pilot of each window is added. The row whose pilot
+makes n equal to 2^A completes the window, with all its data lanes, and the
+next window starts empty.
 
-=================  ============================================  ===============
-Reading            Value                                         Format
-=================  ============================================  ===============
-mon_evm_pilot_p    sat16(SP_p >> (A + 2))                        U0.16 of Es
-mon_evm_data_p     sat16(⌊SD_p / (4·C)⌋)                         U0.16 of Es
-mon_snr_p          sat16(⌊2^(24 + A) / SI_p⌋)                    U10.6
-n0_estimate        max(1, sat24((SI_X + SI_Y + 2^A) >> (A + 1)))  amplitude²
-=================  ============================================  ===============
+At the end of a window the monitor forms, for each polarization,
+
+   V_p = SQ_p − ⌊SU_p² / 2^A⌋,
+
+which is 2^A times the variance of u and is never negative. The readings are
+listed below, where satN limits a value to 0 to 2^N − 1 and a quotient with a
+zero divisor is all ones.
+
+=================  ==================================================================  ===============
+Reading            Value                                                               Format
+=================  ==================================================================  ===============
+mon_evm_pilot_p    sat16(SP_p >> (A + 2))                                              U0.16 of Es
+mon_evm_data_p     sat16(⌊SD_p / (4·C)⌋)                                               U0.16 of Es
+mon_snr_p          sat16(⌊⌊SU_p² / 2^(A − 5)⌋ / V_p⌋)                                  U10.6
+n0_estimate        max(1, sat24(⌊64·(V_X + V_Y) / ⌊(SU_X² + SU_Y²) / 2^(A + 13)⌋⌋))    amplitude²
+=================  ==================================================================  ===============
 
 Es is 512², so an EVM reading v stands for a mean error power of v·2^−16·Es,
 and software gives the EVM in dB as 10·log10(v / 65536) and in percent as
-100·sqrt(v / 65536). An SNR reading v is Es over the mean of ei,
-10·log10(v / 64) dB, which saturates above 30.1 dB. n0_estimate is the mean
-of ei over both polarizations in the units of n0_default, and the SNR in dB
-is 10·log10(262144 / n0_estimate). The quotients are formed by pkd_seq_div
-with NUM_W = 45 and DEN_W = 37.
+100·sqrt(v / 65536). mon_snr_p is (mean of u)² / (2·variance of u), the power
+of the received pilot over the noise power, and it reads 10·log10(v / 64) dB,
+saturating above 30.1 dB. n0_estimate is the pooled noise variance of both
+polarizations referred to the nominal scale, Es·2·(V_X + V_Y) / (SU_X² +
+SU_Y²), in the units of n0_default, so the SNR in dB is
+10·log10(262144 / n0_estimate). The quotients are formed by five
+pkd_seq_div instances with NUM_W = 45 and DEN_W = 37, started together. Every
+numerator fits 45 bits and every divisor 37 bits for every 12-bit z and every
+A.
 
-The readings give the SNR at the demapper against the nominal constellation
-scale, which is the scale the demapper and EM assume. Two effects set them
-apart from the Es/N0 of the channel. The AGC holds signal plus noise at its
-target, so the constellation arrives scaled by sqrt(snr/(1 + snr)) and the
-readings lie up to 10·log10(1 + 1/snr) above the channel's value (0.4 dB at
-10 dB). At high SNR the datapath's own noise, about 27 dB below the signal in
-the model, lowers them (about 0.8 dB at 20 dB), and there they read the
-effective SNR.
+The SNR readings and the N0 estimate measure the signal at the demapper
+input, including the noise that the receiver adds itself. With a noiseless
+channel that noise is listed below for 64-QAM, as the error power after a
+least-squares complex gain over the signal power, for X and Y. The front end
+figures are taken at the interpolator output at the symbol centres from the
+double-precision model, which the bit-true front end matches within 0.05 dB.
+
+==============================================  ==============  ==============
+Source                                          LANES = 4, dB   LANES = 16, dB
+==============================================  ==============  ==============
+Cubic interpolation, conditioning loops off     −33.3, −33.2    −33.3, −33.2
+With the DC loop alone, DC_SHIFT = 8            −29.7, −30.0    −31.6, −31.8
+With the AGC alone, AGC_SHIFT = 6               −30.9, −31.0    −32.4, −32.5
+With the I/Q loop alone, IQ_SHIFT = 8           −33.0, −32.9    −33.3, −33.1
+Front end with all loops at their reset gains   −27.4, −28.1    −30.6, −31.0
+At the monitor, Δν·Ts = 1e-4, reset gains       −26.3, −26.8    −29.8, −30.0
+==============================================  ==============  ==============
+
+The floor is set by the algorithm and not by a word width. The loop steps of
+input conditioning are taken once per beat, so at LANES = 4 the DC and AGC
+loops are four times wider per symbol than at LANES = 16 and remove more of
+the signal's own low-frequency content and power fluctuation. A DC_SHIFT of
+10 and an AGC_SHIFT of 8 lower the floor at the monitor to about −29 dB at
+LANES = 4. The readings fall short of the channel's Es/N0 as it approaches the
+floor, by about 0.8 dB at 20 dB with the reset gains at LANES = 4.
 
 The window completes at its last pilot, and this pilot is the point in the
 stream at which the estimate completes. For a completing row at s_valid in
-cycle t, every reading changes in cycle t + 55, and mon_count, a 16-bit count
+cycle t, every reading changes in cycle t + 56, and mon_count, a 16-bit count
 of completed windows that wraps, increments in that cycle. n0_update is high
 in the same cycle for one cycle with n0_update_value equal to the new
 n0_estimate, n0_update_block equal to the block that the pilot starts and
