@@ -154,7 +154,7 @@ floor, by about 0.8 dB at 20 dB with the reset gains at LANES = 4.
 
 The window completes at its last pilot, and this pilot is the point in the
 stream at which the estimate completes. For a completing row at s_valid in
-cycle t, every reading changes in cycle t + 56, and mon_count, a 16-bit count
+cycle t, every reading changes in cycle t + 57, and mon_count, a 16-bit count
 of completed windows that wraps, increments in that cycle. n0_update is high
 in the same cycle for one cycle with n0_update_value equal to the new
 n0_estimate, n0_update_block equal to the block that the pilot starts and
