@@ -46,9 +46,11 @@ module pkd_demap_mon #(
   localparam ROW_SUM_W = QUAD_SUM_W + 2;
   localparam COUNT_W = 5;
   localparam PILOT_ACC_W = 36;
-  localparam INPHASE_W = ERR_W + 1;
-  localparam INPHASE_SQ_W = 2 * INPHASE_W - 2;
-  localparam INPHASE_ACC_W = 37;
+  localparam ALONG_W = ERR_W + 1;
+  localparam ALONG_SQ_W = 2 * ALONG_W - 3;
+  localparam SQUARE_ACC_W = 37;
+  localparam ALONG_ACC_W = 26;
+  localparam POWER_W = 2 * ALONG_ACC_W - 3;
   localparam DATA_ACC_W = 45;
   localparam DATA_COUNT_W = 22;
   localparam WINDOW_W = 13;
@@ -62,8 +64,7 @@ module pkd_demap_mon #(
   localparam [3:0] AVG_MIN = 4'd6;
   localparam [3:0] AVG_MAX = 4'd12;
   localparam signed [SYM_W:0] PILOT_AMP = `PKD_QPSK_AMP;
-  // Es = 512^2 in U10.6 is 2^24, so the SNR numerator is 2^(24 + A).
-  localparam SNR_SHIFT = 24;
+  localparam signed [ALONG_W-1:0] ALONG_NOMINAL = 2 * `PKD_QPSK_AMP;
 
   // ==========================================================================
   // Row qualification
@@ -229,7 +230,7 @@ module pkd_demap_mon #(
   reg                              r3_pilot_reg;
   reg [2*LANES*SYMBOL_SUM_W-1:0] r3_symbol_sum_reg;
   reg [               4*SQ_W-1:0] r3_pilot_sq_reg;
-  reg [          2*INPHASE_W-1:0] r3_inphase_reg;
+  reg [            2*ALONG_W-1:0] r3_along_reg;
   reg [                      1:0] r3_slip_reg;
   reg [              COUNT_W-1:0] r3_data_count_reg;
   reg [               BSEQ_W-1:0] r3_block_reg;
@@ -237,9 +238,9 @@ module pkd_demap_mon #(
 
   reg [2*LANES*SYMBOL_SUM_W-1:0] symbol_sum;
   reg [4*SQ_W-1:0] pilot_sq;
-  reg [2*INPHASE_W-1:0] inphase;
-  reg signed [INPHASE_W-1:0] inphase_i;
-  reg signed [INPHASE_W-1:0] inphase_q;
+  reg [2*ALONG_W-1:0] along;
+  reg signed [ALONG_W-1:0] along_i;
+  reg signed [ALONG_W-1:0] along_q;
   reg [1:0] pilot_code;
   integer symbol;
 
@@ -257,18 +258,18 @@ module pkd_demap_mon #(
       pilot_sq[part*SQ_W+:SQ_W] = pilot_err_square[SQ_W-1:0];
     end
 
-    // error along the known point, its sign taken from the code bits
-    inphase_i  = {INPHASE_W{1'b0}};
-    inphase_q  = {INPHASE_W{1'b0}};
+    // amplitude along the known point, the error's projection plus 724
+    along_i    = {ALONG_W{1'b0}};
+    along_q    = {ALONG_W{1'b0}};
     pilot_code = 2'b00;
     for (pol = 0; pol < 2; pol = pol + 1) begin
       pilot_code = (pol == 0) ? r2_code_x_reg : r2_code_y_reg;
-      inphase_i = $signed({r2_pilot_err_reg[(pol*2)*ERR_W+ERR_W-1],
-                           r2_pilot_err_reg[(pol*2)*ERR_W+:ERR_W]});
-      inphase_q = $signed({r2_pilot_err_reg[(pol*2+1)*ERR_W+ERR_W-1],
-                           r2_pilot_err_reg[(pol*2+1)*ERR_W+:ERR_W]});
-      inphase[pol*INPHASE_W+:INPHASE_W] = (pilot_code[0] ? inphase_i : -inphase_i) +
-          (pilot_code[1] ? inphase_q : -inphase_q);
+      along_i = $signed({r2_pilot_err_reg[(pol*2)*ERR_W+ERR_W-1],
+                         r2_pilot_err_reg[(pol*2)*ERR_W+:ERR_W]});
+      along_q = $signed({r2_pilot_err_reg[(pol*2+1)*ERR_W+ERR_W-1],
+                         r2_pilot_err_reg[(pol*2+1)*ERR_W+:ERR_W]});
+      along[pol*ALONG_W+:ALONG_W] = (pilot_code[0] ? along_i : -along_i) +
+          (pilot_code[1] ? along_q : -along_q) + ALONG_NOMINAL;
     end
   end
 
@@ -284,7 +285,7 @@ module pkd_demap_mon #(
     r3_pilot_reg      <= r2_pilot_reg;
     r3_symbol_sum_reg <= symbol_sum;
     r3_pilot_sq_reg   <= pilot_sq;
-    r3_inphase_reg    <= inphase;
+    r3_along_reg      <= along;
     r3_slip_reg       <= r2_slip_reg;
     r3_data_count_reg <= r2_data_count_reg;
     r3_block_reg      <= r2_block_reg;
@@ -298,7 +299,8 @@ module pkd_demap_mon #(
   reg                            r4_pilot_reg;
   reg [2*QUADS*QUAD_SUM_W-1:0] r4_quad_sum_reg;
   reg [     2*SYMBOL_SUM_W-1:0] r4_pilot_power_reg;
-  reg [       2*INPHASE_SQ_W-1:0] r4_inphase_sq_reg;
+  reg [         2*ALONG_SQ_W-1:0] r4_along_sq_reg;
+  reg [            2*ALONG_W-1:0] r4_along_reg;
   reg [                    1:0] r4_slip_reg;
   reg [            COUNT_W-1:0] r4_data_count_reg;
   reg [             BSEQ_W-1:0] r4_block_reg;
@@ -325,13 +327,12 @@ module pkd_demap_mon #(
     end
   end
 
-  // An in-phase error stays within 4,820 in magnitude, so its square fits
-  // 25 bits.
+  // u stays within 4,096 in magnitude, so its square fits 25 bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [2*INPHASE_W-1:0] inphase_square_x = $signed(r3_inphase_reg[0+:INPHASE_W]) *
-      $signed(r3_inphase_reg[0+:INPHASE_W]);
-  wire signed [2*INPHASE_W-1:0] inphase_square_y = $signed(r3_inphase_reg[INPHASE_W+:INPHASE_W]) *
-      $signed(r3_inphase_reg[INPHASE_W+:INPHASE_W]);
+  wire signed [2*ALONG_W-1:0] along_square_x = $signed(r3_along_reg[0+:ALONG_W]) *
+      $signed(r3_along_reg[0+:ALONG_W]);
+  wire signed [2*ALONG_W-1:0] along_square_y = $signed(r3_along_reg[ALONG_W+:ALONG_W]) *
+      $signed(r3_along_reg[ALONG_W+:ALONG_W]);
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [SYMBOL_SUM_W-1:0] pilot_power_x = {1'b0, r3_pilot_sq_reg[0*SQ_W+:SQ_W]} +
@@ -351,7 +352,8 @@ module pkd_demap_mon #(
     r4_pilot_reg       <= r3_pilot_reg;
     r4_quad_sum_reg    <= quad_sum;
     r4_pilot_power_reg <= {pilot_power_y, pilot_power_x};
-    r4_inphase_sq_reg  <= {inphase_square_y[INPHASE_SQ_W-1:0], inphase_square_x[INPHASE_SQ_W-1:0]};
+    r4_along_sq_reg    <= {along_square_y[ALONG_SQ_W-1:0], along_square_x[ALONG_SQ_W-1:0]};
+    r4_along_reg       <= r3_along_reg;
     r4_slip_reg        <= r3_slip_reg;
     r4_data_count_reg  <= r3_data_count_reg;
     r4_block_reg       <= r3_block_reg;
@@ -365,7 +367,8 @@ module pkd_demap_mon #(
   reg                      r5_pilot_reg;
   reg [   2*ROW_SUM_W-1:0] r5_row_sum_reg;
   reg [2*SYMBOL_SUM_W-1:0] r5_pilot_power_reg;
-  reg [2*INPHASE_SQ_W-1:0] r5_inphase_sq_reg;
+  reg [  2*ALONG_SQ_W-1:0] r5_along_sq_reg;
+  reg [     2*ALONG_W-1:0] r5_along_reg;
   reg [               1:0] r5_slip_reg;
   reg [       COUNT_W-1:0] r5_data_count_reg;
   reg [        BSEQ_W-1:0] r5_block_reg;
@@ -399,7 +402,8 @@ module pkd_demap_mon #(
     r5_pilot_reg       <= r4_pilot_reg;
     r5_row_sum_reg     <= row_sum;
     r5_pilot_power_reg <= r4_pilot_power_reg;
-    r5_inphase_sq_reg  <= r4_inphase_sq_reg;
+    r5_along_sq_reg    <= r4_along_sq_reg;
+    r5_along_reg       <= r4_along_reg;
     r5_data_count_reg  <= r4_data_count_reg;
     r5_block_reg       <= r4_block_reg;
     r5_gen_reg         <= r4_gen_reg;
@@ -410,8 +414,10 @@ module pkd_demap_mon #(
   // ==========================================================================
   reg  [PILOT_ACC_W-1:0] pilot_acc_x_reg;
   reg  [PILOT_ACC_W-1:0] pilot_acc_y_reg;
-  reg  [INPHASE_ACC_W-1:0] inphase_acc_x_reg;
-  reg  [INPHASE_ACC_W-1:0] inphase_acc_y_reg;
+  reg  [SQUARE_ACC_W-1:0] square_acc_x_reg;
+  reg  [SQUARE_ACC_W-1:0] square_acc_y_reg;
+  reg  [ ALONG_ACC_W-1:0] along_acc_x_reg;
+  reg  [ ALONG_ACC_W-1:0] along_acc_y_reg;
   reg  [ DATA_ACC_W-1:0] data_acc_x_reg;
   reg  [ DATA_ACC_W-1:0] data_acc_y_reg;
   reg  [DATA_COUNT_W-1:0] data_count_reg;
@@ -422,8 +428,10 @@ module pkd_demap_mon #(
   reg                     final_valid_reg;
   reg  [PILOT_ACC_W-1:0] final_pilot_x_reg;
   reg  [PILOT_ACC_W-1:0] final_pilot_y_reg;
-  reg  [INPHASE_ACC_W-1:0] final_inphase_x_reg;
-  reg  [INPHASE_ACC_W-1:0] final_inphase_y_reg;
+  reg  [SQUARE_ACC_W-1:0] final_square_x_reg;
+  reg  [SQUARE_ACC_W-1:0] final_square_y_reg;
+  reg  [ ALONG_ACC_W-1:0] final_along_x_reg;
+  reg  [ ALONG_ACC_W-1:0] final_along_y_reg;
   reg  [ DATA_ACC_W-1:0] final_data_x_reg;
   reg  [ DATA_ACC_W-1:0] final_data_y_reg;
   reg  [DATA_COUNT_W-1:0] final_count_reg;
@@ -436,39 +444,47 @@ module pkd_demap_mon #(
 
   wire gen_change = (lock_gen != gen_seen_reg);
   wire row_add = r5_valid_reg && (r5_gen_reg == lock_gen) && !gen_change;
-  wire pilot_add = row_add && r5_pilot_reg;
   wire window_first = (pilot_count_reg == {WINDOW_W{1'b0}});
   wire [3:0] window_log2 = window_first ? avg_clamped : window_log2_reg;
   wire [WINDOW_W-1:0] pilot_count_next = pilot_count_reg + 1'b1;
-  wire window_done = pilot_add && (pilot_count_next == ({{(WINDOW_W - 1) {1'b0}}, 1'b1} << window_log2));
+  wire window_full = r5_pilot_reg && (pilot_count_next == ({{(WINDOW_W - 1) {1'b0}}, 1'b1} << window_log2));
+  wire window_done = row_add && window_full;
 
+  // The sums take the row unconditionally and the accumulators choose at
+  // their inputs, because lock_gen arrives late from frame sync.
   wire [PILOT_ACC_W-1:0] pilot_sum_x = pilot_acc_x_reg +
-      (pilot_add ? {{(PILOT_ACC_W - SYMBOL_SUM_W) {1'b0}}, r5_pilot_power_reg[0+:SYMBOL_SUM_W]} :
+      (r5_pilot_reg ? {{(PILOT_ACC_W - SYMBOL_SUM_W) {1'b0}}, r5_pilot_power_reg[0+:SYMBOL_SUM_W]} :
        {PILOT_ACC_W{1'b0}});
   wire [PILOT_ACC_W-1:0] pilot_sum_y = pilot_acc_y_reg +
-      (pilot_add ? {{(PILOT_ACC_W - SYMBOL_SUM_W) {1'b0}}, r5_pilot_power_reg[SYMBOL_SUM_W+:SYMBOL_SUM_W]} :
+      (r5_pilot_reg ? {{(PILOT_ACC_W - SYMBOL_SUM_W) {1'b0}}, r5_pilot_power_reg[SYMBOL_SUM_W+:SYMBOL_SUM_W]} :
        {PILOT_ACC_W{1'b0}});
-  wire [INPHASE_ACC_W-1:0] inphase_sum_x = inphase_acc_x_reg +
-      (pilot_add ? {{(INPHASE_ACC_W - INPHASE_SQ_W) {1'b0}}, r5_inphase_sq_reg[0+:INPHASE_SQ_W]} :
-       {INPHASE_ACC_W{1'b0}});
-  wire [INPHASE_ACC_W-1:0] inphase_sum_y = inphase_acc_y_reg +
-      (pilot_add ? {{(INPHASE_ACC_W - INPHASE_SQ_W) {1'b0}}, r5_inphase_sq_reg[INPHASE_SQ_W+:INPHASE_SQ_W]} :
-       {INPHASE_ACC_W{1'b0}});
+  wire [SQUARE_ACC_W-1:0] square_sum_x = square_acc_x_reg +
+      (r5_pilot_reg ? {{(SQUARE_ACC_W - ALONG_SQ_W) {1'b0}}, r5_along_sq_reg[0+:ALONG_SQ_W]} :
+       {SQUARE_ACC_W{1'b0}});
+  wire [SQUARE_ACC_W-1:0] square_sum_y = square_acc_y_reg +
+      (r5_pilot_reg ? {{(SQUARE_ACC_W - ALONG_SQ_W) {1'b0}}, r5_along_sq_reg[ALONG_SQ_W+:ALONG_SQ_W]} :
+       {SQUARE_ACC_W{1'b0}});
+  wire [ALONG_ACC_W-1:0] along_sum_x = along_acc_x_reg +
+      (r5_pilot_reg ? {{(ALONG_ACC_W - ALONG_W) {r5_along_reg[ALONG_W-1]}}, r5_along_reg[0+:ALONG_W]} :
+       {ALONG_ACC_W{1'b0}});
+  wire [ALONG_ACC_W-1:0] along_sum_y = along_acc_y_reg +
+      (r5_pilot_reg ? {{(ALONG_ACC_W - ALONG_W) {r5_along_reg[2*ALONG_W-1]}}, r5_along_reg[ALONG_W+:ALONG_W]} :
+       {ALONG_ACC_W{1'b0}});
   wire [DATA_ACC_W-1:0] data_sum_x = data_acc_x_reg +
-      (row_add ? {{(DATA_ACC_W - ROW_SUM_W) {1'b0}}, r5_row_sum_reg[0+:ROW_SUM_W]} :
-       {DATA_ACC_W{1'b0}});
+      {{(DATA_ACC_W - ROW_SUM_W) {1'b0}}, r5_row_sum_reg[0+:ROW_SUM_W]};
   wire [DATA_ACC_W-1:0] data_sum_y = data_acc_y_reg +
-      (row_add ? {{(DATA_ACC_W - ROW_SUM_W) {1'b0}}, r5_row_sum_reg[ROW_SUM_W+:ROW_SUM_W]} :
-       {DATA_ACC_W{1'b0}});
+      {{(DATA_ACC_W - ROW_SUM_W) {1'b0}}, r5_row_sum_reg[ROW_SUM_W+:ROW_SUM_W]};
   wire [DATA_COUNT_W-1:0] count_sum = data_count_reg +
-      (row_add ? {{(DATA_COUNT_W - COUNT_W) {1'b0}}, r5_data_count_reg} : {DATA_COUNT_W{1'b0}});
+      {{(DATA_COUNT_W - COUNT_W) {1'b0}}, r5_data_count_reg};
 
   always @(posedge clk) begin
     if (!aresetn) begin
       pilot_acc_x_reg <= {PILOT_ACC_W{1'b0}};
       pilot_acc_y_reg <= {PILOT_ACC_W{1'b0}};
-      inphase_acc_x_reg <= {INPHASE_ACC_W{1'b0}};
-      inphase_acc_y_reg <= {INPHASE_ACC_W{1'b0}};
+      square_acc_x_reg <= {SQUARE_ACC_W{1'b0}};
+      square_acc_y_reg <= {SQUARE_ACC_W{1'b0}};
+      along_acc_x_reg  <= {ALONG_ACC_W{1'b0}};
+      along_acc_y_reg  <= {ALONG_ACC_W{1'b0}};
       data_acc_x_reg  <= {DATA_ACC_W{1'b0}};
       data_acc_y_reg  <= {DATA_ACC_W{1'b0}};
       data_count_reg  <= {DATA_COUNT_W{1'b0}};
@@ -482,21 +498,25 @@ module pkd_demap_mon #(
       if (gen_change || window_done) begin
         pilot_acc_x_reg <= {PILOT_ACC_W{1'b0}};
         pilot_acc_y_reg <= {PILOT_ACC_W{1'b0}};
-        inphase_acc_x_reg <= {INPHASE_ACC_W{1'b0}};
-        inphase_acc_y_reg <= {INPHASE_ACC_W{1'b0}};
+        square_acc_x_reg <= {SQUARE_ACC_W{1'b0}};
+        square_acc_y_reg <= {SQUARE_ACC_W{1'b0}};
+        along_acc_x_reg  <= {ALONG_ACC_W{1'b0}};
+        along_acc_y_reg  <= {ALONG_ACC_W{1'b0}};
         data_acc_x_reg  <= {DATA_ACC_W{1'b0}};
         data_acc_y_reg  <= {DATA_ACC_W{1'b0}};
         data_count_reg  <= {DATA_COUNT_W{1'b0}};
         pilot_count_reg <= {WINDOW_W{1'b0}};
-      end else begin
+      end else if (row_add) begin
         pilot_acc_x_reg <= pilot_sum_x;
         pilot_acc_y_reg <= pilot_sum_y;
-        inphase_acc_x_reg <= inphase_sum_x;
-        inphase_acc_y_reg <= inphase_sum_y;
+        square_acc_x_reg <= square_sum_x;
+        square_acc_y_reg <= square_sum_y;
+        along_acc_x_reg  <= along_sum_x;
+        along_acc_y_reg  <= along_sum_y;
         data_acc_x_reg  <= data_sum_x;
         data_acc_y_reg  <= data_sum_y;
         data_count_reg  <= count_sum;
-        if (pilot_add) begin
+        if (r5_pilot_reg) begin
           pilot_count_reg <= pilot_count_next;
           if (window_first) begin
             window_log2_reg <= avg_clamped;
@@ -510,8 +530,10 @@ module pkd_demap_mon #(
     if (window_done) begin
       final_pilot_x_reg <= pilot_sum_x;
       final_pilot_y_reg <= pilot_sum_y;
-      final_inphase_x_reg <= inphase_sum_x;
-      final_inphase_y_reg <= inphase_sum_y;
+      final_square_x_reg <= square_sum_x;
+      final_square_y_reg <= square_sum_y;
+      final_along_x_reg  <= along_sum_x;
+      final_along_y_reg  <= along_sum_y;
       final_data_x_reg  <= data_sum_x;
       final_data_y_reg  <= data_sum_y;
       final_count_reg   <= count_sum;
@@ -522,65 +544,133 @@ module pkd_demap_mon #(
   end
 
   // ==========================================================================
-  // Readings without a quotient and divider operands
+  // Pilot amplitude squares and EVM readings without a quotient
   // ==========================================================================
-  reg                 start_reg;
-  reg [  READ_W-1:0] evm_pilot_x_reg;
-  reg [  READ_W-1:0] evm_pilot_y_reg;
-  reg [    N0_W-1:0] estimate_reg;
-  reg [  QUOT_W-1:0] snr_numer_reg;
-  reg [   DEN_W-1:0] count_denom_reg;
-  reg [  BSEQ_W-1:0] block_reg;
-  reg [   GEN_W-1:0] update_gen_reg;
+  reg                  power_valid_reg;
+  reg  [  POWER_W-1:0] power_x_reg;
+  reg  [  POWER_W-1:0] power_y_reg;
+  reg  [   READ_W-1:0] evm_pilot_x_reg;
+  reg  [   READ_W-1:0] evm_pilot_y_reg;
+  reg  [   BSEQ_W-1:0] block_reg;
+  reg  [    GEN_W-1:0] update_gen_reg;
 
-  wire [INPHASE_ACC_W:0] inphase_total = {1'b0, final_inphase_x_reg} + {1'b0, final_inphase_y_reg} +
-      ({{INPHASE_ACC_W{1'b0}}, 1'b1} << final_log2_reg);
-  wire [INPHASE_ACC_W:0] n0_shifted = inphase_total >> (final_log2_reg + 1'b1);
-  wire n0_over = |n0_shifted[INPHASE_ACC_W:N0_W];
-  wire n0_zero = ~|n0_shifted[N0_W-1:0];
-  wire [N0_W-1:0] n0_value = n0_over ? {N0_W{1'b1}} :
-      n0_zero ? {{(N0_W - 1) {1'b0}}, 1'b1} : n0_shifted[N0_W-1:0];
+  // |SU| stays within 2^24, so its square fits POWER_W bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [2*ALONG_ACC_W-1:0] along_power_x = $signed(final_along_x_reg) * $signed(final_along_x_reg);
+  wire signed [2*ALONG_ACC_W-1:0] along_power_y = $signed(final_along_y_reg) * $signed(final_along_y_reg);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [PILOT_ACC_W-1:0] evm_shift_x = final_pilot_x_reg >> (final_log2_reg + 4'd2);
   wire [PILOT_ACC_W-1:0] evm_shift_y = final_pilot_y_reg >> (final_log2_reg + 4'd2);
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      start_reg <= 1'b0;
+      power_valid_reg <= 1'b0;
     end else begin
-      start_reg <= final_valid_reg;
+      power_valid_reg <= final_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (final_valid_reg) begin
+      power_x_reg <= along_power_x[POWER_W-1:0];
+      power_y_reg <= along_power_y[POWER_W-1:0];
       evm_pilot_x_reg <= (|evm_shift_x[PILOT_ACC_W-1:READ_W]) ? {READ_W{1'b1}} :
           evm_shift_x[READ_W-1:0];
       evm_pilot_y_reg <= (|evm_shift_y[PILOT_ACC_W-1:READ_W]) ? {READ_W{1'b1}} :
           evm_shift_y[READ_W-1:0];
-      estimate_reg <= n0_value;
-      snr_numer_reg <= {{(QUOT_W - 1) {1'b0}}, 1'b1} << (SNR_SHIFT + final_log2_reg);
-      count_denom_reg <= {{(DEN_W - DATA_COUNT_W - 2) {1'b0}}, final_count_reg, 2'b00};
       block_reg <= final_block_reg;
       update_gen_reg <= final_gen_reg;
     end
   end
 
   // ==========================================================================
+  // Amplitude power means and SNR numerators
+  // ==========================================================================
+  reg                 mean_valid_reg;
+  reg  [ POWER_W-1:0] power_mean_x_reg;
+  reg  [ POWER_W-1:0] power_mean_y_reg;
+  reg  [  QUOT_W-1:0] snr_numer_x_reg;
+  reg  [  QUOT_W-1:0] snr_numer_y_reg;
+  reg  [   DEN_W-1:0] n0_denom_reg;
+  reg  [   DEN_W-1:0] count_denom_reg;
+
+  // The SNR numerators stay within 2^41 and the N0 divisor within 2^24, so
+  // their dropped top bits are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [POWER_W-1:0] snr_numer_x = power_x_reg >> (final_log2_reg - 4'd5);
+  wire [POWER_W-1:0] snr_numer_y = power_y_reg >> (final_log2_reg - 4'd5);
+  wire [POWER_W:0] power_total = {1'b0, power_x_reg} + {1'b0, power_y_reg};
+  wire [POWER_W:0] n0_denom = power_total >> (final_log2_reg + 5'd13);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      mean_valid_reg <= 1'b0;
+    end else begin
+      mean_valid_reg <= power_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (power_valid_reg) begin
+      power_mean_x_reg <= power_x_reg >> final_log2_reg;
+      power_mean_y_reg <= power_y_reg >> final_log2_reg;
+      snr_numer_x_reg <= snr_numer_x[QUOT_W-1:0];
+      snr_numer_y_reg <= snr_numer_y[QUOT_W-1:0];
+      n0_denom_reg <= n0_denom[DEN_W-1:0];
+      count_denom_reg <= {{(DEN_W - DATA_COUNT_W - 2) {1'b0}}, final_count_reg, 2'b00};
+    end
+  end
+
+  // ==========================================================================
+  // Variances and the N0 numerator
+  // ==========================================================================
+  reg                 start_reg;
+  reg  [   DEN_W-1:0] spread_x_reg;
+  reg  [   DEN_W-1:0] spread_y_reg;
+  reg  [  QUOT_W-1:0] n0_numer_reg;
+
+  // V = SQ - floor(SU^2 / 2^A) is never negative and never above SQ, so it
+  // fits DEN_W bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [POWER_W-1:0] spread_x = {{(POWER_W - SQUARE_ACC_W) {1'b0}}, final_square_x_reg} - power_mean_x_reg;
+  wire [POWER_W-1:0] spread_y = {{(POWER_W - SQUARE_ACC_W) {1'b0}}, final_square_y_reg} - power_mean_y_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DEN_W:0] spread_total = {1'b0, spread_x[DEN_W-1:0]} + {1'b0, spread_y[DEN_W-1:0]};
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      start_reg <= 1'b0;
+    end else begin
+      start_reg <= mean_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mean_valid_reg) begin
+      spread_x_reg <= spread_x[DEN_W-1:0];
+      spread_y_reg <= spread_y[DEN_W-1:0];
+      n0_numer_reg <= {{(QUOT_W - DEN_W - 7) {1'b0}}, spread_total, 6'd0};
+    end
+  end
+
+  // ==========================================================================
   // Quotients
   // ==========================================================================
-  // All four start together and have one width, so they finish together.
+  // All five start together and have one width, so they finish together.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] div_done;
+  wire [4:0] div_done;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [QUOT_W-1:0] snr_quot_x;
   wire [QUOT_W-1:0] snr_quot_y;
   wire [QUOT_W-1:0] evm_quot_x;
   wire [QUOT_W-1:0] evm_quot_y;
+  wire [QUOT_W-1:0] n0_quot;
   // The dividers are known idle at every start, because a window spans at
   // least 64 pilots and so at least 64 cycles.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [3:0] div_busy;
+  wire [4:0] div_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   pkd_seq_div #(
@@ -590,8 +680,8 @@ module pkd_demap_mon #(
       .clk    (clk),
       .aresetn(aresetn),
       .start  (start_reg),
-      .numer  (snr_numer_reg),
-      .denom  (final_inphase_x_reg),
+      .numer  (snr_numer_x_reg),
+      .denom  (spread_x_reg),
       .busy   (div_busy[0]),
       .done   (div_done[0]),
       .quot   (snr_quot_x)
@@ -604,8 +694,8 @@ module pkd_demap_mon #(
       .clk    (clk),
       .aresetn(aresetn),
       .start  (start_reg),
-      .numer  (snr_numer_reg),
-      .denom  (final_inphase_y_reg),
+      .numer  (snr_numer_y_reg),
+      .denom  (spread_y_reg),
       .busy   (div_busy[1]),
       .done   (div_done[1]),
       .quot   (snr_quot_y)
@@ -638,6 +728,25 @@ module pkd_demap_mon #(
       .done   (div_done[3]),
       .quot   (evm_quot_y)
   );
+
+  pkd_seq_div #(
+      .NUM_W(QUOT_W),
+      .DEN_W(DEN_W)
+  ) u_n0 (
+      .clk    (clk),
+      .aresetn(aresetn),
+      .start  (start_reg),
+      .numer  (n0_numer_reg),
+      .denom  (n0_denom_reg),
+      .busy   (div_busy[4]),
+      .done   (div_done[4]),
+      .quot   (n0_quot)
+  );
+
+  wire n0_over = |n0_quot[QUOT_W-1:N0_W];
+  wire n0_zero = ~|n0_quot[N0_W-1:0];
+  wire [N0_W-1:0] n0_value = n0_over ? {N0_W{1'b1}} :
+      n0_zero ? {{(N0_W - 1) {1'b0}}, 1'b1} : n0_quot[N0_W-1:0];
 
   // ==========================================================================
   // Readings
@@ -685,7 +794,7 @@ module pkd_demap_mon #(
         evm_data_y_reg     <= sat_read(evm_quot_y);
         evm_out_x_reg      <= evm_pilot_x_reg;
         evm_out_y_reg      <= evm_pilot_y_reg;
-        estimate_out_reg   <= estimate_reg;
+        estimate_out_reg   <= n0_value;
         estimate_valid_reg <= 1'b1;
         count_reg          <= count_reg + 1'b1;
         update_block_reg   <= block_reg;

@@ -23,7 +23,7 @@ module pkd_demap_chk #(
     input logic [            23:0] n0_estimate,
     input logic                    n0_estimate_valid,
     input logic                    divider_start,
-    input logic [             3:0] divider_busy,
+    input logic [             4:0] divider_busy,
     input logic                    monitor_pilot
 );
 
