@@ -118,10 +118,10 @@ Es is 512², so an EVM reading v stands for a mean error power of v·2^−16·Es
 and software gives the EVM in dB as 10·log10(v / 65536) and in percent as
 100·sqrt(v / 65536). mon_snr_p is (mean of u)² / (2·variance of u), the power
 of the received pilot over the noise power, and it reads 10·log10(v / 64) dB,
-saturating above 30.1 dB. n0_estimate is the pooled noise variance of both
-polarizations referred to the nominal scale, Es·2·(V_X + V_Y) / (SU_X² +
-SU_Y²), in the units of n0_default, so the SNR in dB is
-10·log10(262144 / n0_estimate). The quotients are formed by five
+saturating above 30.1 dB. n0_estimate is the noise variance of both
+polarizations referred to the nominal scale, 2·Es times the sum of the two
+variances of u over the sum of the two squared means of u, in the units of
+n0_default, so the SNR in dB is 10·log10(262144 / n0_estimate). The quotients are formed by five
 pkd_seq_div instances with NUM_W = 45 and DEN_W = 37, started together. Every
 numerator fits 45 bits and every divisor 37 bits for every 12-bit z and every
 A.
