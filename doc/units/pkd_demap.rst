@@ -121,10 +121,10 @@ of the received pilot over the noise power, and it reads 10·log10(v / 64) dB,
 saturating above 30.1 dB. n0_estimate is the noise variance of both
 polarizations referred to the nominal scale, 2·Es times the sum of the two
 variances of u over the sum of the two squared means of u, in the units of
-n0_default, so the SNR in dB is 10·log10(262144 / n0_estimate). The quotients are formed by five
-pkd_seq_div instances with NUM_W = 45 and DEN_W = 37, started together. Every
-numerator fits 45 bits and every divisor 37 bits for every 12-bit z and every
-A.
+n0_default, so the SNR in dB is 10·log10(262144 / n0_estimate). The
+quotients are formed by five pkd_seq_div instances with NUM_W = 45 and
+DEN_W = 37, started together. Every numerator fits 45 bits and every divisor
+37 bits for every 12-bit z and every A.
 
 The SNR readings and the N0 estimate measure the signal at the demapper
 input, including the noise that the receiver adds itself. With a noiseless
@@ -132,6 +132,8 @@ channel that noise is listed below for 64-QAM, as the error power after a
 least-squares complex gain over the signal power, for X and Y. The front end
 figures are taken at the interpolator output at the symbol centres from the
 double-precision model, which the bit-true front end matches within 0.05 dB.
+The monitor figures are 2·(variance of u) / (mean of u)² from the bit-true
+chain. The script dv/tools/noise_floor.py measures the table.
 
 ==============================================  ==============  ==============
 Source                                          LANES = 4, dB   LANES = 16, dB
@@ -139,18 +141,18 @@ Source                                          LANES = 4, dB   LANES = 16, dB
 Cubic interpolation, conditioning loops off     −33.3, −33.2    −33.3, −33.2
 With the DC loop alone, DC_SHIFT = 8            −29.7, −30.0    −31.6, −31.8
 With the AGC alone, AGC_SHIFT = 6               −30.9, −31.0    −32.4, −32.5
-With the I/Q loop alone, IQ_SHIFT = 8           −33.0, −32.9    −33.3, −33.1
-Front end with all loops at their reset gains   −27.4, −28.1    −30.6, −31.0
-At the monitor, Δν·Ts = 1e-4, reset gains       −26.3, −26.8    −29.8, −30.0
+With the I/Q loop alone, IQ_SHIFT = 8           −33.0, −32.9    −33.2, −33.1
+Front end with all loops at their reset gains   −27.4, −28.1    −30.5, −31.0
+At the monitor, Δν·Ts = 1e-4, reset gains       −26.9, −27.0    −29.9, −30.1
 ==============================================  ==============  ==============
 
 The floor is set by the algorithm and not by a word width. The loop steps of
 input conditioning are taken once per beat, so at LANES = 4 the DC and AGC
 loops are four times wider per symbol than at LANES = 16 and remove more of
 the signal's own low-frequency content and power fluctuation. A DC_SHIFT of
-10 and an AGC_SHIFT of 8 lower the floor at the monitor to about −29 dB at
-LANES = 4. The readings fall short of the channel's Es/N0 as it approaches the
-floor, by about 0.8 dB at 20 dB with the reset gains at LANES = 4.
+10 and an AGC_SHIFT of 8 lower the floor at the monitor to −29.5 and −29.8 dB
+at LANES = 4. The readings fall short of the channel's Es/N0 as it approaches
+the floor, by 0.5 to 0.9 dB at 20 dB with the reset gains at LANES = 4.
 
 The window completes at its last pilot, and this pilot is the point in the
 stream at which the estimate completes. For a completing row at s_valid in
