@@ -107,14 +107,16 @@ BENCHES = [
             "Range16Qam5Db",
             "Range16Qam30Db",
             "Range64Qam5Db",
+            "Range64Qam30Db",
             "Range256Qam5Db",
+            "Range256Qam30Db",
         ],
     },
     {
         "name": "top_lanes4_monitor_limits",
         "model": "top_lanes4",
         "module": "test_monitors",
-        "testcases": ["MonitorSnr10Db", "MonitorSnr20Db", "Range64Qam30Db", "Range256Qam30Db"],
+        "testcases": ["MonitorSnr10Db", "MonitorSnr20Db"],
     },
     {
         # PILOT_SLIP_COUNT and SF_SENT_COUNT belong to the control unit's counters

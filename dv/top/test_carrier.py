@@ -252,6 +252,12 @@ class CarrierTest(TrafficTest):
         if self.measure:
             self.measure_against_twin()
 
+    def compared_piece(self, piece):
+        return True
+
+    def run_twin(self, stream, known, reference, twin_settings, positions, compared):
+        return [twin.recover(stream[pol], known, reference[pol], 0, twin_settings) for pol in range(2)]
+
     def measure_against_twin(self):
         settings = self.frame.with_recip()
         output = self.traffic_output
@@ -271,16 +277,17 @@ class CarrierTest(TrafficTest):
         twin_settings = twin.CarrierSettings(
             fmt=settings.format, p=settings.p, k=settings.k, em_iter=settings.em_iter, em_cand=settings.em_cand,
             ma_len=settings.ma_len, pn_var=settings.pn_var / 2**32, n0=float(self.live_controls.n0_default))
-        twin_llr = []
-        for pol in range(2):
-            symbol = np.array([frame.known_point_exact(int(code)) if code >= 0 else 0j
-                               for code in codes[pol][positions]])
-            twin_llr.append(twin.recover(stream[pol], known, symbol, 0, twin_settings))
+        reference = [np.array([frame.known_point_exact(int(code)) if code >= 0 else 0j
+                               for code in codes[pol][positions]]) for pol in range(2)]
+        compared = [self.compared_piece(piece) for piece in pieces]
+        twin_llr = self.run_twin(stream, known, reference, twin_settings, positions, np.repeat(compared, length))
 
         # twin superframes by channel superframe
         twin_by_start = {}
         for number, piece in enumerate(pieces):
             span = slice(number * length, (number + 1) * length)
+            if not compared[number]:
+                continue
             if not all(twin_llr[pol]["valid"][span].all() for pol in range(2)):
                 continue
             llr = [twin_llr[pol]["llr"][span][64:] for pol in range(2)]
@@ -313,6 +320,7 @@ class CarrierTest(TrafficTest):
             latencies.append(item["cycle"] - self.env.input.accepted[input_beat][0])
 
         assert labels_all, "no delivered superframe is covered by the twin"
+        self.compared_superframes = len(labels_all) // 2
         labels = np.concatenate(labels_all)
         fixed_ber = metrics.ber(np.concatenate(fixed_all), labels)
         twin_ber = metrics.ber(np.concatenate(twin_all), labels)

@@ -1,20 +1,29 @@
 # =============================================================================
 # test_monitors.py : signal monitors, N0 feedback and soft-output range
 # =============================================================================
+from dataclasses import replace
+
 import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from top.rx_env import default_controls, whole_superframes
-from top.test_carrier import CarrierTest, n0_at, pn_var_at
-from pkdmodel.beat import Settings
+from top.test_carrier import TAPE, CarrierTest, n0_at, pn_var_at
+from pkdmodel import em, kalman
+from pkdmodel.beat import BSEQ_W, Settings
 
 SNR_TOLERANCE_DB = 0.5
 READ_PERIOD = 1500
 READINGS = ("MON_SNR", "MON_EVM_PILOT", "MON_EVM_DATA", "N0_ESTIMATE")
 N0_VALID = 1 << 31
 N0_FEEDBACK = 1 << 8
+LLR_SCALE_MAX = (1 << 28) - 1
+V2_MAX = (1 << 30) - 1
+RATIO_INPUT_MAX = (1 << 20) - 1
+TWIN_N0_PASSES = 5
+TWIN_N0_SETTLED = 0.01
+MIN_COMPARED_SUPERFRAMES = 20
 
 
 def reading_db(value, full_scale):
@@ -282,11 +291,104 @@ class MonitorsAcrossLossOfFrame(MonitorTest):
 # Each format at the ends of the range
 # =============================================================================
 class RangeTest(MonitorTest):
-    """Every LLR against the model and BER and GMI against the twin."""
+    """Every LLR against the model and BER and GMI against the twin.
+
+    No record field or EM scale may saturate for any N0 that the smoother
+    used in the run.
+    """
 
     measure = True
     symbols = 22_000
     min_windows = 1
+
+    def check_phase(self):
+        super().check_phase()
+        chain = self.env.scoreboard.chain
+        used = [self.live_controls.n0_default] + [item[3] for item in chain.kalman.switches]
+        for n0 in sorted(set(used)):
+            gains = kalman.compute_gains(self.frame.with_recip(), n0)
+            ratio_input = (gains.llr_scale + 128) >> 8
+            self.logger.info(f"N0 {n0}: REC_LLR_SCALE {gains.llr_scale}, REC_V2 {gains.v2}, "
+                             f"ratio scale input {ratio_input}")
+            assert gains.llr_scale < LLR_SCALE_MAX, f"REC_LLR_SCALE saturates at N0 {n0}"
+            assert gains.v2 < V2_MAX, f"REC_V2 saturates at N0 {n0}"
+            assert ratio_input < RATIO_INPUT_MAX, f"EM ratio scale saturates at N0 {n0}"
+            assert em.ratio_scale(gains.llr_scale, self.frame.format)[0] < 1 << 16, f"EM ratio mantissa at N0 {n0}"
+
+
+def inphase_error(derotated, known):
+    """Squared pilot error along the known point, whose mean is N0."""
+    error = derotated - known
+    return (np.sign(known.real) * error.real + np.sign(known.imag) * error.imag) ** 2
+
+
+class FeedbackRangeTest(RangeTest):
+    """Range case with the smoother and the LLR scale on the N0 estimate.
+
+    At 30 dB the receiver's own noise exceeds the channel's, so the channel's
+    N0 would make every LLR too confident. The twin runs on the store input of
+    the model, which carries that noise, so it is given the N0 that the
+    monitors' estimator finds in double precision: the mean squared in-phase
+    error of the twin's own derotated grid pilots over the compared
+    superframes. The twin is rerun with that N0 until it moves by less than
+    1 %. Only superframes that start after the first superframe that uses an
+    estimate are compared, because the earlier ones use N0_DEFAULT.
+    """
+
+    n0_feedback = True
+    symbols = 60_000
+    first_switch = None
+
+    def switch_beat(self):
+        """Tape beat of the first switch of the smoother to an estimate."""
+        switches = self.env.scoreboard.chain.kalman.switches
+        assert switches, "the smoother never switched to an N0 estimate"
+        block, gen = switches[0][:2]
+        # a pilot in lane 0 starts the beat's own block, any other the next one
+        blocks = {block, (block - 1) % (1 << BSEQ_W)}
+        for index, sym_beat in enumerate(TAPE):
+            tag = sym_beat.tag
+            if tag.sync and tag.gen == gen and tag.block_seq in blocks:
+                return index
+        raise AssertionError(f"switch block {block} of generation {gen} not found in the store input")
+
+    def compared_piece(self, piece):
+        if self.first_switch is None:
+            self.first_switch = self.switch_beat()
+            self.pieces_after_switch = 0
+        if piece["beats"][0] <= self.first_switch:
+            return False
+        self.pieces_after_switch += 1
+        return self.pieces_after_switch > 1
+
+    def run_twin(self, stream, known, reference, twin_settings, positions, compared):
+        grid = compared & (positions % twin_settings.p == 0)
+        n0 = twin_settings.n0
+        history = [n0]
+        for _ in range(TWIN_N0_PASSES):
+            settings = replace(twin_settings, n0=n0)
+            results = super().run_twin(stream, known, reference, settings, positions, compared)
+            errors = [inphase_error(results[pol]["derotated"][grid & results[pol]["valid"]],
+                                    reference[pol][grid & results[pol]["valid"]]) for pol in range(2)]
+            estimate = float(np.mean(np.concatenate(errors)))
+            history.append(estimate)
+            if abs(estimate / n0 - 1.0) < TWIN_N0_SETTLED:
+                break
+            n0 = estimate
+        self.twin_n0 = n0
+        self.logger.info("twin N0 from its pilots, pass by pass: " + ", ".join(f"{item:.1f}" for item in history))
+        assert abs(history[-1] / n0 - 1.0) < TWIN_N0_SETTLED, \
+            f"twin N0 did not settle in {TWIN_N0_PASSES} passes: {history}"
+        return results
+
+    def check_phase(self):
+        super().check_phase()
+        switches = self.env.scoreboard.chain.kalman.switches
+        used = [item[3] for item in switches]
+        self.logger.info(f"N0 of the smoother after each switch: {used}, twin {self.twin_n0:.1f}, "
+                         f"channel {n0_at(self.snr_db)}; {self.compared_superframes} superframes compared")
+        assert self.compared_superframes >= MIN_COMPARED_SUPERFRAMES, \
+            f"{self.compared_superframes} superframes on the estimate compared with the twin"
 
 
 def range_frame(fmt, linewidth):
@@ -301,7 +403,7 @@ class RangeQpsk5Db(RangeTest):
 
 
 @pyuvm.test()
-class RangeQpsk30Db(RangeTest):
+class RangeQpsk30Db(FeedbackRangeTest):
     seed = 322
     frame = range_frame(0, 1e-4)
     snr_db = 30.0
@@ -315,7 +417,7 @@ class Range16Qam5Db(RangeTest):
 
 
 @pyuvm.test()
-class Range16Qam30Db(RangeTest):
+class Range16Qam30Db(FeedbackRangeTest):
     seed = 324
     frame = range_frame(1, 1e-4)
     snr_db = 30.0
@@ -329,7 +431,7 @@ class Range64Qam5Db(RangeTest):
 
 
 @pyuvm.test()
-class Range64Qam30Db(RangeTest):
+class Range64Qam30Db(FeedbackRangeTest):
     seed = 326
     frame = range_frame(2, 1e-4)
     snr_db = 30.0
@@ -344,7 +446,7 @@ class Range256Qam5Db(RangeTest):
 
 
 @pyuvm.test()
-class Range256Qam30Db(RangeTest):
+class Range256Qam30Db(FeedbackRangeTest):
     seed = 328
     frame = range_frame(3, 1e-5)
     linewidth = 1e-5
