@@ -20,11 +20,19 @@ def window_log2(avg_log2):
     return min(max(int(avg_log2), AVG_LOG2_MIN), AVG_LOG2_MAX)
 
 
+NUM_W = 45
+DEN_W = 37
+
+
 def quotient(numerator, denominator):
-    """pkd_seq_div with NUM_W = 45, all ones for a zero divisor."""
+    """pkd_seq_div with NUM_W = 45 and DEN_W = 37, all ones for a zero divisor."""
+    numerator = int(numerator)
+    denominator = int(denominator)
+    if not (0 <= numerator < 1 << NUM_W and 0 <= denominator < 1 << DEN_W):
+        raise ValueError(f"divider operands {numerator} / {denominator} out of range")
     if denominator == 0:
-        return (1 << 45) - 1
-    return int(numerator) // int(denominator)
+        return (1 << NUM_W) - 1
+    return numerator // denominator
 
 
 def sat16(value):
@@ -53,7 +61,8 @@ class MonitorReading:
     gen: int
     log2: int
     pilot_sums: tuple = ()
-    inphase_sums: tuple = ()
+    amplitude_sums: tuple = ()
+    square_sums: tuple = ()
     data_sums: tuple = ()
     data_count: int = 0
 
@@ -72,14 +81,17 @@ class MonitorReading:
         raise KeyError(name)
 
 
-def window_reading(pilot_sums, inphase_sums, data_sums, data_count, log2, count, block, gen):
-    """Readings of a window; SNR and N0 come from the in-phase pilot error."""
-    snr = tuple(sat16(quotient(1 << (24 + log2), total)) for total in inphase_sums)
+def window_reading(pilot_sums, amplitude_sums, square_sums, data_sums, data_count, log2, count, block, gen):
+    """Readings of a window; SNR and N0 come from the mean and variance of u."""
+    variance = [int(square) - ((int(amplitude) * int(amplitude)) >> log2)
+                for amplitude, square in zip(amplitude_sums, square_sums)]
+    power = [int(amplitude) * int(amplitude) for amplitude in amplitude_sums]
+    snr = tuple(sat16(quotient(power[pol] >> (log2 - 5), variance[pol])) for pol in range(POLS))
     evm_pilot = tuple(sat16(total >> (log2 + 2)) for total in pilot_sums)
     evm_data = tuple(sat16(quotient(total, 4 * data_count)) for total in data_sums)
-    n0 = max(1, min((inphase_sums[0] + inphase_sums[1] + (1 << log2)) >> (log2 + 1), U24_MAX))
-    return MonitorReading(snr, evm_pilot, evm_data, n0, count, block, gen, log2,
-                          tuple(pilot_sums), tuple(inphase_sums), tuple(data_sums), data_count)
+    n0 = max(1, min(quotient(64 * (variance[0] + variance[1]), (power[0] + power[1]) >> (log2 + 13)), U24_MAX))
+    return MonitorReading(snr, evm_pilot, evm_data, n0, count, block, gen, log2, tuple(pilot_sums),
+                          tuple(amplitude_sums), tuple(square_sums), tuple(data_sums), data_count)
 
 
 # =============================================================================
@@ -113,7 +125,8 @@ class SignalMonitor:
 
     def _empty(self):
         self.pilot_sums = [0, 0]
-        self.inphase_sums = [0, 0]
+        self.amplitude_sums = [0, 0]
+        self.square_sums = [0, 0]
         self.data_sums = [0, 0]
         self.pilots = 0
         self.data_count = 0
@@ -160,13 +173,14 @@ class SignalMonitor:
             z_i = real[:, tag.grid_lane]
             z_q = imag[:, tag.grid_lane]
             pilot_power = (z_i - known_i) ** 2 + (z_q - known_q) ** 2
-            # error along the known point, whose square has the mean N0
+            # amplitude along the known point times sqrt(2), 724 at the nominal scale
             sign_known_i = np.where(codes & 1, 1, -1)
             sign_known_q = np.where(codes & 2, 1, -1)
-            inphase = (sign_known_i * (z_i - known_i) + sign_known_q * (z_q - known_q)) ** 2
+            amplitude = sign_known_i * z_i + sign_known_q * z_q
             for pol in range(POLS):
                 self.pilot_sums[pol] += int(pilot_power[pol])
-                self.inphase_sums[pol] += int(inphase[pol])
+                self.amplitude_sums[pol] += int(amplitude[pol])
+                self.square_sums[pol] += int(amplitude[pol]) ** 2
             # the sign bit of a part equal to its code bit puts it in the wrong half
             sign_i = (z_i < 0).astype(np.int64)
             sign_q = (z_q < 0).astype(np.int64)
@@ -178,8 +192,8 @@ class SignalMonitor:
             if self.pilots == 1 << self.log2:
                 self.count = (self.count + 1) % COUNT_MOD
                 block = tag.block_seq if tag.grid_lane == 0 else (tag.block_seq + 1) % BLOCK_MOD
-                reading = window_reading(self.pilot_sums, self.inphase_sums, self.data_sums, self.data_count,
-                                         self.log2, self.count, block, tag.gen)
+                reading = window_reading(self.pilot_sums, self.amplitude_sums, self.square_sums, self.data_sums,
+                                         self.data_count, self.log2, self.count, block, tag.gen)
                 self.readings.append(reading)
                 self._empty()
         return RowEvents(slip, reading)

@@ -59,7 +59,8 @@ def noisy_rows(rng, count, n0, fmt=FMT_QAM64, p=16):
 def reference_window(rows, log2):
     """The readings of the first window, from plain Python loops over the rows."""
     pilot = [0, 0]
-    inphase = [0, 0]
+    amplitude = [0, 0]
+    square = [0, 0]
     data = [0, 0]
     pilots = 0
     count = 0
@@ -75,9 +76,10 @@ def reference_window(rows, log2):
                     code = (tag.grid_sym_x, tag.grid_sym_y)[pol]
                     x = complex(362 if code & 1 else -362, 362 if code & 2 else -362)
                     pilot[pol] += int(abs(z - x) ** 2 + 0.5)
-                    # twice the squared projection of the error on the unit vector of x
-                    along = ((z - x) * x.conjugate()).real / 362
-                    inphase[pol] += int(round(along**2))
+                    # sqrt(2) times the projection of z on the unit vector of x
+                    along = int(round((z * x.conjugate()).real / 362))
+                    amplitude[pol] += along
+                    square[pol] += along * along
                 else:
                     d = complex(int(row.decision_i[pol, lane]), int(row.decision_q[pol, lane]))
                     data[pol] += int(abs(z - d) ** 2 + 0.5)
@@ -88,11 +90,13 @@ def reference_window(rows, log2):
             if pilots == 1 << log2:
                 break
     window = 1 << log2
+    variance = [square[pol] - amplitude[pol] ** 2 // window for pol in range(2)]
+    power = [amplitude[pol] ** 2 for pol in range(2)]
     return {
-        "snr": [min(65535, (window * ES * 64) // total) for total in inphase],
+        "snr": [min(65535, (power[pol] * 32 // window) // variance[pol]) for pol in range(2)],
         "evm_pilot": [min(65535, total * 65536 // (window * ES)) for total in pilot],
         "evm_data": [min(65535, total * 65536 // (count * ES)) for total in data],
-        "n0": max(1, (inphase[0] + inphase[1] + window) // (2 * window)),
+        "n0": max(1, min((1 << 24) - 1, 64 * sum(variance) // (sum(power) // (window * 8192)))),
     }
 
 
@@ -131,6 +135,53 @@ def test_readings_follow_the_noise(snr_db):
         assert 10 * np.log10(reading.snr[pol] / 64) == pytest.approx(snr_db, abs=0.45)
         assert 10 * np.log10(reading.evm_pilot[pol] / 65536) == pytest.approx(-snr_db, abs=0.3)
     assert 10 * np.log10(ES / reading.n0) == pytest.approx(snr_db, abs=0.3)
+
+
+@pytest.mark.parametrize("scale", [0.7, 1.0, 1.25])
+def test_readings_do_not_follow_the_scale(scale):
+    # the AGC scales signal and noise together, which leaves the SNR unchanged
+    rng = np.random.default_rng(int(scale * 100))
+    snr_db = 12.0
+    n0 = ES / 10 ** (snr_db / 10)
+    unit = monitor.SignalMonitor()
+    for row in noisy_rows(rng, 16 * 4096 // LANES, n0):
+        real = np.clip(np.round(row.beat.i * scale), -2048, 2047).astype(np.int64)
+        imag = np.clip(np.round(row.beat.q * scale), -2048, 2047).astype(np.int64)
+        unit.row(make_row(real, imag, row.tag), 0, 10)
+    reading = unit.latest
+    for pol in range(2):
+        assert 10 * np.log10(reading.snr[pol] / 64) == pytest.approx(snr_db, abs=0.45)
+    assert 10 * np.log10(ES / reading.n0) == pytest.approx(snr_db, abs=0.3)
+    # the pilot EVM is taken against the nominal points and does follow the scale
+    bias = (1 - scale) ** 2 * ES / 2
+    assert reading.evm_pilot[0] / 65536 * ES == pytest.approx(n0 * scale**2 + 2 * bias, rel=0.15)
+
+
+def test_zero_pilots_give_all_ones_quotients():
+    unit = monitor.SignalMonitor()
+    for number in range(64):
+        tag = row_tag(pilot_lane=3, codes=(number % 4, 3 - number % 4))
+        zeros = np.zeros((2, LANES), dtype=np.int64)
+        reading = unit.row(make_row(zeros, zeros, tag), 0, 6).reading
+    # SU and V are both zero, so both quotients have a zero divisor
+    assert reading.snr == (65535, 65535)
+    assert reading.n0 == (1 << 24) - 1
+
+
+@pytest.mark.parametrize("log2", [6, 12])
+def test_divider_operands_fit_at_full_scale(log2):
+    unit = monitor.SignalMonitor()
+    rng = np.random.default_rng(log2)
+    for number in range(1 << log2):
+        tag = row_tag(pilot_lane=0, codes=(3, 0))
+        real = np.full((2, LANES), 2047, dtype=np.int64)
+        imag = np.full((2, LANES), 2047, dtype=np.int64)
+        # one pilot in eight at the opposite corner keeps the variance large
+        if rng.random() < 0.125:
+            real[:, 0] = imag[:, 0] = -2048
+        reading = unit.row(make_row(real, imag, tag), 0, log2).reading
+    assert reading is not None
+    assert all(value < 65535 for value in reading.snr)
 
 
 def test_window_length_limits_and_sampling():
