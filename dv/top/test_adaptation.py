@@ -85,10 +85,13 @@ class AdaptationTest(TrafficTest):
         await self.drain_input()
         await self.write(name, value)
         cycle = self.env.counter.count
-        port = {"EQ_CTRL": "eq_ctrl", "EQ_STEP": "eq_step", "EQ_BLOCK": "eq_block", "EQ_SING": "eq_sing"}[name]
+        port = {"EQ_CTRL": "eq_ctrl", "EQ_STEP": "eq_step", "EQ_BLOCK": "eq_block", "EQ_SING": "eq_sing",
+                "EQ_DD": "eq_dd_track"}[name]
+        # pkd_eq_adapt sees only TRACK_SHIFT of EQ_DD, and phase output its REF_SCALE
+        field = (value >> 8) & 0x1F if name == "EQ_DD" else value
         self.env.scoreboard.markers.append(
             Marker("model", len(self.env.input.accepted),
-                   lambda chain, when=cycle, what=port, word=value: chain.eq_control(when, what, word)))
+                   lambda chain, when=cycle, what=port, word=field: chain.eq_control(when, what, word)))
         await self.cycles(4)
 
     def beat_of(self, symbols):
@@ -177,7 +180,8 @@ class DecisionDirectedTracking(AdaptationTest):
     compare_output = False
     dd_symbols = 40_000
     sop_rate = 3e-5
-    eq_step = step_word(cma=4, rde=5, dd=7, pilot_gain=1)
+    eq_step = step_word(cma=4, rde=5, dd=9, pilot_gain=2)
+    eq_dd = 15 | (8 << 8)
 
     def extra_symbols(self):
         return self.dd_symbols
@@ -192,6 +196,7 @@ class DecisionDirectedTracking(AdaptationTest):
         return config
 
     async def after_rde(self, beats):
+        await self.eq_write("EQ_DD", self.eq_dd)
         await self.eq_write("EQ_CTRL", DD)
         self.status_at_dd = await self.read("EQ_STATUS")
         await self.stream(beats, drain=False)

@@ -304,9 +304,10 @@ class EqBaseTest(uvm_test):
         dut.seq_state.value = 7
         dut.seq_restart.value = 0
         dut.eq_ctrl.value = 0
-        dut.eq_step.value = 0x00070504
+        dut.eq_step.value = 0x02090504
         dut.eq_block.value = 15
         dut.eq_sing.value = 0x8083
+        dut.eq_dd_track.value = 8
         dut.sync_same_training.value = 0
         dut.dd_valid.value = 0
         dut.dd_pilot.value = 0

@@ -346,6 +346,7 @@ class AdaptBaseTest(uvm_test):
     eq_step = step_word()
     eq_block = 15
     eq_sing = sing_word()
+    track_shift = eq_adapt.TRACK_SHIFT_RESET
     snr_db = 18.0
     symbols = 6000
     dgd = 0.0
@@ -368,7 +369,7 @@ class AdaptBaseTest(uvm_test):
 
     def initial_controls(self):
         return {"eq_ctrl": 0, "eq_step": self.eq_step, "eq_block": self.eq_block, "eq_sing": self.eq_sing,
-                "seq_state": SEQ_MANUAL}
+                "eq_dd_track": self.track_shift, "seq_state": SEQ_MANUAL}
 
     async def reset(self):
         dut = self.dut
@@ -654,6 +655,99 @@ class DdTerms(AdaptBaseTest):
         self.control(eq_ctrl=DD)
         for _ in range(60):
             self.idle(dd_term=self.random_term())
+
+
+class DdTracking(DdTerms):
+    """Biased DD terms that drive the tap velocities, with U changed and clears in the run.
+
+    Every update is compared on the tap bus, so each ν and V' of the run is
+    checked through the taps that it moves.
+    """
+
+    seed = 411
+    eq_block = 2
+    eq_step = step_word(dd=9, pilot_gain=2)
+    symbols = 22000
+    term_probability = 0.6
+    error_bias = 1500
+    min_moving = 100
+
+    def random_term(self):
+        err_i = np.clip(self.rng.normal(self.error_bias, 2500, 2), -32768, 32767).astype(int)
+        err_q = np.clip(self.rng.normal(-self.error_bias, 2500, 2), -32768, 32767).astype(int)
+        # a fixed regressor sign pattern keeps the block sums drifting one way
+        reg_i = np.clip(self.base_i + self.rng.integers(-6, 7, (2, 15)), -32, 31)
+        reg_q = np.clip(self.base_q + self.rng.integers(-6, 7, (2, 15)), -32, 31)
+        pilot = bool(self.rng.random() < self.pilot_fraction)
+        return pilot, eq_adapt.pack_error(err_i, err_q), eq_adapt.pack_regressor(reg_i, reg_q)
+
+    def terms(self, beats):
+        for _ in range(beats):
+            extra = {}
+            if self.rng.random() < self.term_probability:
+                extra["dd_term"] = self.random_term()
+            self.beats(1, **extra)
+
+    def build_plan(self):
+        self.base_i = self.rng.choice([-20, 20], (2, 15))
+        self.base_q = self.rng.choice([-20, 20], (2, 15))
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=DD)
+        self.terms(300)
+
+        # U raised and then zero, which also zeroes V
+        self.control(eq_dd_track=4)
+        self.terms(150)
+        self.control(eq_dd_track=0)
+        self.terms(60)
+        self.control(eq_dd_track=self.track_shift)
+        self.terms(200)
+
+        # one-term blocks back to back, each reading the V' of the one before
+        self.control(eq_block=0)
+        for _ in range(40):
+            self.idle(dd_term=self.random_term())
+        self.control(eq_block=self.eq_block)
+
+        # clears by a bank reset and by a mode change while the taps move
+        self.terms(150)
+        self.plan.append(CycleItem(bank_reset=True))
+        self.terms(150)
+        self.control(eq_ctrl=RDE)
+        self.terms(20)
+        self.control(eq_ctrl=DD)
+        self.terms(300)
+
+    def model_summary(self, scoreboard):
+        model = scoreboard.model
+        return (f"{scoreboard.counts['updates']} updates, {model.moving_blocks} DD blocks with a velocity step, "
+                f"{model.saturated_blocks} with a saturated velocity")
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        moving = scoreboard.model.moving_blocks
+        assert moving >= self.min_moving, f"only {moving} DD blocks moved the taps by their velocity"
+
+
+@pyuvm.test()
+class DdTrackingReset(DdTracking):
+    """DD tracking at the reset shifts."""
+
+
+@pyuvm.test()
+class DdTrackingSaturation(DdTracking):
+    """U = 1 with large errors saturates the 24-bit velocities and the taps."""
+
+    seed = 412
+    track_shift = 1
+    error_bias = 12000
+    min_saturated = 20
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        saturated = scoreboard.model.saturated_blocks
+        assert saturated >= self.min_saturated, f"only {saturated} DD blocks saturated a velocity"
 
 
 def dd_test(name, seed, fmt, gain):

@@ -269,8 +269,13 @@ STAT_ENERGY_LIMIT = (1 << 16) - 1
 LAGS = np.arange(-7, 8)
 SPAN = MAX_TAPS
 
-EQ_STEP_RESET = 4 | (5 << 8) | (7 << 16)
+EQ_STEP_RESET = 4 | (5 << 8) | (9 << 16) | (2 << 24)
 EQ_BLOCK_RESET = 15
+EQ_DD_RESET = 15 | (8 << 8)
+TRACK_SHIFT_RESET = (EQ_DD_RESET >> 8) & 0x1F
+VELOCITY_W = 24
+VELOCITY_MIN = -(1 << (VELOCITY_W - 1))
+VELOCITY_MAX = (1 << (VELOCITY_W - 1)) - 1
 EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
 
 
@@ -360,6 +365,16 @@ def update_step(block_sum, shift):
     if shift == 0:
         return block_sum
     return (block_sum + (1 << (shift - 1))) >> shift
+
+
+def tracking_step(velocity, block_sum, track_shift):
+    """Tap step ν of a DD block and the velocity V' that it leaves."""
+    if track_shift == 0:
+        zero = np.zeros_like(block_sum)
+        return zero, zero.copy()
+    nu = (velocity + (1 << 7)) >> 8
+    increment = (block_sum + (1 << (track_shift - 1))) >> track_shift
+    return nu, np.clip(velocity + increment, VELOCITY_MIN, VELOCITY_MAX)
 
 
 def effective_mode(eq_ctrl, seq_state):
@@ -459,6 +474,7 @@ class EqAdapt(TapBank):
         self.eq_step = Schedule(EQ_STEP_RESET)
         self.eq_block = Schedule(EQ_BLOCK_RESET)
         self.eq_sing = Schedule(EQ_SING_RESET)
+        self.eq_dd_track = Schedule(TRACK_SHIFT_RESET)
         self.restarts = set()
         self.trainings = set()
         self.dd_terms = {}
@@ -474,6 +490,7 @@ class EqAdapt(TapBank):
         self.blind_terms = {}
         self.stat_terms = {}
         self.accumulator = np.zeros((2, POLS, POLS, MAX_TAPS), dtype=np.int64)
+        self.velocity = np.zeros((2, POLS, POLS, MAX_TAPS), dtype=np.int64)
         self.count = 0
         self.updates = {}
         self.stat_sums = None
@@ -491,6 +508,8 @@ class EqAdapt(TapBank):
         self.reload_pulse = {}
         self.blocks_done = 0
         self.terms_added = 0
+        self.moving_blocks = 0
+        self.saturated_blocks = 0
 
     # -------------------------------------------------------------------------
     # Inputs given ahead
@@ -512,6 +531,9 @@ class EqAdapt(TapBank):
 
     def set_eq_sing(self, cycle, value):
         self.eq_sing.set(cycle, value)
+
+    def set_eq_dd_track(self, cycle, value):
+        self.eq_dd_track.set(cycle, value)
 
     def seq_restart(self, cycle):
         self.restarts.add(cycle)
@@ -552,7 +574,9 @@ class EqAdapt(TapBank):
         dd = self.dd_terms.get(cycle - DD_ADDED_AT)
 
         if clear:
+            # the velocity that a block completed in the cycle before would leave is lost too
             self.accumulator[:] = 0
+            self.velocity[:] = 0
             self.count = 0
             self.stat_sums = None
             self.stat_count = 0
@@ -615,6 +639,11 @@ class EqAdapt(TapBank):
         if self.count >= length:
             shift = step_shift(self.eq_step.at(cycle + 1), mode)
             delta = update_step(self.accumulator, shift)
+            if mode == DD:
+                nu, self.velocity = tracking_step(self.velocity, self.accumulator, self.eq_dd_track.at(cycle + 1))
+                delta = delta + nu
+                self.moving_blocks += int(nu.any())
+                self.saturated_blocks += int(((self.velocity == VELOCITY_MIN) | (self.velocity == VELOCITY_MAX)).any())
             self.updates[cycle + UPDATE_SHOWS_AFTER] = (delta[0].copy(), delta[1].copy())
             self.accumulator[:] = 0
             self.count = 0

@@ -244,6 +244,129 @@ def test_pilot_term_gain_and_dd_timing():
     assert np.array_equal(after[0], want_i) and np.array_equal(after[1], want_q)
 
 
+# =============================================================================
+# DD tracking
+# =============================================================================
+def floor_div(value, divisor):
+    return int(Fraction(int(value), divisor).__floor__())
+
+
+def test_tracking_step_against_integers():
+    rng = np.random.default_rng(21)
+    velocity = rng.integers(-(1 << 23), 1 << 23, 200)
+    block_sum = rng.integers(-(1 << 33), 1 << 33, 200)
+    for shift in (1, 5, 8, 20):
+        nu, after = eq_adapt.tracking_step(velocity, block_sum, shift)
+        for index in range(200):
+            v, a = int(velocity[index]), int(block_sum[index])
+            assert nu[index] == floor_div(v + 128, 256)
+            want = v + floor_div(a + (1 << (shift - 1)), 1 << shift)
+            assert after[index] == min(max(want, -(1 << 23)), (1 << 23) - 1)
+    nu, after = eq_adapt.tracking_step(velocity, block_sum, 0)
+    assert not nu.any() and not after.any()
+
+
+def dd_block_model(track_shift=4, dd_shift=6):
+    model = eq_adapt.EqAdapt(16)
+    model.set_eq_ctrl(0, DD)
+    model.set_eq_block(0, LENGTH_ONE)
+    model.set_eq_step(0, dd_shift << 16)
+    model.set_eq_dd_track(0, track_shift)
+    rng = np.random.default_rng(8)
+    reg_i, reg_q = rng.integers(-32, 32, (2, 15)), rng.integers(-32, 32, (2, 15))
+    err_i, err_q = np.array([3000, -1200]), np.array([-2500, 800])
+    term = (False, eq_adapt.pack_error(err_i, err_q), eq_adapt.pack_regressor(reg_i, reg_q))
+    block_sum = eq_adapt.gradient(err_i, err_q, reg_i, reg_q)
+    return model, term, np.stack(block_sum)
+
+
+def tap_step(model, cycle):
+    """What the update showing in cycle took off every tap part."""
+    before, after = model.bus(cycle - 1), model.bus(cycle)
+    keep = eq_adapt.window_mask(15)
+    return np.stack([(before[0] - after[0]) * keep, (before[1] - after[1]) * keep])
+
+
+def test_velocity_adds_to_each_dd_update():
+    model, term, block_sum = dd_block_model()
+    for cycle in (20, 40, 60, 80):
+        model.dd_term(cycle, *term)
+    velocity = np.zeros_like(block_sum)
+    keep = eq_adapt.window_mask(15)
+    for cycle in (20, 40, 60, 80):
+        delta = np.array([[floor_div(value + 32, 64) for value in row] for row in block_sum.reshape(2, -1)])
+        nu = np.array([[floor_div(value + 128, 256) for value in row] for row in velocity.reshape(2, -1)])
+        want = (delta + nu).reshape(block_sum.shape) * keep
+        # a DD term at dd_valid in t shows in t + 5
+        assert np.array_equal(tap_step(model, cycle + 5), want)
+        velocity = velocity + np.array([[floor_div(value + 8, 16) for value in row]
+                                        for row in block_sum.reshape(2, -1)]).reshape(block_sum.shape)
+    assert np.array_equal(model.velocity, velocity)
+
+
+def test_track_shift_is_read_with_the_update_shift():
+    # the term at 20 is added in 22, so U is read in 23
+    late = dd_block_model(track_shift=0)
+    late[0].set_eq_dd_track(24, 4)
+    early = dd_block_model(track_shift=0)
+    early[0].set_eq_dd_track(23, 4)
+    for model, term, _ in (late, early):
+        model.dd_term(20, *term)
+        model.dd_term(40, *term)
+        model.advance(50)
+    block_sum = early[2]
+    keep = eq_adapt.window_mask(15)
+    delta = (block_sum + 32) >> 6
+    increment = (block_sum + 8) >> 4
+    assert np.array_equal(late[0].velocity, increment)
+    assert np.array_equal(tap_step(late[0], 45), delta * keep)
+    assert np.array_equal(early[0].velocity, 2 * increment)
+    assert np.array_equal(tap_step(early[0], 45), (delta + ((increment + 128) >> 8)) * keep)
+
+
+def test_track_shift_zero_clears_the_velocity():
+    model, term, block_sum = dd_block_model()
+    model.dd_term(20, *term)
+    model.set_eq_dd_track(42, 0)
+    model.dd_term(40, *term)
+    model.set_eq_dd_track(62, 4)
+    model.dd_term(60, *term)
+    model.advance(70)
+    keep = eq_adapt.window_mask(15)
+    delta = ((block_sum + 32) >> 6) * keep
+    assert np.array_equal(tap_step(model, 45), delta)
+    assert np.array_equal(tap_step(model, 65), delta)
+    assert np.array_equal(model.velocity, (block_sum + 8) >> 4)
+
+
+@pytest.mark.parametrize("request_cycle", [42, 43])
+def test_clear_empties_the_velocity(request_cycle):
+    model, term, block_sum = dd_block_model()
+    model.dd_term(20, *term)
+    model.dd_term(40, *term)
+    # the block of the term at 40 forms V' in 43, and the registered bank
+    # reset of a request in 42 clears in that same cycle
+    model.bank_reset(request_cycle)
+    model.dd_term(60, *term)
+    model.advance(70)
+    keep = eq_adapt.window_mask(15)
+    assert np.array_equal(tap_step(model, 65), ((block_sum + 32) >> 6) * keep)
+    assert np.array_equal(model.velocity, (block_sum + 8) >> 4)
+
+
+def test_blind_blocks_keep_velocity_and_take_no_step():
+    model, _, _ = dd_block_model()
+    model.set_eq_ctrl(0, CMA)
+    model.set_eq_step(0, 4 | (6 << 16))
+    model.advance(30)
+    model.velocity[:] = 1 << 12
+    blind_sum = np.full_like(model.velocity, 640)
+    model._accumulate(30, CMA, (blind_sum[0], blind_sum[1]))
+    model.advance(40)
+    assert np.array_equal(tap_step(model, 33), np.where(eq_adapt.window_mask(15), 40, 0) * np.ones_like(blind_sum))
+    assert (model.velocity == 1 << 12).all()
+
+
 def test_dd_term_outside_dd_is_ignored():
     model = eq_adapt.EqAdapt(16)
     model.set_eq_ctrl(0, CMA)
