@@ -316,10 +316,19 @@ class RangeTest(MonitorTest):
             assert em.ratio_scale(gains.llr_scale, self.frame.format)[0] < 1 << 16, f"EM ratio mantissa at N0 {n0}"
 
 
-def inphase_error(derotated, known):
-    """Squared pilot error along the known point, whose mean is N0."""
-    error = derotated - known
-    return (np.sign(known.real) * error.real + np.sign(known.imag) * error.imag) ** 2
+def pilot_n0(derotated, known):
+    """N0 of the monitors in double precision, from the pilots of both polarizations.
+
+    u is the amplitude along the known point times sqrt(2). Its pooled
+    variance over the mean power of u, times 2·Es, refers the noise to the
+    nominal scale.
+    """
+    means, variances = [], []
+    for pol in range(2):
+        u = np.sign(known[pol].real) * derotated[pol].real + np.sign(known[pol].imag) * derotated[pol].imag
+        means.append(np.mean(u))
+        variances.append(np.var(u))
+    return 2.0 * 512**2 * sum(variances) / sum(mean**2 for mean in means)
 
 
 class FeedbackRangeTest(RangeTest):
@@ -328,10 +337,9 @@ class FeedbackRangeTest(RangeTest):
     At 30 dB the receiver's own noise exceeds the channel's, so the channel's
     N0 would make every LLR too confident. The twin runs on the store input of
     the model, which carries that noise, so it is given the N0 that the
-    monitors' estimator finds in double precision: the mean squared in-phase
-    error of the twin's own derotated grid pilots over the compared
-    superframes. The twin is rerun with that N0 until it moves by less than
-    1 %. Only superframes that start after the first superframe that uses an
+    monitors' estimator finds in double precision in the twin's own derotated
+    grid pilots over the compared superframes. The twin is rerun with that N0
+    until it moves by less than 1 %. Only superframes that start after the first superframe that uses an
     estimate are compared, because the earlier ones use N0_DEFAULT.
     """
 
@@ -368,9 +376,9 @@ class FeedbackRangeTest(RangeTest):
         for _ in range(TWIN_N0_PASSES):
             settings = replace(twin_settings, n0=n0)
             results = super().run_twin(stream, known, reference, settings, positions, compared)
-            errors = [inphase_error(results[pol]["derotated"][grid & results[pol]["valid"]],
-                                    reference[pol][grid & results[pol]["valid"]]) for pol in range(2)]
-            estimate = float(np.mean(np.concatenate(errors)))
+            chosen = [grid & results[pol]["valid"] for pol in range(2)]
+            estimate = float(pilot_n0([results[pol]["derotated"][chosen[pol]] for pol in range(2)],
+                                      [reference[pol][chosen[pol]] for pol in range(2)]))
             history.append(estimate)
             if abs(estimate / n0 - 1.0) < TWIN_N0_SETTLED:
                 break
