@@ -99,6 +99,7 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_monitors",
         "testcases": [
+            "MonitorSnr10Db",
             "MonitorSnr15Db",
             "N0FeedbackSnrStep",
             "MonitorsAcrossLossOfFrame",
@@ -116,7 +117,7 @@ BENCHES = [
         "name": "top_lanes4_monitor_limits",
         "model": "top_lanes4",
         "module": "test_monitors",
-        "testcases": ["MonitorSnr10Db", "MonitorSnr20Db"],
+        "testcases": ["MonitorSnr20Db"],
     },
     {
         # PILOT_SLIP_COUNT and SF_SENT_COUNT belong to the control unit's counters
@@ -187,6 +188,7 @@ BENCHES = [
             "EndToEnd64Qam",
             "FecReadyDropMidSuperframe",
             "DatapathResetMidTraffic",
+            "MonitorSnr10Db",
             "MonitorSnr15Db",
             "N0FeedbackSnrStep",
             "Range64Qam5Db",
