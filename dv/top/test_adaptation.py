@@ -10,9 +10,9 @@ from top.rx_env import Marker, TrafficTest, always_ready, default_controls
 from top.test_carrier import (BER_MARGIN, GMI_MARGIN, channel_superframes, delivered_superframes, match_superframe,
                               n0_at, pn_var_at, tape_superframes)
 from pkdmodel import chain as chain_module
-from pkdmodel import channel, demap, frame, metrics, twin
+from pkdmodel import channel, demap, frame, metrics, twin, twin_eq
 from pkdmodel.beat import Settings
-from pkdmodel.eq_adapt import CMA, DD, RDE
+from pkdmodel.eq_adapt import CMA, DD, EQ_BLOCK_RESET, RDE, inverse_rows
 from pkdmodel.store import StoreModel
 
 # The sequencer is not used, so the modes are forced through EQ_CTRL. The
@@ -168,10 +168,14 @@ class DecisionDirectedTracking(AdaptationTest):
 
     The chain model does not time the DD terms, which come from the store's
     release, so the LLRs are not compared with it. BER and GMI of the
-    superframes sent in DD are compared with the double-precision twin of
-    carrier recovery, run on the same data, phase noise and noise with the
-    rotation taken out of the channel, through the bit-true front end and the
-    centre spike. The twin therefore tracks the polarization perfectly. Only
+    superframes sent in DD are compared with a twin whose equalizer runs DD
+    and pilot LMS in double precision with the test's step settings, on the
+    bit-true front end's T/2 samples of the same channel. It starts at the
+    switch to DD from the inverse of the channel's rotation at the centre tap,
+    in place of its own CMA and RDE, and takes each error without the loop
+    delay of the store. That comparison holds the targets. A second twin,
+    given the channel without the rotation and the centre spike, tracks the
+    polarization perfectly, and its figures are logged for information. Only
     superframes that start at least eight superframes after the switch to DD
     are counted.
     """
@@ -230,64 +234,102 @@ class DecisionDirectedTracking(AdaptationTest):
             chain_module.StoreModel = saved
         return genie, RecordingStore.tape
 
-    def measure_against_twin(self):
-        settings = self.frame.with_recip()
-        output = self.traffic_output
+    def twin_settings(self, settings):
+        return twin.CarrierSettings(
+            fmt=settings.format, p=settings.p, k=settings.k, em_iter=settings.em_iter, em_cand=settings.em_cand,
+            ma_len=settings.ma_len, pn_var=settings.pn_var / 2**32, n0=float(self.controls().n0_default))
+
+    def recover_superframe(self, symbols, settings):
+        """Twin LLRs and valid mask of one superframe's payload, per polarization."""
         length = settings.m * settings.p
         layout = frame.FrameLayout(settings.p, settings.m)
-        kinds = layout.kinds()
-        codes = [layout.known_codes(pol) for pol in range(2)]
-        per_dim = demap.BITS_PER_DIM[settings.format]
-        starts = channel_superframes(output)
-        settled = self.sop_start_symbol + DD_SETTLE_SUPERFRAMES * length
-        dd_starts = [start for start in starts if start >= settled]
+        known = layout.kinds() != frame.KIND_DATA
+        llr = []
+        for pol in range(2):
+            reference = np.array([frame.known_point_exact(int(code)) if code >= 0 else 0j
+                                  for code in layout.known_codes(pol)[:length]])
+            result = twin.recover(np.asarray(symbols[pol]), known, reference, 0, self.twin_settings(settings))
+            llr.append((result["llr"][64:], result["valid"][64:]))
+        return llr
 
+    def perfect_twin(self, settings, starts):
+        """Twin on the channel without the rotation, through the bit-true front end and the centre spike."""
         genie, tape = self.twin_tape()
         pieces = tape_superframes(tape, settings)
         assert pieces, "no whole locked superframe in the twin's input"
-        twin_settings = twin.CarrierSettings(
-            fmt=settings.format, p=settings.p, k=settings.k, em_iter=settings.em_iter, em_cand=settings.em_cand,
-            ma_len=settings.ma_len, pn_var=settings.pn_var / 2**32, n0=float(self.controls().n0_default))
-        twin_by_start = {}
+        by_start = {}
         for piece in pieces:
-            positions = np.arange(length)
-            known = kinds[positions] != frame.KIND_DATA
-            llr = []
-            for pol in range(2):
-                symbol = np.array([frame.known_point_exact(int(code)) if code >= 0 else 0j
-                                   for code in codes[pol][positions]])
-                result = twin.recover(np.array(piece["symbols"][pol]), known, symbol, 0, twin_settings)
-                llr.append((result["llr"][64:], result["valid"][64:]))
+            llr = self.recover_superframe(piece["symbols"], settings)
             hard = [(item[0] < 0).astype(int) for item in llr]
-            start = match_superframe(hard, genie, starts, 64, settings)
-            twin_by_start[start] = llr
+            by_start[match_superframe(hard, genie, starts, 64, settings)] = llr
+        return by_start
 
-        data = kinds[64:] == frame.KIND_DATA
-        fixed, twin_llr, labels_all = [], [], []
-        trend = []
-        for item in delivered_superframes(self.env.output.received, self.lanes):
-            llr = item["llr"][:, :, :2 * per_dim]
-            hard = [(llr[pol] < 0).astype(int) for pol in range(2)]
-            start = match_superframe(hard, output, starts, 64, settings)
-            if start not in dd_starts or start not in twin_by_start:
+    def adaptive_twin(self, settings, dd_starts):
+        """Twin with DD and pilot LMS of its own from the DD switch on."""
+        output = self.traffic_output
+        length = settings.m * settings.p
+        stream = twin_eq.t2_stream(chain_module.front_half_beats(output.beats, self.lanes))
+        tap_i, tap_q = inverse_rows(self.drawn_config.jones)
+        taps = tap_i + 1j * tap_q
+        offset = twin_eq.symbol_offset(twin_eq.equalize(taps, twin_eq.regressors(stream, 0, 4000)), output.tx_exact)
+        dd = twin_eq.DdSettings(dd_shift=(self.eq_step >> 16) & 0x1F, pilot_gain=(self.eq_step >> 24) & 0x3,
+                                track_shift=(self.eq_dd >> 8) & 0x1F, ref_scale=self.eq_dd & 0x3F,
+                                block=EQ_BLOCK_RESET + 1, lanes=self.lanes)
+        model = twin_eq.AdaptiveTwin(stream, taps, self.twin_settings(settings), dd, output, offset)
+        first = self.sop_start_symbol - offset
+        last = min(stream.shape[1] // 2 - 8, len(output.positions) - offset - 1)
+        outputs = model.run(first, last)
+        self.logger.info(f"adaptive twin: outputs {offset:+d} symbols from the channel, {model.updates} DD updates")
+        by_start = {}
+        for start in dd_starts:
+            if start - offset + length <= last:
+                by_start[start] = self.recover_superframe(outputs[:, start - offset:start - offset + length], settings)
+        return by_start
+
+    def compare(self, label, by_start, delivered, dd_starts, settings):
+        """BER and GMI of the delivered DD superframes against one twin."""
+        output = self.traffic_output
+        length = settings.m * settings.p
+        data = frame.FrameLayout(settings.p, settings.m).kinds()[64:] == frame.KIND_DATA
+        fixed, twin_llr, labels_all, trend = [], [], [], []
+        for start, llr in delivered:
+            if start not in dd_starts or start not in by_start:
                 continue
             for pol in range(2):
-                reference, valid = twin_by_start[start][pol]
+                reference, valid = by_start[start][pol]
                 chosen = data & valid
                 fixed.append(demap.llr_nats(llr[pol][chosen]))
                 twin_llr.append(reference[chosen])
                 labels_all.append(output.labels[pol][start + 64:start + length][chosen])
             trend.append((metrics.ber(np.concatenate(fixed[-2:]), np.concatenate(labels_all[-2:])),
                           metrics.ber(np.concatenate(twin_llr[-2:]), np.concatenate(labels_all[-2:]))))
-        assert len(labels_all) >= 2 * 16, f"only {len(labels_all) // 2} settled superframes in DD matched the twin"
+        assert len(labels_all) >= 2 * 16, f"only {len(labels_all) // 2} settled superframes in DD matched the {label}"
         labels = np.concatenate(labels_all)
-        fixed_ber = metrics.ber(np.concatenate(fixed), labels)
-        twin_ber = metrics.ber(np.concatenate(twin_llr), labels)
-        fixed_gmi = metrics.gmi(np.concatenate(fixed), labels)
-        twin_gmi = metrics.gmi(np.concatenate(twin_llr), labels)
-        self.logger.info(f"DD tracking at {self.sop_rate:g} rad per symbol: {len(labels_all) // 2} superframes, "
-                         f"BER {fixed_ber:.4g} against twin {twin_ber:.4g}, GMI {fixed_gmi:.4f} against {twin_gmi:.4f}")
-        self.logger.info("BER by superframe, block against twin: "
+        figures = (metrics.ber(np.concatenate(fixed), labels), metrics.ber(np.concatenate(twin_llr), labels),
+                   metrics.gmi(np.concatenate(fixed), labels), metrics.gmi(np.concatenate(twin_llr), labels))
+        self.logger.info(f"DD tracking at {self.sop_rate:g} rad per symbol against the {label}: "
+                         f"{len(labels_all) // 2} superframes, BER {figures[0]:.4g} against {figures[1]:.4g}, "
+                         f"GMI {figures[2]:.4f} against {figures[3]:.4f}")
+        self.logger.info(f"BER by superframe, block against the {label}: "
                          + ", ".join(f"{ours:.3f}/{theirs:.3f}" for ours, theirs in trend))
+        return figures
+
+    def measure_against_twin(self):
+        settings = self.frame.with_recip()
+        output = self.traffic_output
+        per_dim = demap.BITS_PER_DIM[settings.format]
+        starts = channel_superframes(output)
+        settled = self.sop_start_symbol + DD_SETTLE_SUPERFRAMES * settings.m * settings.p
+        dd_starts = [start for start in starts if start >= settled]
+        delivered = []
+        for item in delivered_superframes(self.env.output.received, self.lanes):
+            llr = item["llr"][:, :, :2 * per_dim]
+            hard = [(llr[pol] < 0).astype(int) for pol in range(2)]
+            delivered.append((match_superframe(hard, output, starts, 64, settings), llr))
+
+        # the perfectly equalized twin is logged only, because it has no LMS misadjustment
+        self.compare("perfectly equalized twin", self.perfect_twin(settings, starts), delivered, dd_starts, settings)
+        fixed_ber, twin_ber, fixed_gmi, twin_gmi = self.compare(
+            "adaptive twin", self.adaptive_twin(settings, dd_starts), delivered, dd_starts, settings)
         assert fixed_ber <= BER_MARGIN * twin_ber, f"BER {fixed_ber:.4g} over {BER_MARGIN} x twin {twin_ber:.4g}"
         assert abs(fixed_gmi - twin_gmi) <= GMI_MARGIN, f"GMI {fixed_gmi:.4f} against twin {twin_gmi:.4f}"
