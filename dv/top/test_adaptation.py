@@ -22,6 +22,7 @@ SING_CORRELATION_ONLY = 1 | (8 << 4) | (128 << 8)
 # DD starts from the RDE taps, so the first superframes in DD are left out of
 # the accuracy figures.
 DD_SETTLE_SUPERFRAMES = 8
+BEST_SCALES = np.arange(0.3, 1.51, 0.05)
 
 
 def step_word(cma=4, rde=5, dd=7, pilot_gain=0):
@@ -312,6 +313,11 @@ class DecisionDirectedTracking(AdaptationTest):
                          f"GMI {figures[2]:.4f} against {figures[3]:.4f}")
         self.logger.info(f"BER by superframe, block against the {label}: "
                          + ", ".join(f"{ours:.3f}/{theirs:.3f}" for ours, theirs in trend))
+        # GMI at the LLR scale that suits each set best, which tells a wrong N0 from a lower SNR
+        best = [max((metrics.gmi(scale * np.concatenate(llrs), labels), scale) for scale in BEST_SCALES)
+                for llrs in (fixed, twin_llr)]
+        self.logger.info(f"GMI at the best LLR scale, block {best[0][0]:.4f} at x{best[0][1]:.2f} against the "
+                         f"{label} {best[1][0]:.4f} at x{best[1][1]:.2f} (information only)")
         return figures
 
     def measure_against_twin(self):
