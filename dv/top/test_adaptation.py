@@ -12,7 +12,7 @@ from top.test_carrier import (BER_MARGIN, GMI_MARGIN, channel_superframes, deliv
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, demap, frame, metrics, twin, twin_eq
 from pkdmodel.beat import Settings
-from pkdmodel.eq_adapt import CMA, DD, EQ_BLOCK_RESET, RDE, inverse_rows
+from pkdmodel.eq_adapt import CMA, DD, EQ_BLOCK_RESET, EQ_DD_RESET, RDE, inverse_rows
 from pkdmodel.store import StoreModel
 
 # The sequencer is not used, so the modes are forced through EQ_CTRL. The
@@ -86,13 +86,14 @@ class AdaptationTest(TrafficTest):
         await self.drain_input()
         await self.write(name, value)
         cycle = self.env.counter.count
-        port = {"EQ_CTRL": "eq_ctrl", "EQ_STEP": "eq_step", "EQ_BLOCK": "eq_block", "EQ_SING": "eq_sing",
-                "EQ_DD": "eq_dd_track"}[name]
-        # pkd_eq_adapt sees only TRACK_SHIFT of EQ_DD, and phase output its REF_SCALE
-        field = (value >> 8) & 0x1F if name == "EQ_DD" else value
-        self.env.scoreboard.markers.append(
-            Marker("model", len(self.env.input.accepted),
-                   lambda chain, when=cycle, what=port, word=field: chain.eq_control(when, what, word)))
+        ports = {"EQ_CTRL": [("eq_ctrl", value)], "EQ_STEP": [("eq_step", value)], "EQ_BLOCK": [("eq_block", value)],
+                 "EQ_SING": [("eq_sing", value)],
+                 # pkd_eq_adapt sees TRACK_SHIFT and SETTLE of EQ_DD, and phase output its REF_SCALE
+                 "EQ_DD": [("eq_dd_track", (value >> 8) & 0x1F), ("eq_dd_settle", (value >> 16) & 0xFF)]}[name]
+        for port, field in ports:
+            self.env.scoreboard.markers.append(
+                Marker("model", len(self.env.input.accepted),
+                       lambda chain, when=cycle, what=port, word=field: chain.eq_control(when, what, word)))
         await self.cycles(4)
 
     def beat_of(self, symbols):
@@ -186,7 +187,7 @@ class DecisionDirectedTracking(AdaptationTest):
     dd_symbols = 40_000
     sop_rate = 3e-5
     eq_step = step_word(cma=4, rde=5, dd=9, pilot_gain=2)
-    eq_dd = 15 | (8 << 8)
+    eq_dd = EQ_DD_RESET
 
     def extra_symbols(self):
         return self.dd_symbols
@@ -275,6 +276,7 @@ class DecisionDirectedTracking(AdaptationTest):
         offset = twin_eq.symbol_offset(twin_eq.equalize(taps, twin_eq.regressors(stream, 0, 4000)), output.tx_exact)
         dd = twin_eq.DdSettings(dd_shift=(self.eq_step >> 16) & 0x1F, pilot_gain=(self.eq_step >> 24) & 0x3,
                                 track_shift=(self.eq_dd >> 8) & 0x1F, ref_scale=self.eq_dd & 0x3F,
+                                settle=(self.eq_dd >> 16) & 0xFF,
                                 block=EQ_BLOCK_RESET + 1, lanes=self.lanes)
         model = twin_eq.AdaptiveTwin(stream, taps, self.twin_settings(settings), dd, output, offset)
         first = self.sop_start_symbol - offset

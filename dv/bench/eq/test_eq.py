@@ -308,6 +308,7 @@ class EqBaseTest(uvm_test):
         dut.eq_block.value = 15
         dut.eq_sing.value = 0x8083
         dut.eq_dd_track.value = 8
+        dut.eq_dd_settle.value = 10
         dut.sync_same_training.value = 0
         dut.dd_valid.value = 0
         dut.dd_pilot.value = 0

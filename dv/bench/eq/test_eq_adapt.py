@@ -24,6 +24,7 @@ MODE_CMA = 1
 MODE_RDE = 2
 EQ_STEP_RESET = 4 | (5 << 8) | (9 << 16) | (2 << 24)
 TRACK_SHIFT_RESET = 8
+SETTLE_RESET = 10
 EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
 SEQ_MANUAL = 7
 
@@ -174,6 +175,7 @@ class AdaptBase(uvm_test):
         dut.eq_block.value = 15
         dut.eq_sing.value = self.eq_sing
         dut.eq_dd_track.value = TRACK_SHIFT_RESET
+        dut.eq_dd_settle.value = SETTLE_RESET
         dut.sync_same_training.value = 0
         dut.dd_valid.value = 0
         dut.dd_pilot.value = 0

@@ -347,6 +347,7 @@ class AdaptBaseTest(uvm_test):
     eq_block = 15
     eq_sing = sing_word()
     track_shift = eq_adapt.TRACK_SHIFT_RESET
+    settle = eq_adapt.SETTLE_RESET
     snr_db = 18.0
     symbols = 6000
     dgd = 0.0
@@ -369,7 +370,7 @@ class AdaptBaseTest(uvm_test):
 
     def initial_controls(self):
         return {"eq_ctrl": 0, "eq_step": self.eq_step, "eq_block": self.eq_block, "eq_sing": self.eq_sing,
-                "eq_dd_track": self.track_shift, "seq_state": SEQ_MANUAL}
+                "eq_dd_track": self.track_shift, "eq_dd_settle": self.settle, "seq_state": SEQ_MANUAL}
 
     async def reset(self):
         dut = self.dut
@@ -710,8 +711,9 @@ class DdTracking(DdTerms):
             self.idle(dd_term=self.random_term())
         self.control(eq_block=self.eq_block)
 
-        # clears by a bank reset and by a mode change while the taps move
+        # clears by a bank reset and by a mode change while the taps move, with a short settle after them
         self.terms(150)
+        self.control(eq_dd_settle=1)
         self.plan.append(CycleItem(bank_reset=True))
         self.terms(150)
         self.control(eq_ctrl=RDE)

@@ -271,8 +271,12 @@ SPAN = MAX_TAPS
 
 EQ_STEP_RESET = 4 | (5 << 8) | (9 << 16) | (2 << 24)
 EQ_BLOCK_RESET = 15
-EQ_DD_RESET = 15 | (8 << 8)
+EQ_DD_RESET = 12 | (8 << 8) | (10 << 16)
 TRACK_SHIFT_RESET = (EQ_DD_RESET >> 8) & 0x1F
+SETTLE_RESET = (EQ_DD_RESET >> 16) & 0xFF
+SETTLE_BLOCKS = 16
+SETTLE_SHIFT_DROP = 2
+DD_COUNT_MAX = (1 << 12) - 1
 VELOCITY_W = 24
 VELOCITY_MIN = -(1 << (VELOCITY_W - 1))
 VELOCITY_MAX = (1 << (VELOCITY_W - 1)) - 1
@@ -475,6 +479,7 @@ class EqAdapt(TapBank):
         self.eq_block = Schedule(EQ_BLOCK_RESET)
         self.eq_sing = Schedule(EQ_SING_RESET)
         self.eq_dd_track = Schedule(TRACK_SHIFT_RESET)
+        self.eq_dd_settle = Schedule(SETTLE_RESET)
         self.restarts = set()
         self.trainings = set()
         self.dd_terms = {}
@@ -491,6 +496,7 @@ class EqAdapt(TapBank):
         self.stat_terms = {}
         self.accumulator = np.zeros((2, POLS, POLS, MAX_TAPS), dtype=np.int64)
         self.velocity = np.zeros((2, POLS, POLS, MAX_TAPS), dtype=np.int64)
+        self.dd_blocks = 0
         self.count = 0
         self.updates = {}
         self.stat_sums = None
@@ -535,6 +541,9 @@ class EqAdapt(TapBank):
     def set_eq_dd_track(self, cycle, value):
         self.eq_dd_track.set(cycle, value)
 
+    def set_eq_dd_settle(self, cycle, value):
+        self.eq_dd_settle.set(cycle, value)
+
     def seq_restart(self, cycle):
         self.restarts.add(cycle)
         self.events[cycle + RESTART_DELAY].append(("reset",))
@@ -577,6 +586,7 @@ class EqAdapt(TapBank):
             # the velocity that a block completed in the cycle before would leave is lost too
             self.accumulator[:] = 0
             self.velocity[:] = 0
+            self.dd_blocks = 0
             self.count = 0
             self.stat_sums = None
             self.stat_count = 0
@@ -638,6 +648,10 @@ class EqAdapt(TapBank):
         length = (self.eq_block.at(cycle) & 0x3FF) + 1
         if self.count >= length:
             shift = step_shift(self.eq_step.at(cycle + 1), mode)
+            if mode == DD:
+                if self.dd_blocks < SETTLE_BLOCKS * self.eq_dd_settle.at(cycle + 1):
+                    shift = max(shift - SETTLE_SHIFT_DROP, 0)
+                self.dd_blocks = min(self.dd_blocks + 1, DD_COUNT_MAX)
             delta = update_step(self.accumulator, shift)
             if mode == DD:
                 nu, self.velocity = tracking_step(self.velocity, self.accumulator, self.eq_dd_track.at(cycle + 1))

@@ -58,7 +58,7 @@ def frame_timeout(length):
 
 TIM_LOOP_RESET = (1 << 8) | (13 << 16)
 EQ_STEP_RESET = 4 | (5 << 8) | (9 << 16) | (2 << 24)
-EQ_DD_RESET = 15 | (8 << 8)
+EQ_DD_RESET = 12 | (8 << 8) | (10 << 16)
 EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
 
 
@@ -118,7 +118,7 @@ def register_map(lanes=16):
         Register("EQ_BLOCK", 0x108, RW, 0x000003FF, 15),
         Register("EQ_SING", 0x10C, RW, 0x0000FFF3, EQ_SING_RESET),
         Register("EQ_STATUS", 0x110, RO, 0xFFFF1F03, 0),
-        Register("EQ_DD", 0x11C, RW, 0x00001F3F, EQ_DD_RESET),
+        Register("EQ_DD", 0x11C, RW, 0x00FF1F3F, EQ_DD_RESET),
         Register("MON_CTRL", 0x120, RW, 0x0000010F, 8),
         Register("MON_SNR", 0x124, RO, 0xFFFFFFFF, 0),
         Register("MON_EVM_PILOT", 0x128, RO, 0xFFFFFFFF, 0),

@@ -22,7 +22,8 @@ class DdSettings:
     dd_shift: int = 9
     pilot_gain: int = 2
     track_shift: int = 8
-    ref_scale: int = 15
+    ref_scale: int = 12
+    settle: int = 10
     block: int = 16
     lanes: int = 4
 
@@ -170,7 +171,10 @@ class AdaptiveTwin:
         self.accumulator += gradient
         self.terms += 1
         if self.terms % self.dd.block == 0:
-            step = self.accumulator / 2.0**self.dd.dd_shift
+            shift = self.dd.dd_shift
+            if self.updates < 16 * self.dd.settle:
+                shift = max(shift - 2, 0)
+            step = self.accumulator / 2.0**shift
             if self.dd.track_shift:
                 nu = self.velocity.copy()
                 self.velocity = self.velocity + self.accumulator / 2.0 ** (self.dd.track_shift + 8)

@@ -228,6 +228,7 @@ def test_pilot_term_gain_and_dd_timing():
     model.set_eq_ctrl(0, DD)
     model.set_eq_block(0, LENGTH_ONE)
     model.set_eq_step(0, (2 << 24) | (3 << 16))
+    model.set_eq_dd_settle(0, 0)
     rng = np.random.default_rng(5)
     reg_i, reg_q = rng.integers(-32, 32, (2, 15)), rng.integers(-32, 32, (2, 15))
     err_i, err_q = np.array([10000, -300]), np.array([-20000, 40])
@@ -266,15 +267,16 @@ def test_tracking_step_against_integers():
     assert not nu.any() and not after.any()
 
 
-def dd_block_model(track_shift=4, dd_shift=6):
+def dd_block_model(track_shift=4, dd_shift=6, settle=0, error_divisor=1):
     model = eq_adapt.EqAdapt(16)
     model.set_eq_ctrl(0, DD)
     model.set_eq_block(0, LENGTH_ONE)
     model.set_eq_step(0, dd_shift << 16)
     model.set_eq_dd_track(0, track_shift)
+    model.set_eq_dd_settle(0, settle)
     rng = np.random.default_rng(8)
     reg_i, reg_q = rng.integers(-32, 32, (2, 15)), rng.integers(-32, 32, (2, 15))
-    err_i, err_q = np.array([3000, -1200]), np.array([-2500, 800])
+    err_i, err_q = np.array([3000, -1200]) // error_divisor, np.array([-2500, 800]) // error_divisor
     term = (False, eq_adapt.pack_error(err_i, err_q), eq_adapt.pack_regressor(reg_i, reg_q))
     block_sum = eq_adapt.gradient(err_i, err_q, reg_i, reg_q)
     return model, term, np.stack(block_sum)
@@ -352,6 +354,45 @@ def test_clear_empties_the_velocity(request_cycle):
     keep = eq_adapt.window_mask(15)
     assert np.array_equal(tap_step(model, 65), ((block_sum + 32) >> 6) * keep)
     assert np.array_equal(model.velocity, (block_sum + 8) >> 4)
+
+
+def dd_steps(model, term, terms_at):
+    for cycle in terms_at:
+        model.dd_term(cycle, *term)
+    model.advance(terms_at[-1] + 10)
+    return [tap_step(model, cycle + 5) for cycle in terms_at]
+
+
+@pytest.mark.parametrize("dd_shift", [6, 1])
+def test_settle_blocks_take_the_larger_step(dd_shift):
+    model, term, block_sum = dd_block_model(track_shift=0, dd_shift=dd_shift, settle=1, error_divisor=500)
+    steps = dd_steps(model, term, list(range(20, 20 + 18 * 10, 10)))
+    keep = eq_adapt.window_mask(15)
+    settle_shift = max(dd_shift - 2, 0)
+    large = (block_sum if settle_shift == 0 else (block_sum + (1 << (settle_shift - 1))) >> settle_shift) * keep
+    small = ((block_sum + (1 << (dd_shift - 1))) >> dd_shift) * keep
+    assert all(np.array_equal(step, large) for step in steps[:16])
+    assert all(np.array_equal(step, small) for step in steps[16:])
+
+
+def test_clear_restarts_the_settle_count():
+    model, term, block_sum = dd_block_model(track_shift=0, settle=1, error_divisor=20)
+    first = list(range(20, 20 + 17 * 10, 10))
+    for cycle in first:
+        model.dd_term(cycle, *term)
+    model.bank_reset(first[-1] + 8)
+    steps = dd_steps(model, term, [first[-1] + 30, first[-1] + 40])
+    large = ((block_sum + 8) >> 4) * eq_adapt.window_mask(15)
+    assert all(np.array_equal(step, large) for step in steps)
+
+
+def test_settle_is_read_with_the_shift():
+    # 16 blocks at SETTLE 1; SETTLE raised to 2 in the cycle that reads it for the 17th block
+    model, term, block_sum = dd_block_model(track_shift=0, settle=1, error_divisor=20)
+    terms_at = list(range(20, 20 + 17 * 10, 10))
+    model.set_eq_dd_settle(terms_at[-1] + 3, 2)
+    steps = dd_steps(model, term, terms_at)
+    assert np.array_equal(steps[-1], ((block_sum + 8) >> 4) * eq_adapt.window_mask(15))
 
 
 def test_blind_blocks_keep_velocity_and_take_no_step():
