@@ -99,6 +99,7 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_monitors",
         "testcases": [
+            "MonitorSnr10Db",
             "MonitorSnr15Db",
             "N0FeedbackSnrStep",
             "MonitorsAcrossLossOfFrame",
@@ -107,14 +108,16 @@ BENCHES = [
             "Range16Qam5Db",
             "Range16Qam30Db",
             "Range64Qam5Db",
+            "Range64Qam30Db",
             "Range256Qam5Db",
+            "Range256Qam30Db",
         ],
     },
     {
         "name": "top_lanes4_monitor_limits",
         "model": "top_lanes4",
         "module": "test_monitors",
-        "testcases": ["MonitorSnr10Db", "MonitorSnr20Db", "Range64Qam30Db", "Range256Qam30Db"],
+        "testcases": ["MonitorSnr20Db"],
     },
     {
         # PILOT_SLIP_COUNT and SF_SENT_COUNT belong to the control unit's counters
@@ -216,6 +219,7 @@ BENCHES = [
             "EndToEnd64Qam",
             "FecReadyDropMidSuperframe",
             "DatapathResetMidTraffic",
+            "MonitorSnr10Db",
             "MonitorSnr15Db",
             "N0FeedbackSnrStep",
             "Range64Qam5Db",

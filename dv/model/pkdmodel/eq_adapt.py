@@ -269,8 +269,17 @@ STAT_ENERGY_LIMIT = (1 << 16) - 1
 LAGS = np.arange(-7, 8)
 SPAN = MAX_TAPS
 
-EQ_STEP_RESET = 4 | (5 << 8) | (7 << 16)
+EQ_STEP_RESET = 4 | (5 << 8) | (9 << 16) | (2 << 24)
 EQ_BLOCK_RESET = 15
+EQ_DD_RESET = 12 | (8 << 8) | (10 << 16)
+TRACK_SHIFT_RESET = (EQ_DD_RESET >> 8) & 0x1F
+SETTLE_RESET = (EQ_DD_RESET >> 16) & 0xFF
+SETTLE_BLOCKS = 16
+SETTLE_SHIFT_DROP = 2
+DD_COUNT_MAX = (1 << 12) - 1
+VELOCITY_W = 24
+VELOCITY_MIN = -(1 << (VELOCITY_W - 1))
+VELOCITY_MAX = (1 << (VELOCITY_W - 1)) - 1
 EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
 EQ_CONV_RESET = 7 | (84 << 8) | (4 << 16)
 COST_LIMIT = 65535
@@ -363,6 +372,16 @@ def update_step(block_sum, shift):
     if shift == 0:
         return block_sum
     return (block_sum + (1 << (shift - 1))) >> shift
+
+
+def tracking_step(velocity, block_sum, track_shift):
+    """Tap step ν of a DD block and the velocity V' that it leaves."""
+    if track_shift == 0:
+        zero = np.zeros_like(block_sum)
+        return zero, zero.copy()
+    nu = (velocity + (1 << 7)) >> 8
+    increment = (block_sum + (1 << (track_shift - 1))) >> track_shift
+    return nu, np.clip(velocity + increment, VELOCITY_MIN, VELOCITY_MAX)
 
 
 def effective_mode(eq_ctrl, seq_state):
@@ -469,6 +488,8 @@ class EqAdapt(TapBank):
         self.cost_run = 0
         self.run_level = Schedule(0)
         self.conv_status_log = []
+        self.eq_dd_track = Schedule(TRACK_SHIFT_RESET)
+        self.eq_dd_settle = Schedule(SETTLE_RESET)
         self.restarts = set()
         self.trainings = set()
         self.dd_terms = {}
@@ -484,6 +505,8 @@ class EqAdapt(TapBank):
         self.blind_terms = {}
         self.stat_terms = {}
         self.accumulator = np.zeros((2, POLS, POLS, MAX_TAPS), dtype=np.int64)
+        self.velocity = np.zeros((2, POLS, POLS, MAX_TAPS), dtype=np.int64)
+        self.dd_blocks = 0
         self.count = 0
         self.updates = {}
         self.stat_sums = None
@@ -501,6 +524,8 @@ class EqAdapt(TapBank):
         self.reload_pulse = {}
         self.blocks_done = 0
         self.terms_added = 0
+        self.moving_blocks = 0
+        self.saturated_blocks = 0
 
     # -------------------------------------------------------------------------
     # Inputs given ahead
@@ -525,6 +550,12 @@ class EqAdapt(TapBank):
 
     def set_eq_conv(self, cycle, value):
         self.eq_conv.set(cycle, value)
+
+    def set_eq_dd_track(self, cycle, value):
+        self.eq_dd_track.set(cycle, value)
+
+    def set_eq_dd_settle(self, cycle, value):
+        self.eq_dd_settle.set(cycle, value)
 
     def seq_restart(self, cycle):
         self.restarts.add(cycle)
@@ -565,7 +596,10 @@ class EqAdapt(TapBank):
         dd = self.dd_terms.get(cycle - DD_ADDED_AT)
 
         if clear:
+            # the velocity that a block completed in the cycle before would leave is lost too
             self.accumulator[:] = 0
+            self.velocity[:] = 0
+            self.dd_blocks = 0
             self.count = 0
             self.stat_sums = None
             self.stat_count = 0
@@ -668,7 +702,16 @@ class EqAdapt(TapBank):
         length = (self.eq_block.at(cycle) & 0x3FF) + 1
         if self.count >= length:
             shift = step_shift(self.eq_step.at(cycle + 1), mode)
+            if mode == DD:
+                if self.dd_blocks < SETTLE_BLOCKS * self.eq_dd_settle.at(cycle + 1):
+                    shift = max(shift - SETTLE_SHIFT_DROP, 0)
+                self.dd_blocks = min(self.dd_blocks + 1, DD_COUNT_MAX)
             delta = update_step(self.accumulator, shift)
+            if mode == DD:
+                nu, self.velocity = tracking_step(self.velocity, self.accumulator, self.eq_dd_track.at(cycle + 1))
+                delta = delta + nu
+                self.moving_blocks += int(nu.any())
+                self.saturated_blocks += int(((self.velocity == VELOCITY_MIN) | (self.velocity == VELOCITY_MAX)).any())
             self.updates[cycle + UPDATE_SHOWS_AFTER] = (delta[0].copy(), delta[1].copy())
             self.accumulator[:] = 0
             self.count = 0
