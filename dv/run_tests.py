@@ -98,6 +98,9 @@ def main():
     if args.lock or args.slips:
         chosen = LOCK_BENCHES if args.lock else SLIP_BENCHES
     benches = [b for b in chosen if not args.only or b["name"] in args.only]
+    unknown = sorted(set(args.only or []) - {b["name"] for b in chosen})
+    if unknown or not benches:
+        sys.exit(f"no bench of this list is named {', '.join(unknown) or 'in --only'}")
     known = known_failures()
 
     # A bench with a "model" key runs on the model of the bench it names, so
