@@ -56,19 +56,6 @@ module pkd_em_soft #(
   localparam signed [RATIO_W-1:0] RATIO_HIGH = 65535;
   localparam signed [RATIO_W-1:0] RATIO_LOW = -65536;
 
-  function signed [Z_W-1:0] limit_ratio;
-    input signed [RATIO_W-1:0] value;
-    begin
-      if (value > RATIO_HIGH) begin
-        limit_ratio = RATIO_HIGH[Z_W-1:0];
-      end else if (value < RATIO_LOW) begin
-        limit_ratio = RATIO_LOW[Z_W-1:0];
-      end else begin
-        limit_ratio = value[Z_W-1:0];
-      end
-    end
-  endfunction
-
   // which pair ratios form the weight of the first candidate
   localparam [1:0] A_POS_Z1 = 2'd0;
   localparam [1:0] A_NEG_Z1 = 2'd1;
@@ -391,8 +378,14 @@ module pkd_em_soft #(
   wire signed [RATIO_W-1:0] ratio_first_full = diff_first[DIFF_W-1:16];
   wire signed [RATIO_W-1:0] ratio_second_full = diff_second[DIFF_W-1:16];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [Z_W-1:0] ratio_first = limit_ratio(ratio_first_full);
-  wire signed [Z_W-1:0] ratio_second = limit_ratio(ratio_second_full);
+
+  // Limit each ratio in conditional expressions, not in a function with
+  // branches. Coverage points in such a function keep the instances of this
+  // module from sharing their model code.
+  wire signed [Z_W-1:0] ratio_first = (ratio_first_full > RATIO_HIGH) ? RATIO_HIGH[Z_W-1:0] :
+      (ratio_first_full < RATIO_LOW) ? RATIO_LOW[Z_W-1:0] : ratio_first_full[Z_W-1:0];
+  wire signed [Z_W-1:0] ratio_second = (ratio_second_full > RATIO_HIGH) ? RATIO_HIGH[Z_W-1:0] :
+      (ratio_second_full < RATIO_LOW) ? RATIO_LOW[Z_W-1:0] : ratio_second_full[Z_W-1:0];
   wire signed [T_W-1:0] first_wide_z = {ratio_first[Z_W-1], ratio_first};
   wire signed [T_W-1:0] second_wide_z = {ratio_second[Z_W-1], ratio_second};
 
