@@ -203,9 +203,12 @@ module pkd_freq_train #(
   wire [BEAT_W-1:0] read_data;
   wire [BEAT_ADDR_W-1:0] ram_addr = write_beat ? (start ? {BEAT_ADDR_W{1'b0}} : write_beat_reg) : read_beat_reg;
 
+  // The buffer has 2^n entries, of which TRAIN_BEATS are written, so that no
+  // read address can pass the end of the array. The macro build places the
+  // same macros as for TRAIN_BEATS entries.
   pkd_ram_sp #(
       .WIDTH(BEAT_W),
-      .DEPTH(TRAIN_BEATS)
+      .DEPTH(COUNT_SLOTS)
   ) u_beats (
       .clk  (clk),
       .ce   (write_beat | read_active_reg),
