@@ -19,6 +19,9 @@ SING_CORRELATION_ONLY = 1 | (8 << 4) | (128 << 8)
 # DD_SHIFT 31 rounds every DD update to zero. The chain model does not time
 # the DD terms, so LOCKED must leave the taps as RDE left them.
 EQ_STEP_NO_DD = 4 | (5 << 8) | (31 << 16)
+# TRACK_SHIFT 0 holds the tap velocities at zero and SETTLE 0 keeps DD_SHIFT
+# from the first DD block, with REF_SCALE at its reset.
+EQ_DD_NO_TRACK = 12
 # Reads of SEQ_STATUS show the register a few cycles after the cycle that
 # the poller takes as the read's own.
 ENTRY_SLACK_CYCLES = 4
@@ -113,11 +116,14 @@ class SequencedAcquisition(TrafficTest):
     def connect_phase(self):
         self.env.scoreboard.run_model = lambda: run_sequenced(self.env.scoreboard)
 
-    async def model_write(self, name, value, port):
+    async def model_write(self, name, value, *ports):
+        """Write a live control and give each model port its field, or the whole word."""
         await self.write(name, value)
-        self.env.scoreboard.markers.append(
-            Marker("model", len(self.env.input.accepted),
-                   lambda chain, what=port, word=value: chain.eq_control(0, what, word)))
+        fields = [port if isinstance(port, tuple) else (port, value) for port in ports]
+        for port, field in fields:
+            self.env.scoreboard.markers.append(
+                Marker("model", len(self.env.input.accepted),
+                       lambda chain, what=port, word=field: chain.eq_control(0, what, word)))
 
     async def read_taps(self):
         """The 60 taps as (output, source, tap, real, imag)."""
@@ -149,6 +155,7 @@ class SequencedAcquisition(TrafficTest):
         self.env.registers.apb.log.setLevel("WARNING")
         await self.model_write("EQ_SING", SING_CORRELATION_ONLY, "eq_sing")
         await self.model_write("EQ_STEP", EQ_STEP_NO_DD, "eq_step")
+        await self.model_write("EQ_DD", EQ_DD_NO_TRACK, ("eq_dd_track", 0), ("eq_dd_settle", 0))
         for state, value in (self.timeouts or {}).items():
             await self.write(TIMEOUT_REGISTERS[state], value)
         await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE)
