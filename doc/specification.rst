@@ -14,6 +14,13 @@ to LANES symbols per polarization. LANES is 16 in the product and 4 in the
 reduced layout build. Every size below is given for LANES = 16 unless it is
 written in terms of LANES.
 
+The shared front end ahead of the block must pass the subcarrier with both
+roll-off bands at every carrier offset within ±10 % of the symbol rate, for
+example with a subcarrier filter that follows the offset. The timing loop
+needs the components one symbol rate apart that lie in those bands, and a
+filter held at the nominal frequency removes a whole band at an offset of
+500 MHz with a roll-off of 0.1.
+
 The block runs on one clock, clk, at 333.33 MHz. The datapath never stalls.
 Every unit accepts one beat per cycle, qualified by a valid bit, and only the
 output port sees backpressure.
