@@ -418,14 +418,61 @@ module pkd_alias_check #(
   // ==========================================================================
   // Verdict
   // ==========================================================================
-  localparam SCALED_W = ACC_W + 4;
+  localparam DIFF_W = ACC_W + 6;
 
-  wire signed [SCALED_W-1:0] true_scaled = {final_true_reg, 4'd0};
-  wire signed [SCALED_W-1:0] power_scaled = $signed(
-      {4'd0, final_power_reg}
-  ) * $signed(
-      {1'b0, alias_threshold}
-  );
+  // The compare 16*S0 < T*S_a is built as a carry-save sum of 16*S0 and the
+  // negated partial products of T*S_a, followed by a carry tree for the sign.
+  // A product with a ripple adder and then a compare does not fit one cycle
+  // from the threshold port.
+  function [2*DIFF_W-1:0] compress;
+    input [DIFF_W-1:0] a;
+    input [DIFF_W-1:0] b;
+    input [DIFF_W-1:0] c;
+    begin
+      compress = {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+    end
+  endfunction
+
+  function carry_out;
+    input [DIFF_W-2:0] a;
+    input [DIFF_W-2:0] b;
+    reg [DIFF_W-2:0] generate_bits;
+    reg [DIFF_W-2:0] propagate_bits;
+    integer span;
+    integer bit_index;
+    begin
+      generate_bits  = a & b;
+      propagate_bits = a | b;
+      for (span = 1; span < DIFF_W - 1; span = span * 2) begin
+        for (bit_index = 0; bit_index + span < DIFF_W - 1; bit_index = bit_index + 2 * span) begin
+          generate_bits[bit_index] = generate_bits[bit_index+span] |
+              (propagate_bits[bit_index+span] & generate_bits[bit_index]);
+          propagate_bits[bit_index] = propagate_bits[bit_index+span] & propagate_bits[bit_index];
+        end
+      end
+      carry_out = generate_bits[0];
+    end
+  endfunction
+
+  // Operands of 16*S0 - T*S_a
+  wire [DIFF_W-1:0] true_term = {{2{final_true_reg[ACC_W-1]}}, final_true_reg, 4'd0};
+  wire [DIFF_W-1:0] power_term = {6'd0, final_power_reg};
+  wire [DIFF_W-1:0] minus_0 = alias_threshold[0] ? ~power_term : {DIFF_W{1'b1}};
+  wire [DIFF_W-1:0] minus_1 = alias_threshold[1] ? ~(power_term << 1) : {DIFF_W{1'b1}};
+  wire [DIFF_W-1:0] minus_2 = alias_threshold[2] ? ~(power_term << 2) : {DIFF_W{1'b1}};
+  wire [DIFF_W-1:0] minus_3 = alias_threshold[3] ? ~(power_term << 3) : {DIFF_W{1'b1}};
+
+  // Carry-save tree, with 4 completing the four negations
+  wire [2*DIFF_W-1:0] level_1a = compress(true_term, minus_0, minus_1);
+  wire [2*DIFF_W-1:0] level_1b = compress(minus_2, minus_3, 4);
+  wire [2*DIFF_W-1:0] level_2 = compress(level_1a[0+:DIFF_W], level_1a[DIFF_W+:DIFF_W], level_1b[0+:DIFF_W]);
+  wire [2*DIFF_W-1:0] level_3 = compress(level_2[0+:DIFF_W], level_2[DIFF_W+:DIFF_W], level_1b[DIFF_W+:DIFF_W]);
+  wire [DIFF_W-1:0] sum_bits = level_3[0+:DIFF_W];
+  wire [DIFF_W-1:0] carry_bits = level_3[DIFF_W+:DIFF_W];
+
+  wire threshold_above = sum_bits[DIFF_W-1] ^ carry_bits[DIFF_W-1] ^
+      carry_out(sum_bits[DIFF_W-2:0], carry_bits[DIFF_W-2:0]);
+
   wire [4:0] metric_shift = {1'b0, alias_length} + 5'd1;
   wire signed [ACC_W-1:0] metric_wide = final_true_reg >>> metric_shift;
   wire metric_high = (metric_wide > $signed({{(ACC_W - 16) {1'b0}}, 16'h7FFF}));
@@ -445,7 +492,7 @@ module pkd_alias_check #(
     end else begin
       alias_valid_reg <= final_valid_reg & ~restart;
       if (final_valid_reg && !restart) begin
-        alias_false_reg  <= (true_scaled < power_scaled);
+        alias_false_reg  <= threshold_above;
         alias_down_reg   <= (final_down_reg > final_up_reg);
         alias_metric_reg <= metric_high ? 16'h7FFF : (metric_low ? 16'h8000 : metric_wide[15:0]);
       end
