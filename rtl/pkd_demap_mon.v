@@ -51,6 +51,8 @@ module pkd_demap_mon #(
   localparam SQUARE_ACC_W = 37;
   localparam ALONG_ACC_W = 26;
   localparam POWER_W = 2 * ALONG_ACC_W - 3;
+  localparam HALF_W = ALONG_ACC_W / 2;
+  localparam CROSS_W = 2 * HALF_W + 1;
   localparam DATA_ACC_W = 45;
   localparam DATA_COUNT_W = 22;
   localparam WINDOW_W = 13;
@@ -547,18 +549,32 @@ module pkd_demap_mon #(
   // Pilot amplitude squares and EVM readings without a quotient
   // ==========================================================================
   reg                  power_valid_reg;
-  reg  [  POWER_W-1:0] power_x_reg;
-  reg  [  POWER_W-1:0] power_y_reg;
+  reg  [  POWER_W-1:0] outer_x_reg;
+  reg  [  POWER_W-1:0] outer_y_reg;
+  reg  [  CROSS_W-1:0] cross_x_reg;
+  reg  [  CROSS_W-1:0] cross_y_reg;
   reg  [   READ_W-1:0] evm_pilot_x_reg;
   reg  [   READ_W-1:0] evm_pilot_y_reg;
   reg  [   BSEQ_W-1:0] block_reg;
   reg  [    GEN_W-1:0] update_gen_reg;
 
-  // |SU| stays within 2^24, so its square fits POWER_W bits.
+  // SU^2 is formed over two stages to meet timing. SU = H*2^13 + L with H
+  // signed and L unsigned. H^2 and L^2 are placed side by side here and the
+  // cross term 2*H*L*2^13 is added in the next stage. The sum is exact
+  // modulo 2^POWER_W, and |SU| stays within 2^24, so SU^2 fits.
+  wire signed [HALF_W-1:0] high_x = final_along_x_reg[ALONG_ACC_W-1:HALF_W];
+  wire signed [HALF_W-1:0] high_y = final_along_y_reg[ALONG_ACC_W-1:HALF_W];
+  wire [HALF_W-1:0] low_x = final_along_x_reg[HALF_W-1:0];
+  wire [HALF_W-1:0] low_y = final_along_y_reg[HALF_W-1:0];
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [2*ALONG_ACC_W-1:0] along_power_x = $signed(final_along_x_reg) * $signed(final_along_x_reg);
-  wire signed [2*ALONG_ACC_W-1:0] along_power_y = $signed(final_along_y_reg) * $signed(final_along_y_reg);
+  wire signed [2*HALF_W-1:0] high_square_x = high_x * high_x;
+  wire signed [2*HALF_W-1:0] high_square_y = high_y * high_y;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*HALF_W-1:0] low_square_x = low_x * low_x;
+  wire [2*HALF_W-1:0] low_square_y = low_y * low_y;
+  wire signed [CROSS_W-1:0] cross_x = high_x * $signed({1'b0, low_x});
+  wire signed [CROSS_W-1:0] cross_y = high_y * $signed({1'b0, low_y});
 
   wire [PILOT_ACC_W-1:0] evm_shift_x = final_pilot_x_reg >> (final_log2_reg + 4'd2);
   wire [PILOT_ACC_W-1:0] evm_shift_y = final_pilot_y_reg >> (final_log2_reg + 4'd2);
@@ -573,8 +589,10 @@ module pkd_demap_mon #(
 
   always @(posedge clk) begin
     if (final_valid_reg) begin
-      power_x_reg <= along_power_x[POWER_W-1:0];
-      power_y_reg <= along_power_y[POWER_W-1:0];
+      outer_x_reg <= {high_square_x[POWER_W-2*HALF_W-1:0], low_square_x};
+      outer_y_reg <= {high_square_y[POWER_W-2*HALF_W-1:0], low_square_y};
+      cross_x_reg <= cross_x;
+      cross_y_reg <= cross_y;
       evm_pilot_x_reg <= (|evm_shift_x[PILOT_ACC_W-1:READ_W]) ? {READ_W{1'b1}} :
           evm_shift_x[READ_W-1:0];
       evm_pilot_y_reg <= (|evm_shift_y[PILOT_ACC_W-1:READ_W]) ? {READ_W{1'b1}} :
@@ -592,16 +610,23 @@ module pkd_demap_mon #(
   reg  [ POWER_W-1:0] power_mean_y_reg;
   reg  [  QUOT_W-1:0] snr_numer_x_reg;
   reg  [  QUOT_W-1:0] snr_numer_y_reg;
-  reg  [   DEN_W-1:0] n0_denom_reg;
+  reg  [ POWER_W-1:0] power_x_reg;
+  reg  [ POWER_W-1:0] power_y_reg;
   reg  [   DEN_W-1:0] count_denom_reg;
+
+  // Cross terms
+  wire [POWER_W-1:0] cross_term_x = {{(POWER_W - CROSS_W - HALF_W - 1) {cross_x_reg[CROSS_W-1]}},
+                                     cross_x_reg, {(HALF_W + 1) {1'b0}}};
+  wire [POWER_W-1:0] cross_term_y = {{(POWER_W - CROSS_W - HALF_W - 1) {cross_y_reg[CROSS_W-1]}},
+                                     cross_y_reg, {(HALF_W + 1) {1'b0}}};
+  wire [POWER_W-1:0] power_x = outer_x_reg + cross_term_x;
+  wire [POWER_W-1:0] power_y = outer_y_reg + cross_term_y;
 
   // The SNR numerators stay within 2^41 and the N0 divisor within 2^24, so
   // their dropped top bits are zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [POWER_W-1:0] snr_numer_x = power_x_reg >> (final_log2_reg - 4'd5);
-  wire [POWER_W-1:0] snr_numer_y = power_y_reg >> (final_log2_reg - 4'd5);
-  wire [POWER_W:0] power_total = {1'b0, power_x_reg} + {1'b0, power_y_reg};
-  wire [POWER_W:0] n0_denom = power_total >> (final_log2_reg + 5'd13);
+  wire [POWER_W-1:0] snr_numer_x = power_x >> (final_log2_reg - 4'd5);
+  wire [POWER_W-1:0] snr_numer_y = power_y >> (final_log2_reg - 4'd5);
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -614,11 +639,12 @@ module pkd_demap_mon #(
 
   always @(posedge clk) begin
     if (power_valid_reg) begin
-      power_mean_x_reg <= power_x_reg >> final_log2_reg;
-      power_mean_y_reg <= power_y_reg >> final_log2_reg;
+      power_mean_x_reg <= power_x >> final_log2_reg;
+      power_mean_y_reg <= power_y >> final_log2_reg;
       snr_numer_x_reg <= snr_numer_x[QUOT_W-1:0];
       snr_numer_y_reg <= snr_numer_y[QUOT_W-1:0];
-      n0_denom_reg <= n0_denom[DEN_W-1:0];
+      power_x_reg <= power_x;
+      power_y_reg <= power_y;
       count_denom_reg <= {{(DEN_W - DATA_COUNT_W - 2) {1'b0}}, final_count_reg, 2'b00};
     end
   end
@@ -630,6 +656,7 @@ module pkd_demap_mon #(
   reg  [   DEN_W-1:0] spread_x_reg;
   reg  [   DEN_W-1:0] spread_y_reg;
   reg  [  QUOT_W-1:0] n0_numer_reg;
+  reg  [   DEN_W-1:0] n0_denom_reg;
 
   // V = SQ - floor(SU^2 / 2^A) is never negative and never above SQ, so it
   // fits DEN_W bits.
@@ -638,6 +665,14 @@ module pkd_demap_mon #(
   wire [POWER_W-1:0] spread_y = {{(POWER_W - SQUARE_ACC_W) {1'b0}}, final_square_y_reg} - power_mean_y_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DEN_W:0] spread_total = {1'b0, spread_x[DEN_W-1:0]} + {1'b0, spread_y[DEN_W-1:0]};
+
+  // The N0 divisor is formed a stage after the squares are completed, because
+  // the cross term add, this sum and the shift do not fit one cycle. It is
+  // still loaded in the cycle before the dividers start.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [POWER_W:0] power_total = {1'b0, power_x_reg} + {1'b0, power_y_reg};
+  wire [POWER_W:0] n0_denom = power_total >> (final_log2_reg + 5'd13);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -652,6 +687,7 @@ module pkd_demap_mon #(
       spread_x_reg <= spread_x[DEN_W-1:0];
       spread_y_reg <= spread_y[DEN_W-1:0];
       n0_numer_reg <= {{(QUOT_W - DEN_W - 7) {1'b0}}, spread_total, 6'd0};
+      n0_denom_reg <= n0_denom[DEN_W-1:0];
     end
   end
 
