@@ -684,12 +684,12 @@ Counter snapshot in the cycle an event arrives         the snapshot holds the va
 Snapshot with CLEAR in the cycle an event arrives      the snapshot holds the value before the event, and the counter restarts from the event's count
 COUNTER_CLEAR while COUNTER_SNAPSHOT.HOLD is 1         the live counter is cleared, and reads keep returning the snapshot
 SEQ_CTRL.RESTART in the cycle a timeout falls due      one restart, counted once, and SEQ_TIMEOUT is not set
-SEQ_CTRL.ENABLE cleared in mid-acquisition             MANUAL from the second cycle after the write, without seq_restart, dropping a waiting row shift and alias steps
+SEQ_CTRL.ENABLE cleared in mid-acquisition             MANUAL from the second cycle after the write, without seq_restart, dropping a waiting row shift
 Loss of frame in the cycle another transition is due   the sequencer goes to RDE, and a timeout of that cycle is not reported
 Timeout in CMA or RDE                                  CMA again from the centre spike, with seq_eq_restart, while the timing loop, the NCO and frame sync keep their state
 A training found in CMA                                RDE without a row shift, and FRAME in the next cycle, with the shift of an offset event
 Sequencer row shift and a TAP_DATA or TAP_CTRL access  the access is performed first, and the shift waits until the tap bank is free
-Alias verdict while alias steps are still being sent   the verdict is ignored
+Alias verdict in the cycle of an alias_step pulse      the verdict is ignored
 =====================================================  =========================================================================
 
 The rules for resets are these. A transfer whose setup phase falls in the

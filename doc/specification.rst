@@ -756,6 +756,7 @@ sing_restart        in   1               singularity restart, one-cycle pulse
 freq_acq_done       in   1               coarse and refined frequency applied, pulse
 alias_valid         in   1               alias check average complete, pulse
 alias_false         in   1               with alias_valid, the average shows false lock
+alias_down          in   1               with alias_valid, the average says step down
 sf_sent             in   1               a superframe left the output complete, pulse
 pilot_slip          in   2               pilot in the wrong quadrant, bit 0 X, pulse
 seq_state           out  3               sequencer state
@@ -899,7 +900,7 @@ SETTLE                      tim_lock = 1                                        
 CMA                         eq_converged = 1, or a training is found            RDE
 RDE                         a training is found                                 FRAME     row shift on an offset event
 FRAME                       sync_state = 2, FREQ_DONE = 1, no shift waiting     FINE      alias fixes set to 0
-FINE                        alias verdict of true lock, no alias step waiting   LOCKED    SEQ_LOCKED
+FINE                        alias verdict of true lock, no alias_step pulse     LOCKED    SEQ_LOCKED
 FINE                        alias verdict of false lock, fixes below LIMIT      FINE      alias fix
 LOCKED                      alias verdict of false lock, fixes below LIMIT      FINE      alias fix, LOCK_LOSS
 FRAME, FINE, LOCKED         frame sync falls to hunt                            RDE       LOCK_LOSS when leaving LOCKED
@@ -999,19 +1000,21 @@ the training again at the next superframe.
 Alias correction
 ----------------
 
-An alias fix moves the NCO to the next candidate alias and repeats FINE.
-The j-th fix after FINE is entered from FRAME sends j alias_step pulses, in
-the cycles v + 1, v + 3 and so on up to v + 2j − 1, where v is the cycle of
-the verdict. alias_step_down is 0 for odd j and 1 for even j, so the NCO
-visits +1, −1, +2, −2 aliases and so on from the frequency at which FINE was
-first entered. alias_step_down holds its value from cycle v + 1 until the
-next fix. Each fix sets ALIAS_FIX, counts once in ALIAS_FIX_COUNT and clears
-the FINE timer. SEQ_STATUS.ALIAS_FIXES shows the number of fixes made, and a
-verdict of false lock when that number is SEQ_ALIAS.LIMIT or more restarts
-acquisition as a timeout does. ALIAS_FIXES is cleared when FINE is entered
-from FRAME, on a restart and in MANUAL. A verdict while pulses of a fix are
-still to be sent is ignored, and so are verdicts in other states. Pulses
-still to be sent are dropped when the state leaves FINE.
+An alias fix moves the NCO by one alias in the direction that the alias check
+reports and repeats FINE. The fix sends one alias_step pulse in cycle v + 1,
+where v is the cycle of the verdict, with alias_step_down equal to alias_down
+of cycle v. alias_step_down holds its value from cycle v + 1 until the next
+fix. At a false lock one alias too high the check reports down, and one alias
+too low it reports up, so each fix moves toward the true frequency. A false
+alarm at the true frequency moves the NCO one alias away, and the verdict that
+follows reports the way back.
+
+Each fix sets ALIAS_FIX, counts once in ALIAS_FIX_COUNT and clears the FINE
+timer. SEQ_STATUS.ALIAS_FIXES shows the number of fixes made, and a verdict of
+false lock when that number is SEQ_ALIAS.LIMIT or more restarts acquisition as
+a timeout does. ALIAS_FIXES is cleared when FINE is entered from FRAME, on a
+restart and in MANUAL. A verdict in the cycle of an alias_step pulse is
+ignored, and so are verdicts in other states.
 
 Output enable
 -------------

@@ -114,9 +114,9 @@ A timeout in CMA or RDE sets the next state to CMA and registers
 seq_eq_restart in place of seq_restart, and it clears the timer like a change
 of state. pkd_ctrl passes both restart pulses to ACQ_RESTART_COUNT.
 
-An alias fix loads the number of pulses still to be sent and sends its first
-pulse in the next cycle. alias_step is a register, set in every other cycle
-while pulses remain.
+An alias fix registers alias_step for one cycle and alias_step_down from
+alias_down of the verdict, so the step reaches frequency recovery in the
+cycle after the verdict.
 
 Commit check
 ~~~~~~~~~~~~
