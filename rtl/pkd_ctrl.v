@@ -373,6 +373,7 @@ module pkd_ctrl #(
       .freq_acq_done  (freq_acq_done),
       .alias_valid    (alias_valid),
       .alias_false    (alias_false),
+      .alias_down     (alias_down),
       .shift_request  (seq_shift_request),
       .shift_symbols  (seq_shift_symbols),
       .shift_accept   (seq_shift_accept),

@@ -29,6 +29,7 @@ module pkd_ctrl_seq (
     input wire                      freq_acq_done,
     input wire                      alias_valid,
     input wire                      alias_false,
+    input wire                      alias_down,
 
     // Row shift through the tap window
     output wire       shift_request,
@@ -77,7 +78,6 @@ module pkd_ctrl_seq (
   localparam FRAME_UNITS_W = LENGTH_W - 7;
   localparam [FRAME_UNITS_W-1:0] FRAME_MARGIN = 16;
   localparam FIXES_W = 4;
-  localparam STEPS_W = 4;
 
   // ==========================================================================
   // Registers
@@ -99,8 +99,6 @@ module pkd_ctrl_seq (
   reg [              3:0] shift_symbols_next;
   reg [      FIXES_W-1:0] fixes_reg;
   reg [      FIXES_W-1:0] fixes_next;
-  reg [      STEPS_W-1:0] steps_left_reg;
-  reg [      STEPS_W-1:0] steps_left_next;
   reg                     alias_step_reg;
   reg                     alias_step_next;
   reg                     step_down_reg;
@@ -174,8 +172,7 @@ module pkd_ctrl_seq (
   wire falls_to_hunt = (sync_state == SYNC_HUNT) && (sync_prev_reg != SYNC_HUNT);
   wire frame_held = (state_reg == STATE_FRAME) || (state_reg == STATE_FINE) ||
       (state_reg == STATE_LOCKED);
-  wire steps_pending = alias_step_reg || (steps_left_reg != {STEPS_W{1'b0}});
-  wire verdict = alias_valid && !steps_pending &&
+  wire verdict = alias_valid && !alias_step_reg &&
       ((state_reg == STATE_FINE) || (state_reg == STATE_LOCKED));
   wire fixes_spent = (fixes_reg >= alias_limit);
   wire [FIXES_W-1:0] next_fix = fixes_reg + 1'b1;
@@ -295,9 +292,8 @@ module pkd_ctrl_seq (
       shift_request_next = 1'b0;
     end
 
-    // Alias fixes, one pulse every other cycle
+    // Alias fix
     fixes_next      = fixes_reg;
-    steps_left_next = steps_left_reg;
     alias_step_next = 1'b0;
     step_down_next  = step_down_reg;
     if (quiet || ((state_reg == STATE_FRAME) && (state_next == STATE_FINE))) begin
@@ -306,13 +302,7 @@ module pkd_ctrl_seq (
     if (fix) begin
       fixes_next      = next_fix;
       alias_step_next = 1'b1;
-      steps_left_next = next_fix - 1'b1;
-      step_down_next  = !next_fix[0];
-    end else if (state_next != STATE_FINE) begin
-      steps_left_next = {STEPS_W{1'b0}};
-    end else if (!alias_step_reg && (steps_left_reg != {STEPS_W{1'b0}})) begin
-      alias_step_next = 1'b1;
-      steps_left_next = steps_left_reg - 1'b1;
+      step_down_next  = alias_down;
     end
   end
 
@@ -330,7 +320,6 @@ module pkd_ctrl_seq (
       shift_request_reg   <= 1'b0;
       shift_symbols_reg   <= 4'd0;
       fixes_reg           <= {FIXES_W{1'b0}};
-      steps_left_reg      <= {STEPS_W{1'b0}};
       alias_step_reg      <= 1'b0;
       step_down_reg       <= 1'b0;
       restart_reg         <= 1'b0;
@@ -349,7 +338,6 @@ module pkd_ctrl_seq (
       shift_request_reg   <= shift_request_next;
       shift_symbols_reg   <= shift_symbols_next;
       fixes_reg           <= fixes_next;
-      steps_left_reg      <= steps_left_next;
       alias_step_reg      <= alias_step_next;
       step_down_reg       <= step_down_next;
       restart_reg         <= restart;

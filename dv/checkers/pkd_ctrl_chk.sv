@@ -41,6 +41,8 @@ module pkd_ctrl_chk (
     input wire       seq_eq_restart,
     input wire       seq_out_enable,
     input wire       alias_step,
+    input wire       alias_step_down,
+    input wire       alias_down,
     input wire       seq_locked,
     input wire       seq_timeout,
     input wire       seq_lock_loss,
@@ -289,6 +291,16 @@ module pkd_ctrl_chk (
   alias_step_only_in_fine :
   assert property (disable iff (!presetn || !aresetn) alias_step |-> (seq_state == FINE));
 
+  // Alias fix direction
+  one_step_per_fix :
+  assert property (disable iff (!presetn || !aresetn) alias_step == seq_alias_fix);
+
+  step_follows_check :
+  assert property (disable iff (!presetn || !aresetn) alias_step |-> (alias_step_down == $past(alias_down)));
+
+  step_direction_holds :
+  assert property (disable iff (!presetn || !aresetn) !alias_step |-> $stable(alias_step_down));
+
 endmodule
 
 bind pkd_ctrl pkd_ctrl_chk u_pkd_ctrl_chk (
@@ -344,6 +356,8 @@ bind pkd_ctrl pkd_ctrl_chk u_pkd_ctrl_chk (
     .seq_eq_restart(seq_eq_restart),
     .seq_out_enable(seq_out_enable),
     .alias_step(seq_alias_step),
+    .alias_step_down(seq_alias_down),
+    .alias_down(alias_down),
     .seq_locked(seq_locked),
     .seq_timeout(seq_timeout),
     .seq_lock_loss(seq_lock_loss),

@@ -13,6 +13,7 @@ public_flat_rw -module "pkd_ctrl" -var "sing_restart"
 public_flat_rw -module "pkd_ctrl" -var "freq_acq_done"
 public_flat_rw -module "pkd_ctrl" -var "alias_valid"
 public_flat_rw -module "pkd_ctrl" -var "alias_false"
+public_flat_rw -module "pkd_ctrl" -var "alias_down"
 public_flat_rw -module "pkd_ctrl" -var "sf_sent"
 public_flat_rw -module "pkd_ctrl" -var "pilot_slip"
 public_flat_rw -module "pkd_ctrl" -var "sync_state"
@@ -26,6 +27,7 @@ forceable -module "pkd_ctrl" -var "sing_restart"
 forceable -module "pkd_ctrl" -var "freq_acq_done"
 forceable -module "pkd_ctrl" -var "alias_valid"
 forceable -module "pkd_ctrl" -var "alias_false"
+forceable -module "pkd_ctrl" -var "alias_down"
 forceable -module "pkd_ctrl" -var "sf_sent"
 forceable -module "pkd_ctrl" -var "pilot_slip"
 forceable -module "pkd_ctrl" -var "sync_state"

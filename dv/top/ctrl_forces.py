@@ -10,7 +10,7 @@ from pkdmodel import regs
 
 # Input ports of pkd_ctrl that ctrl_force.vlt makes forceable
 FORCED_NETS = ("tim_lock", "eq_converged", "sing_restart", "freq_acq_done", "alias_valid", "alias_false",
-               "sf_sent", "pilot_slip", "sync_state", "sync_xy_offset", "store_loss", "eq_valid",
+               "alias_down", "sf_sent", "pilot_slip", "sync_state", "sync_xy_offset", "store_loss", "eq_valid",
                "eq_lane_valid")
 
 SYNC_HUNT = 0
