@@ -2,8 +2,8 @@
 # test_sequencer.py : acquisition sequencer transitions, timers and output
 # =============================================================================
 #
-# Forced at the input ports of pkd_ctrl: tim_lock, freq_acq_done, alias_valid and
-# alias_false, whose units are not built yet, and sync_state and
+# Forced at the input ports of pkd_ctrl: tim_lock, freq_acq_done, alias_valid,
+# alias_false and alias_down, whose units are not built yet, and sync_state and
 # sync_xy_offset, which walk the sequencer through frame events that the
 # channel would take superframes to produce. SequencerCollisions also forces
 # the equalizer beats that the timer counts, so that a timeout falls due in a
@@ -102,6 +102,19 @@ class SequencerTest(ForcedControlTest):
             f"after the condition in cycle {cycle}; states {self.recorder.states[-4:]}")
         return cycle
 
+    async def false_verdicts(self, count, down):
+        """False verdicts in count cycles in a row, returning the first cycle."""
+        forces = (("alias_valid", 1), ("alias_false", 1), ("alias_down", down))
+        await FallingEdge(self.dut.clk)
+        for name, value in forces:
+            self.net(name).value = Force(value)
+        cycle = self.env.counter.count
+        for _ in range(count):
+            await FallingEdge(self.dut.clk)
+        for name, _ in forces:
+            self.net(name).value = Release()
+        return cycle
+
     async def hold_at(self, forces):
         cycle = None
         for name, value in forces:
@@ -120,13 +133,14 @@ class SequencerTest(ForcedControlTest):
         await self.pulse([("freq_acq_done", 1)])
         await self.expect_state(FINE)
 
-    async def check_steps(self, verdict, count, down):
+    async def check_steps(self, verdict, down):
+        """Exactly one alias step, in the cycle after the verdict, the way alias_down said."""
         steps = [item for item in self.recorder.steps if item[0] > verdict]
-        expected = [(verdict + 1 + 2 * index, down) for index in range(count)]
+        expected = [(verdict + 1, down)]
         assert steps == expected, f"alias steps {steps}, expected {expected}"
 
-    async def verdict(self, false_lock):
-        forces = [("alias_valid", 1)] + ([("alias_false", 1)] if false_lock else [])
+    async def verdict(self, false_lock, down=0):
+        forces = [("alias_valid", 1), ("alias_down", down)] + ([("alias_false", 1)] if false_lock else [])
         cycle = await self.pulse(forces)
         await self.cycles(12)
         return cycle
@@ -171,22 +185,29 @@ class SequencerTransitions(SequencerTest):
         await self.step_to([("freq_acq_done", 1)], FINE, delay=2)
         await self.expect("SEQ_STATUS", FINE | regs.SEQ_STATUS_FREQ_DONE, 0xF3F)
 
-        # two alias fixes, +1 then −1 from the start, FINE repeated
-        verdict = await self.verdict(false_lock=True)
-        await self.check_steps(verdict, 1, 0)
+        # two alias fixes, up then down as alias_down says, FINE repeated
+        verdict = await self.verdict(false_lock=True, down=0)
+        await self.check_steps(verdict, 0)
         await self.expect("SEQ_STATUS", FINE | (1 << 8), 0xF07)
-        verdict = await self.verdict(false_lock=True)
-        await self.check_steps(verdict, 2, 1)
+        verdict = await self.verdict(false_lock=True, down=1)
+        await self.check_steps(verdict, 1)
         await self.expect("SEQ_STATUS", FINE | (2 << 8), 0xF07)
         await self.expect("ALIAS_FIX_COUNT", 2)
         await self.expect("IRQ_STATUS", regs.IRQ_ALIAS_FIX, regs.IRQ_DEFINED)
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
 
-        # a verdict while steps are still to be sent is ignored
-        verdict = await self.pulse([("alias_valid", 1), ("alias_false", 1)])
-        await self.pulse([("alias_valid", 1)])
+        # a second down verdict steps down again rather than alternating
+        verdict = await self.verdict(false_lock=True, down=1)
+        await self.check_steps(verdict, 1)
+        await self.expect("SEQ_STATUS", FINE | (3 << 8), 0xF07)
+
+        # a verdict in the cycle of the step is ignored
+        await self.write("SEQ_ALIAS", 8)
+        verdict = await self.false_verdicts(2, down=0)
         await self.cycles(10)
-        await self.check_steps(verdict, 3, 0)
+        await self.check_steps(verdict, 0)
+        await self.expect("SEQ_STATUS", FINE | (4 << 8), 0xF07)
+        await self.expect("ALIAS_FIX_COUNT", 4)
         assert self.last_state() == FINE, f"state {STATE_NAMES[self.last_state()]} after an ignored verdict"
 
         # true lock, the output enable and SEQ_LOCKED
@@ -195,10 +216,10 @@ class SequencerTransitions(SequencerTest):
         await self.expect("IRQ_STATUS", regs.IRQ_SEQ_LOCKED | regs.IRQ_ALIAS_FIX, regs.IRQ_DEFINED)
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
 
-        # a false verdict in LOCKED steps on and repeats FINE
-        verdict = await self.step_to([("alias_valid", 1), ("alias_false", 1)], FINE)
+        # a false verdict in LOCKED steps once and repeats FINE
+        verdict = await self.step_to([("alias_valid", 1), ("alias_down", 1), ("alias_false", 1)], FINE)
         await self.cycles(10)
-        await self.check_steps(verdict, 4, 1)
+        await self.check_steps(verdict, 1)
         await self.expect("IRQ_STATUS", regs.IRQ_LOCK_LOSS | regs.IRQ_ALIAS_FIX, regs.IRQ_DEFINED)
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
         await self.step_to([("alias_valid", 1)], LOCKED)
