@@ -660,6 +660,7 @@ class SequencedChain(Chain):
             sync_state=self.sync_level.at(cycle), sync_xy_offset=self.offset_level.at(cycle),
             tim_lock=self.lock_level.at(cycle), freq_acq_done=applied,
             alias_valid=verdict is not None, alias_false=bool(verdict and verdict[0]),
+            alias_down=bool(verdict and verdict[1]),
             restart_write=cycle in self.restart_writes, eq_lanes=self.eq_lanes.pop(cycle, 0),
             eq_converged=self.adapt.eq_converged(cycle))
         sequencer.set_frame_length(self.banks[self.active_epoch].length)

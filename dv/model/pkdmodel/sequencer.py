@@ -38,6 +38,7 @@ class SequencerInputs:
     freq_acq_done: bool = False
     alias_valid: bool = False
     alias_false: bool = False
+    alias_down: bool = False
     timed_out: bool = False
     restart_write: bool = False
     shift_passed: bool = True
@@ -120,7 +121,7 @@ class Sequencer:
         self.previous_sync = SYNC_HUNT
         self.freq_done = False
         self.fixes = 0
-        self.pulses = []
+        self.stepping = False
         self.step_down = False
         self.shift_waiting = False
         self.shift_symbols = 0
@@ -133,7 +134,6 @@ class Sequencer:
             self.restarts += 1
             self.freq_done = False
             self.fixes = 0
-            self.pulses = []
             self.shift_waiting = False
 
     def cycle(self, inputs):
@@ -141,6 +141,7 @@ class Sequencer:
         events = []
         restart = False
         eq_restart = False
+        step = False
         fell_to_hunt = inputs.sync_state == SYNC_HUNT and self.previous_sync != SYNC_HUNT
         self.previous_sync = inputs.sync_state
         found = inputs.sync_state != SYNC_HUNT or inputs.sync_xy_offset != 0
@@ -163,7 +164,6 @@ class Sequencer:
                 self._enter(MANUAL)
                 self.freq_done = False
                 self.fixes = 0
-                self.pulses = []
                 self.shift_waiting = False
             self.freq_done = False
         elif inputs.restart_write:
@@ -173,7 +173,7 @@ class Sequencer:
             if state == LOCKED:
                 events.append("LOCK_LOSS")
             self._enter(RDE)
-        elif state in (FINE, LOCKED) and inputs.alias_valid and not self.pulses:
+        elif state in (FINE, LOCKED) and inputs.alias_valid and not self.stepping:
             if not inputs.alias_false:
                 if state == FINE:
                     self._enter(LOCKED)
@@ -182,9 +182,8 @@ class Sequencer:
                 if state == LOCKED:
                     events.append("LOCK_LOSS")
                 self.fixes += 1
-                self.step_down = self.fixes % 2 == 0
-                # pulses in cycles v + 1, v + 3, ..., one a pair of cycles
-                self.pulses = [True, False] * (self.fixes - 1) + [True]
+                self.step_down = inputs.alias_down
+                step = True
                 self._enter(FINE)
                 events.append("ALIAS_FIX")
             else:
@@ -222,9 +221,7 @@ class Sequencer:
             self.shift_waiting = False
         elif self.state != state:
             self.shift_waiting = self.shift_waiting and self.state == FRAME
-        if self.state != FINE:
-            self.pulses = []
-        step = self.pulses.pop(0) if self.pulses else False
+        self.stepping = step
 
         if self.state == MANUAL or self.state != state or self.fixes != fixes or restart or eq_restart:
             self.timer.clear()

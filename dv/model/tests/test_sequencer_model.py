@@ -29,25 +29,79 @@ def test_walk_to_locked_enables_output():
     assert out.state == LOCKED and out.out_enable and out.events == ["SEQ_LOCKED"]
 
 
-def test_alias_fixes_alternate_and_space_their_pulses():
+def false_verdict(down):
+    return SequencerInputs(sync_state=2, alias_valid=True, alias_false=True, alias_down=down)
+
+
+def net_aliases(outputs):
+    return sum((-1 if out.alias_step_down else 1) for out in outputs if out.alias_step)
+
+
+def test_false_verdict_steps_once_in_the_reported_direction():
     sequencer = Sequencer(enable=True)
     walk_to_fine(sequencer)
-    pulses = []
-    out = sequencer.cycle(SequencerInputs(sync_state=2, alias_valid=True, alias_false=True))
-    assert out.events == ["ALIAS_FIX"] and not out.alias_step_down
-    pulses.append(out.alias_step)
+    out = sequencer.cycle(false_verdict(True))
+    assert out.events == ["ALIAS_FIX"] and out.state == FINE and out.alias_step and out.alias_step_down
+    quiet = [sequencer.cycle(SequencerInputs(sync_state=2)) for _ in range(8)]
+    assert not any(item.alias_step for item in quiet)
+
+    # the direction holds until the next fix
+    assert all(item.alias_step_down for item in quiet)
+    out = sequencer.cycle(false_verdict(False))
+    assert out.alias_step and not out.alias_step_down and sequencer.fixes == 2
+    assert not sequencer.cycle(SequencerInputs(sync_state=2)).alias_step_down
+
+
+def test_verdict_in_the_cycle_of_the_pulse_is_ignored():
+    sequencer = Sequencer(enable=True)
+    walk_to_fine(sequencer)
+    assert sequencer.cycle(false_verdict(False)).alias_step
+    out = sequencer.cycle(false_verdict(True))
+    assert not out.alias_step and not out.alias_step_down and out.events == [] and sequencer.fixes == 1
+    sequencer.cycle(false_verdict(False))
+    out = sequencer.cycle(SequencerInputs(sync_state=2, alias_valid=True))
+    assert out.state == FINE and out.events == [] and sequencer.fixes == 2
+    out = sequencer.cycle(SequencerInputs(sync_state=2, alias_valid=True))
+    assert out.state == LOCKED and out.events == ["SEQ_LOCKED"]
+
+
+def test_false_alarm_then_opposite_verdict_returns_to_entry_frequency():
+    sequencer = Sequencer(enable=True)
+    walk_to_fine(sequencer)
+    outputs = [sequencer.cycle(false_verdict(False))]
+    outputs += [sequencer.cycle(SequencerInputs(sync_state=2)) for _ in range(5)]
+    assert net_aliases(outputs) == 1
+    outputs.append(sequencer.cycle(false_verdict(True)))
+    outputs += [sequencer.cycle(SequencerInputs(sync_state=2)) for _ in range(5)]
+    assert net_aliases(outputs) == 0 and sequencer.fixes == 2 and sequencer.state == FINE
+    out = sequencer.cycle(SequencerInputs(sync_state=2, alias_valid=True))
+    assert out.state == LOCKED and out.events == ["SEQ_LOCKED"]
+
+
+def test_fixes_in_one_direction_walk_one_alias_each():
+    sequencer = Sequencer(enable=True, alias_limit=3)
+    walk_to_fine(sequencer)
+    outputs = []
     for _ in range(3):
-        pulses.append(sequencer.cycle(SequencerInputs(sync_state=2)).alias_step)
-    assert pulses == [True, False, False, False]
-    out = sequencer.cycle(SequencerInputs(sync_state=2, alias_valid=True, alias_false=True))
-    assert out.alias_step_down and sequencer.fixes == 2
-    pulses = [out.alias_step]
-    # a verdict while pulses wait is ignored
-    out = sequencer.cycle(SequencerInputs(sync_state=2, alias_valid=True, alias_false=True))
-    pulses.append(out.alias_step)
-    for _ in range(3):
-        pulses.append(sequencer.cycle(SequencerInputs(sync_state=2)).alias_step)
-    assert pulses == [True, False, True, False, False] and sequencer.fixes == 2
+        outputs.append(sequencer.cycle(false_verdict(True)))
+        outputs.append(sequencer.cycle(SequencerInputs(sync_state=2)))
+    assert net_aliases(outputs) == -3 and sum(out.alias_step for out in outputs) == 3
+    assert [out.events for out in outputs[::2]] == [["ALIAS_FIX"]] * 3
+
+
+def test_limit_restarts_and_frame_entry_clears_the_fixes():
+    sequencer = Sequencer(enable=True, alias_limit=2)
+    walk_to_fine(sequencer)
+    for down in (False, True):
+        sequencer.cycle(false_verdict(down))
+        sequencer.cycle(SequencerInputs(sync_state=2))
+    assert sequencer.fixes == 2 and sequencer.state == FINE
+    out = sequencer.cycle(false_verdict(False))
+    assert out.state == SETTLE and out.restart and out.events == ["SEQ_TIMEOUT"] and not out.alias_step
+    assert sequencer.fixes == 0 and sequencer.restarts == 1
+    assert walk_to_fine(sequencer)[-1] == FINE and sequencer.fixes == 0
+    out = sequencer.cycle(false_verdict(True))
+    assert out.alias_step and out.alias_step_down and sequencer.fixes == 1
 
 
 def test_false_lock_at_the_limit_restarts():

@@ -269,3 +269,26 @@ def test_restart_write_in_locked_sets_lock_loss():
     walk_to(sequencer, LOCKED)
     out = sequencer.cycle(SequencerInputs(sync_state=2, restart_write=True))
     assert out.state == SETTLE and out.restart and out.events == ["LOCK_LOSS"]
+
+
+def test_chain_alias_direction_reaches_the_nco():
+    chain = sequenced_chain(4, Settings(format=2, p=32, m=32, k=2))
+    sequencer = chain.sequencer
+    walk_to(sequencer, FINE)
+    chain.state_level.set(0, FINE)
+    chain.sync_level.set(0, 2)
+    chain.now = 0
+    entry = chain.freq.nco_step
+    alias = chain.banks[chain.freq.pilot_epoch].recip_p * 8
+    assert alias > 0
+
+    # a false alarm that steps down, then a verdict that steps back up
+    chain.alias_pulses[10] = (True, True)
+    chain._run_until(20)
+    chain.freq.flush(until=chain.now)
+    assert chain.freq.nco_step == (entry - alias) % (1 << 24) and sequencer.fixes == 1
+    chain.alias_pulses[30] = (True, False)
+    chain._run_until(40)
+    chain.freq.flush(until=chain.now)
+    assert chain.freq.nco_step == entry and sequencer.fixes == 2
+    assert [state for _, state, _, events in chain.seq_events if "ALIAS_FIX" in events] == [FINE, FINE]
