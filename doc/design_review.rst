@@ -26,12 +26,12 @@ those of make test.
      - P = 256, 64-QAM at 10 dB and 1e-4. The lag-1 training estimate has about 8.5 MHz rms error against a pilot loop range of ±9.8 MHz, so about a quarter of acquisitions lock to an alias that pilots cannot see.
      - High
      - A phase-slope refinement over the training after the coarse step, and an alias check in FINE that steps the NCO by ±1/(P·Ts).
-     - test_frequency AcquireMinus500 to AcquirePlus500 pass at LANES = 4 and P = 64 with the estimate within ±1/(4·256·Ts) of the offset. AliasStartHigh and AliasStartLow start one alias off, are flagged with the right direction, and lock after one alias step. The residual at 10 dB is the specification's double-precision figure, which meets ±1/(4·P·Ts) at P = 256 without phase noise and misses it in 9.3 % of cases at Δν·Ts = 1e-4. Acquisition at P = 256 and 128 has not been run at the top level.
+     - test_frequency AcquireMinus500 to AcquirePlus500 pass at LANES = 4 and P = 64 with the estimate within ±1/(4·256·Ts) of the offset. AliasStartHigh and AliasStartLow start one alias off, are flagged with the right direction, and lock after one alias step, which the sequencer takes in the direction that the check reports. The residual at 10 dB is the specification's double-precision figure, which meets ±1/(4·P·Ts) at P = 256 without phase noise and misses it in 9.3 % of cases at Δν·Ts = 1e-4. Acquisition at P = 256 and 128 has not been run at the top level.
    * - R2
      - L = 65,536 was legal and its acquisition schedule took 246,608 symbols.
      - High
      - L is limited to 32,768, the frame hunt starts in CMA, and confirmation uses the pilots of the same superframe.
-     - test_regs CommitCheckRandom compares every commit error bit and passes. The sequencer follows SETTLE, CMA, RDE, FRAME, FINE and LOCKED, and test_sequencer checks every transition with the unit inputs forced. Runs from reset with the sequencer and every acquisition register at reset reached LOCKED at 64-QAM, 14 dB and 1e-4 in about 16,600 symbols at LANES = 4 (0 MHz and 0 ppm, +250 MHz and −100 ppm) and in about 35,700 symbols at LANES = 16 (+250 MHz and +100 ppm). These runs are not yet part of make test.
+     - test_regs CommitCheckRandom compares every commit error bit and passes. The sequencer follows SETTLE, CMA, RDE, FRAME, FINE and LOCKED, and test_sequencer checks every transition with the unit inputs forced. Runs from reset with the sequencer and every acquisition register at reset reached LOCKED at 64-QAM, 14 dB and 1e-4 in about 16,600 symbols at LANES = 4 (0 MHz and 0 ppm, +250 MHz and −100 ppm) and in about 35,700 symbols at LANES = 16 (+250 MHz and +100 ppm). test_lock runs acquisition from reset at three offset corners in make test and over the whole offset grid in make test-lock, where 30 of 30 points reached LOCKED at LANES = 4 within 100,000 symbols and 4 of 4 at LANES = 16, and one further point at LANES = 16 (+500 MHz, +100 ppm) did not lock. test_seq_chain compares acquisition from reset with the sequenced chain model.
    * - R3
      - Loss of frame at P = 16 and K = 4 left windows and pilots of the old lock in flight, which paired with new beats after relock.
      - High
