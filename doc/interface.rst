@@ -109,6 +109,7 @@ The registers are listed below by byte offset.
 Offset  Name                  Type    Contents
 ======  ====================  ======  ==============================================
 0x000   BUILD                 RO      build parameters
+0x004   ID                    RO      block identifier and release
 0x010   CFG_FRAME             RW      programmed pilot spacing and superframe length
 0x014   CFG_MODE              RW      programmed format, K, EM, moving average, taps
 0x018   CFG_PN_VAR            RW      programmed phase-noise variance
@@ -184,6 +185,17 @@ Bits    Field             Reset   Meaning
 4:0     LANES             build   lanes per beat, 16 or 4
 12:8    MIN_SYMBOLS       build   fewest symbols in a beat S, 14 at 16 lanes, 3 at 4 lanes
 23:16   STORE_BEATS       128     rows held by the lookahead store
+======  ================  ======  =======================================================
+
+ID identifies the block and its release, as in the table below. Software reads
+it before it relies on any other register.
+
+======  ================  ======  =======================================================
+Bits    Field             Reset   Meaning
+======  ================  ======  =======================================================
+7:0     MINOR             0x00    minor release number
+15:8    MAJOR             0x01    major release number
+31:16   BLOCK             0x504B  block identifier
 ======  ================  ======  =======================================================
 
 Programmed settings

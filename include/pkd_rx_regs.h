@@ -8,6 +8,7 @@
 // Offsets
 // ----------------------------------------------------------------------------
 #define PKD_BUILD                     0x000u
+#define PKD_ID                        0x004u
 #define PKD_CFG_FRAME                 0x010u
 #define PKD_CFG_MODE                  0x014u
 #define PKD_CFG_PN_VAR                0x018u
@@ -80,6 +81,17 @@
 #define PKD_BUILD_MIN_SYMBOLS_MASK    0x00001F00u
 #define PKD_BUILD_STORE_BEATS_SHIFT   16u
 #define PKD_BUILD_STORE_BEATS_MASK    0x00FF0000u
+
+// ----------------------------------------------------------------------------
+// ID
+// ----------------------------------------------------------------------------
+#define PKD_ID_MINOR_SHIFT            0u
+#define PKD_ID_MINOR_MASK             0x000000FFu
+#define PKD_ID_MAJOR_SHIFT            8u
+#define PKD_ID_MAJOR_MASK             0x0000FF00u
+#define PKD_ID_BLOCK_SHIFT            16u
+#define PKD_ID_BLOCK_MASK             0xFFFF0000u
+#define PKD_ID_BLOCK_VALUE            0x504Bu
 
 // ----------------------------------------------------------------------------
 // CFG_FRAME and ACTIVE_FRAME

@@ -174,4 +174,11 @@
 `define PKD_APB_ADDR_W       12
 `define PKD_APB_DATA_W       32
 
+// ----------------------------------------------------------------------------
+// Block identifier and release
+// ----------------------------------------------------------------------------
+`define PKD_ID_BLOCK         16'h504B
+`define PKD_ID_MAJOR         8'h01
+`define PKD_ID_MINOR         8'h00
+
 `endif
