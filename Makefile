@@ -86,11 +86,15 @@ clean:
 # =============================================================================
 # Mutants
 # =============================================================================
+# make mutants starts rows for MUTANT_TIME_BOX seconds, from a row chosen by
+# the commit, and lists the rows it left; make mutants-all runs every row.
+MUTANT_TIME_BOX ?= 600
+
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --order rotate --time-box $(MUTANT_TIME_BOX)
 
 mutants-all:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --all
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
 
 # =============================================================================
 # Synthesis blocks

@@ -8,6 +8,7 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -24,19 +25,6 @@ TESTS_FAILED = 1
 CASE_LIMIT_SECONDS = 900
 RESULTS = ROOT / "build" / "mutants" / "results.csv"
 ENVIRONMENT = None
-
-
-def enabled_units():
-    units = set()
-    for line in (ROOT / "dv" / "mutants" / "units.txt").read_text().splitlines():
-        line = line.strip()
-        if line and not line.startswith("#"):
-            units.add(line.split()[0])
-    return units
-
-
-def unit_of(row):
-    return Path(row["file"]).stem
 
 
 def build_environment():
@@ -145,24 +133,35 @@ def run_steps(work, bench_name):
     return "survived"
 
 
+def commit_offset(count):
+    """A start row taken from the commit, so each landing's time box covers other rows."""
+    head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True, text=True)
+    if head.returncode != 0:
+        raise SystemExit("no commit to take the start row from")
+    return int(head.stdout.strip()[:8], 16) % count
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--all", action="store_true", help="every row, not only enabled units")
     parser.add_argument("--id", type=int, action="append", help="only these rows")
+    parser.add_argument("--time-box", type=int, default=0,
+                        help="start no row after this many seconds, and list the rows left")
+    parser.add_argument("--order", choices=("table", "rotate"), default="table",
+                        help="rotate: start from a row chosen by the commit, so that time-boxed runs share the table")
     args = parser.parse_args()
     # The mutant models build side by side, so they share the cores.
     os.environ.setdefault("PKD_BUILD_JOBS", str(max(1, (os.cpu_count() or 2) // args.jobs)))
 
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle))
-    units = enabled_units()
-    selected = [row for row in rows if args.all or unit_of(row) in units]
-    if args.id:
-        selected = [row for row in selected if int(row["id"]) in args.id]
+    selected = [row for row in rows if not args.id or int(row["id"]) in args.id]
     if not selected:
         print("no mutant rows selected", file=sys.stderr)
         return 1
+    if args.order == "rotate":
+        offset = commit_offset(len(selected))
+        selected = selected[offset:] + selected[:offset]
 
     waived = set()
     for line in (ROOT / "dv" / "mutants" / "waivers.txt").read_text().splitlines():
@@ -182,11 +181,24 @@ def main():
     if fresh:
         writer.writerow(["id", "file", "line", "test", "verdict", "seconds"])
 
-    killed = unwaived = other = 0
-    benches = sorted({row["test"] for row in selected})
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = [pool.submit(run_baseline, name) for name in benches]
-        for row, verdict, seconds in pool.map(run_row, selected):
+    killed = unwaived = other = not_run = 0
+    started = time.monotonic()
+    baselines = {}
+    baseline_lock = threading.Lock()
+
+    def timed_row(row):
+        # A row that would start after the time box is not run at all, and
+        # says so, so that the run never counts it as killed or survived.
+        if args.time_box and time.monotonic() - started > args.time_box:
+            return row, "not run in the time box", 0.0
+        with baseline_lock:
+            if row["test"] not in baselines:
+                baselines[row["test"]] = baseline_pool.submit(run_baseline, row["test"])
+        return run_row(row)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+            ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as baseline_pool:
+        for row, verdict, seconds in pool.map(timed_row, selected):
             if verdict == "survived" and int(row["id"]) in equivalent:
                 verdict = "survived, proved equivalent"
             elif verdict == "survived" and int(row["id"]) in waived:
@@ -204,17 +216,21 @@ def main():
             elif verdict in ("does not build", "line gone"):
                 # Such a row leaves the table in the next commit of it.
                 pass
+            elif verdict == "not run in the time box":
+                not_run += 1
             elif verdict not in ("survived, waived", "survived, proved equivalent"):
                 other += 1
         broken = []
-        for future in baselines:
+        for future in baselines.values():
             name, verdict, seconds = future.result()
             shown = "passes" if verdict == "survived" else verdict.replace("killed by", "fails")
             print(f"unchanged RTL, {name:24s} {seconds:6.0f} s  {shown}", flush=True)
             if verdict != "survived":
                 broken.append(name)
     results.close()
-    print(f"mutants: {killed} killed, {unwaived} survived without waiver, {other} without a verdict")
+    print(f"mutants: {killed} killed, {unwaived} survived without waiver, {other} without a verdict, "
+          f"{not_run} not run in the time box of {args.time_box} s" if args.time_box else
+          f"mutants: {killed} killed, {unwaived} survived without waiver, {other} without a verdict")
     if broken:
         # A test that fails on the unchanged RTL would count every row of its
         # bench as killed, so none of those verdicts stands.
