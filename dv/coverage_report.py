@@ -3,6 +3,7 @@
 # coverage_report.py : line, branch and cover-point totals
 # =============================================================================
 import argparse
+import json
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -36,6 +37,20 @@ def known_miss():
         if line.startswith("coverage "):
             return line.partition(" ")[2].strip()
     return ""
+
+
+def functional_bins(folder):
+    """Port bins of the top-level runs, hit counts summed per build."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    from top.func_coverage import PORT_BINS, RESULTS_FILE
+
+    counts = {(name, lanes): 0 for name, builds in PORT_BINS.items() for lanes in builds}
+    runs = sorted(Path(folder).glob(f"*/{RESULTS_FILE}"))
+    for path in runs:
+        data = json.loads(path.read_text())
+        for name, count in data["bins"].items():
+            counts[(name, data["lanes"])] += count
+    return counts, len(runs)
 
 
 def main():
@@ -88,11 +103,21 @@ def main():
         print(f"RTL {kind} coverage: {percent:.1f}% ({hit} of {total}), {verdict} the {TARGET:.0f}% target")
         status |= percent < TARGET
 
-    # Only a cover point that the known issue names by its own name is let
-    # through; a line or branch total below target always fails.
+    bins, runs = functional_bins(args.dir)
+    missed_bins = [key for key, count in bins.items() if count == 0]
+    print(f"functional bins: {len(bins) - len(missed_bins)} of {len(bins)} hit over {runs} top-level runs")
+    for name, lanes in missed_bins:
+        print(f"  not hit: {name} at LANES = {lanes}")
+    if runs == 0:
+        print("no top-level functional coverage found", file=sys.stderr)
+        status = 1
+
+    # Only a cover point or bin that the known issue names by its own name is
+    # let through; a line or branch total below target always fails.
     reason = known_miss()
     unlisted = [cover for cover in missed_covers if not cover[2] or cover[2] not in reason]
-    if missed_covers and not unlisted:
+    unlisted += [key for key in missed_bins if f"{key[0]} at LANES = {key[1]}" not in reason]
+    if (missed_covers or missed_bins) and not unlisted:
         print(f"KNOWN ISSUE: {reason}")
     status |= bool(unlisted)
     return status

@@ -147,6 +147,7 @@ def main():
     sys.path[0:0] = python_path
     # A results file left by an earlier run must not count for this one.
     (test_dir / "results.xml").unlink(missing_ok=True)
+    (test_dir / "functional_coverage.json").unlink(missing_ok=True)
     try:
         results = runner.test(
             test_module=args.module.split(","),

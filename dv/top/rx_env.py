@@ -20,6 +20,7 @@ from pkdmodel import beat, channel, regs  # noqa: E402
 from pkdmodel.chain import Chain, Controls  # noqa: E402
 from pkdmodel.cond import CondControls  # noqa: E402
 from pkdmodel.sync import SyncControls  # noqa: E402
+from top.func_coverage import COVERAGE  # noqa: E402
 from top.stream_check import Comparison, compare_streams  # noqa: E402
 
 CLOCK_NS = 3.0
@@ -209,6 +210,7 @@ class OutputAgent(uvm_component):
                                   reset_active_level=False)
         self.sink.log.setLevel("WARNING")
         self.sink.set_pause_generator(pattern or always_ready())
+        COVERAGE.start(self.lanes)
         cocotb.start_soon(self._drain())
 
     def set_pattern(self, pattern):
@@ -235,6 +237,7 @@ class OutputAgent(uvm_component):
             # a datapath reset starts a new output segment
             if self.previous_reset:
                 self.received.append(None)
+                COVERAGE.sample_reset()
             self.previous_reset = reset
             self.held = None
             return
@@ -245,11 +248,14 @@ class OutputAgent(uvm_component):
             if self.held is not None and current != self.held:
                 self.error(f"cycle {cycle}: m_axis changed while stalled")
             if ready:
-                self.received.append(OutputBeat(cycle, beat.LlrBeat.unpack(*current, lanes=self.lanes)))
+                out_beat = beat.LlrBeat.unpack(*current, lanes=self.lanes)
+                self.received.append(OutputBeat(cycle, out_beat))
+                COVERAGE.sample_beat(out_beat.tuser, out_beat.tlast)
                 self.held = None
             else:
                 self.held = current
                 self.stalled_cycles += 1
+                COVERAGE.sample_stall()
         elif self.held is not None:
             self.error(f"cycle {cycle}: m_axis_tvalid fell while stalled")
             self.held = None
@@ -334,6 +340,7 @@ class Scoreboard(uvm_component):
             raise ValueError(f"unknown marker {marker.kind}")
 
     def check_phase(self):
+        COVERAGE.save()
         errors = list(self.input.errors) + list(self.output.errors)
         if self.test.compare_output:
             chain = self.run_model()
@@ -403,6 +410,7 @@ class RxBaseTest(uvm_test):
         self.lanes = len(self.dut.s_axis_tdata) // 64
         self.rng = np.random.default_rng(self.seed)
         self.initial_settings = beat.Settings().with_recip()
+        self.committed_settings = self.initial_settings
         self.initial_controls = Controls()
         self.live_controls = replace(self.initial_controls)
         ConfigDB().set(None, "*", "DUT", self.dut)
@@ -493,6 +501,9 @@ class RxBaseTest(uvm_test):
         record = {"settings": settings}
         self.env.scoreboard.mark("commit", record)
         await self.write("COMMIT", 1)
+        if not regs.commit_errors(settings, self.committed_settings, self.lanes):
+            COVERAGE.sample_commit(self.committed_settings, settings)
+            self.committed_settings = settings
         await self.cycles(wait_cycles)
         return record
 

@@ -1,0 +1,95 @@
+# =============================================================================
+# func_coverage.py : top-level functional coverage bins
+# =============================================================================
+import json
+from pathlib import Path
+
+RESULTS_FILE = "functional_coverage.json"
+BEAT14_LANES = 14
+
+
+# =============================================================================
+# Bins seen at the ports
+# =============================================================================
+# Each bin is named once here, with the build it applies to. Bins of internal
+# events are cover properties of the bound checkers and are counted by the
+# line and branch coverage run instead.
+PORT_BINS = {
+    "pilot_lane0_of_14_symbol_beat": (16,),
+    "pilot_lane15_of_14_symbol_beat": (16,),
+    "ready_low_inside_superframe": (4, 16),
+    "superframe_discarded": (4, 16),
+    "pilot_of_old_spacing_after_spacing_commit": (4, 16),
+    "pilot_of_old_format_after_format_commit": (4, 16),
+}
+
+
+class FunctionalCoverage:
+    """Counts the port bins of one simulation and writes them to its test folder."""
+
+    def __init__(self):
+        self.lanes = None
+        self.counts = {}
+        self.inside_superframe = False
+        self.old_format = None
+        self.old_spacing_pending = False
+
+    def start(self, lanes):
+        self.lanes = lanes
+        for name, builds in PORT_BINS.items():
+            if lanes in builds:
+                self.counts.setdefault(name, 0)
+
+    def hit(self, name):
+        if name in self.counts:
+            self.counts[name] += 1
+
+    # -------------------------------------------------------------------------
+    # Samples
+    # -------------------------------------------------------------------------
+    def sample_stall(self):
+        if self.inside_superframe:
+            self.hit("ready_low_inside_superframe")
+
+    def sample_beat(self, tuser, tlast):
+        if tuser.sf_start:
+            self.inside_superframe = True
+            self.old_spacing_pending = False
+        if tuser.discard:
+            self.hit("superframe_discarded")
+        if tuser.pilot:
+            if bin(tuser.lane_valid).count("1") == BEAT14_LANES:
+                if tuser.pilot & 1 and tuser.lane_valid & 1:
+                    self.hit("pilot_lane0_of_14_symbol_beat")
+                if tuser.pilot >> 15 & 1 and tuser.lane_valid >> 15 & 1:
+                    self.hit("pilot_lane15_of_14_symbol_beat")
+            if self.old_spacing_pending:
+                self.hit("pilot_of_old_spacing_after_spacing_commit")
+            if self.old_format is not None and tuser.format == self.old_format:
+                self.hit("pilot_of_old_format_after_format_commit")
+        if tuser.format != self.old_format:
+            self.old_format = None
+        if tlast:
+            self.inside_superframe = False
+
+    def sample_commit(self, old_settings, new_settings):
+        """A commit written: pilots that still leave under the old setting count."""
+        if new_settings.p != old_settings.p:
+            self.old_spacing_pending = True
+        if new_settings.format != old_settings.format:
+            self.old_format = old_settings.format
+
+    def sample_reset(self):
+        self.inside_superframe = False
+        self.old_spacing_pending = False
+        self.old_format = None
+
+    # -------------------------------------------------------------------------
+    # Results
+    # -------------------------------------------------------------------------
+    def save(self, folder=None):
+        path = Path(folder or Path.cwd()) / RESULTS_FILE
+        path.write_text(json.dumps({"lanes": self.lanes, "bins": self.counts}, indent=1, sort_keys=True))
+
+
+COVERAGE = FunctionalCoverage()
