@@ -301,6 +301,81 @@ module pkd_ctrl_chk (
   step_direction_holds :
   assert property (disable iff (!presetn || !aresetn) !alias_step |-> $stable(alias_step_down));
 
+  // ==========================================================================
+  // Coverage of the sequencer and the interrupt sources
+  // ==========================================================================
+  wire moved = checked && (seq_state != previous_state);
+
+  c_seq_manual_to_settle :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state == MANUAL && seq_state == SETTLE);
+
+  c_seq_settle_to_cma :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state == SETTLE && seq_state == CMA);
+
+  c_seq_cma_to_rde :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state == CMA && seq_state == RDE);
+
+  c_seq_rde_to_frame :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state == RDE && seq_state == FRAME);
+
+  c_seq_frame_to_fine :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state == FRAME && seq_state == FINE);
+
+  c_seq_fine_to_locked :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state == FINE && seq_state == LOCKED);
+
+  c_seq_fine_alias_fix :
+  cover property (disable iff (!presetn || !aresetn) checked && seq_alias_fix && seq_state == FINE &&
+      previous_state == FINE);
+
+  c_seq_locked_to_fine :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state == LOCKED && seq_state == FINE);
+
+  c_seq_frame_to_rde :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state == FRAME && seq_state == RDE);
+
+  c_seq_fine_to_rde :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state == FINE && seq_state == RDE);
+
+  c_seq_locked_to_rde :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state == LOCKED && seq_state == RDE);
+
+  c_seq_any_to_manual :
+  cover property (disable iff (!presetn || !aresetn) moved && previous_state != MANUAL && seq_state == MANUAL);
+
+  c_seq_restart_written :
+  cover property (disable iff (!presetn || !aresetn) checked && seq_restart_write && seq_state == SETTLE);
+
+  // Timeouts, by the state they end
+  c_seq_timeout_settle :
+  cover property (disable iff (!presetn || !aresetn) checked && seq_timeout && previous_state == SETTLE);
+
+  c_seq_timeout_cma :
+  cover property (disable iff (!presetn || !aresetn) checked && seq_timeout && previous_state == CMA);
+
+  c_seq_timeout_rde :
+  cover property (disable iff (!presetn || !aresetn) checked && seq_timeout && previous_state == RDE);
+
+  c_seq_timeout_frame :
+  cover property (disable iff (!presetn || !aresetn) checked && seq_timeout && previous_state == FRAME);
+
+  c_seq_timeout_fine :
+  cover property (disable iff (!presetn || !aresetn) checked && seq_timeout && previous_state == FINE &&
+      !seq_false_verdict);
+
+  c_seq_fixes_spent :
+  cover property (disable iff (!presetn || !aresetn) checked && seq_restart && seq_false_verdict &&
+      seq_fixes_spent);
+
+  // Interrupt sources
+  genvar source;
+  generate
+    for (source = 0; source < 11; source = source + 1) begin : g_irq_source
+      c_irq_event :
+      cover property (disable iff (!presetn) irq_events[source]);
+    end
+  endgenerate
+
 endmodule
 
 bind pkd_ctrl pkd_ctrl_chk u_pkd_ctrl_chk (

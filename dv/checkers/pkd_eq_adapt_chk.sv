@@ -138,6 +138,15 @@ module pkd_eq_adapt_chk (
   a_read_invalid_zero :
   assert property (@(posedge clk) disable iff (!aresetn) !valid_address |=> tap_rdata == '0);
 
+  // ==========================================================================
+  // Coverage of the two singularity rules
+  // ==========================================================================
+  c_sing_correlation_rule :
+  cover property (@(posedge clk) disable iff (!aresetn) sing_detect);
+
+  c_sing_training_rule :
+  cover property (@(posedge clk) disable iff (!aresetn) sing_restart);
+
 endmodule
 
 bind pkd_eq_adapt pkd_eq_adapt_chk u_eq_adapt_chk (

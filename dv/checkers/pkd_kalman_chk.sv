@@ -280,6 +280,21 @@ module pkd_kalman_chk (
   c_n0_estimate_switch :
   cover property (@(posedge clk) disable iff (!aresetn) switch_now && switch_dist == 14'd8192);
 
+  // The path from pilot K to pilot K+1 leaves the signed phase range when
+  // the record's mean plus its wrapped difference overflows 16 bits.
+  logic signed [16:0] path_end_x;
+  logic signed [16:0] path_end_y;
+  assign path_end_x = $signed(rec_data[`PKD_REC_MEAN_X]) + $signed(rec_data[`PKD_REC_DELTA_X]);
+  assign path_end_y = $signed(rec_data[`PKD_REC_MEAN_Y]) + $signed(rec_data[`PKD_REC_DELTA_Y]);
+
+  c_cross_pi_x :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      rec_valid && (path_end_x > 17'sd32767 || path_end_x < -17'sd32768));
+
+  c_cross_pi_y :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      rec_valid && (path_end_y > 17'sd32767 || path_end_y < -17'sd32768));
+
 endmodule
 
 bind pkd_kalman pkd_kalman_chk u_pkd_kalman_chk (
