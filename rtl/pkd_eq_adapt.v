@@ -283,14 +283,30 @@ module pkd_eq_adapt #(
     pilot_weight(dd_error[ERROR_W-1:0], pilot_gain)
   };
 
+  // DD term register
+  reg                           dd_take_reg;
+  reg [`PKD_EQ_ERROR_BUS_W-1:0] dd_error_reg;
+  reg [      `PKD_EQ_REG_W-1:0] dd_regressor_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      dd_take_reg <= 1'b0;
+    end else begin
+      dd_take_reg <= dd_valid && (mode_reg == MODE_DD);
+    end
+  end
+
+  always @(posedge clk) begin
+    dd_error_reg     <= dd_weighted;
+    dd_regressor_reg <= dd_regressor;
+  end
+
   // A DD term takes the gradient input only in DD, where no blind term is
   // formed, so the two meet only across a mode change.
-  wire take_dd = dd_valid && (mode_reg == MODE_DD);
-
-  wire                             term_valid = take_dd || blind_valid;
-  wire [              MODE_W-1:0] term_mode = take_dd ? MODE_DD : blind_mode;
-  wire [ `PKD_EQ_ERROR_BUS_W-1:0] term_error = take_dd ? dd_weighted : blind_error;
-  wire [       `PKD_EQ_REG_W-1:0] term_regressor = take_dd ? dd_regressor : blind_regressor;
+  wire                            term_valid = dd_take_reg || blind_valid;
+  wire [              MODE_W-1:0] term_mode = dd_take_reg ? MODE_DD : blind_mode;
+  wire [`PKD_EQ_ERROR_BUS_W-1:0] term_error = dd_take_reg ? dd_error_reg : blind_error;
+  wire [      `PKD_EQ_REG_W-1:0] term_regressor = dd_take_reg ? dd_regressor_reg : blind_regressor;
 
   // --------------------------------------------------------------------------
   // Gradient and steps

@@ -177,40 +177,58 @@ module pkd_eq_gradient (
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Stage 4: rounded steps
+  // Step shifts of the completing block
   // --------------------------------------------------------------------------
   // DD blocks since the last clear, saturating
   localparam SETTLE_W = 12;
 
   reg  [SETTLE_W-1:0] settle_count_reg;
-  wire                settling = settle_count_reg < {settle_blocks, 4'd0};
-  wire [         4:0] shift_settle = (shift_dd > 5'd2) ? shift_dd - 5'd2 : 5'd0;
+  wire                settle_due = final_valid_reg && (final_mode_reg == MODE_DD);
+
+  // The shift is chosen in the cycle of the block's last term, so a block
+  // that completed in the cycle before is counted here as well.
+  wire [SETTLE_W:0] settle_blocks_before = {1'b0, settle_count_reg} + {{SETTLE_W{1'b0}}, settle_due};
+  wire settling = settle_blocks_before < {1'b0, settle_blocks, 4'd0};
+  wire [4:0] shift_settle = (shift_dd > 5'd2) ? shift_dd - 5'd2 : 5'd0;
 
   always @(posedge clk) begin
     if (!aresetn || clear) begin
       settle_count_reg <= {SETTLE_W{1'b0}};
-    end else if (final_valid_reg && (final_mode_reg == MODE_DD) && (settle_count_reg != {SETTLE_W{1'b1}})) begin
+    end else if (settle_due && (settle_count_reg != {SETTLE_W{1'b1}})) begin
       settle_count_reg <= settle_count_reg + 1'b1;
     end
   end
 
-  reg [4:0] shift;
+  reg [4:0] shift_next;
 
   always @* begin
-    case (final_mode_reg)
-      MODE_CMA: shift = shift_cma;
-      MODE_RDE: shift = shift_rde;
-      default:  shift = settling ? shift_settle : shift_dd;
+    case (mode)
+      MODE_CMA: shift_next = shift_cma;
+      MODE_RDE: shift_next = shift_rde;
+      default:  shift_next = settling ? shift_settle : shift_dd;
     endcase
   end
 
-  // 2^(S - 1) for S > 0, nothing for S = 0
-  wire [ROUNDED_W-1:0] half_step = {{(ROUNDED_W - 1) {1'b0}}, (shift != 5'd0)} << (shift - (shift != 5'd0));
+  reg [4:0] shift_reg;
+  reg [4:0] track_shift_reg;
+  reg       tracking_reg;
 
-  // Velocity rounding constant 2^(U - 1), used only when U > 0
-  wire tracking = (final_mode_reg == MODE_DD) && (track_shift != 5'd0);
-  wire [4:0] track_half_shift = track_shift - (track_shift != 5'd0);
-  wire [ROUNDED_W-1:0] track_half = {{(ROUNDED_W - 1) {1'b0}}, 1'b1} << track_half_shift;
+  always @(posedge clk) begin
+    if (block_done) begin
+      shift_reg       <= shift_next;
+      track_shift_reg <= track_shift;
+      tracking_reg    <= (mode == MODE_DD) && (track_shift != 5'd0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 4: rounded steps
+  // --------------------------------------------------------------------------
+  // floor((A + 2^(S-1)) / 2^S) is formed as floor((floor(2A / 2^S) + 1) / 2),
+  // which also gives A for S = 0 and needs no rounding constant before the
+  // variable shift.
+  localparam DOUBLE_W = ROUNDED_W + 1;
+  localparam signed [STEP_W:0] ROUND_ONE = 1;
 
   reg delta_valid_reg;
   reg [DELTA_W-1:0] delta_reg[0:PARTS-1];
@@ -226,9 +244,9 @@ module pkd_eq_gradient (
 
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_delta
-      wire signed [ROUNDED_W-1:0] block_sum = $signed({final_reg[part][ACC_W-1], final_reg[part]});
-      wire signed [ROUNDED_W-1:0] rounded = block_sum + $signed(half_step);
-      wire signed [ROUNDED_W-1:0] shifted = rounded >>> shift;
+      wire signed [DOUBLE_W-1:0] block_double = $signed({final_reg[part][ACC_W-1], final_reg[part], 1'b0});
+      wire signed [DOUBLE_W-1:0] shifted = block_double >>> shift_reg;
+      wire signed [DOUBLE_W-1:0] track_shifted = block_double >>> track_shift_reg;
 
       // Tracking step from the velocity before this block
       /* verilator lint_off UNUSEDSIGNAL */
@@ -236,13 +254,18 @@ module pkd_eq_gradient (
           $signed({velocity_reg[part][VELOCITY_W-1], velocity_reg[part]}) + VELOCITY_HALF;
       /* verilator lint_on UNUSEDSIGNAL */
       wire signed [NU_W-1:0] nu = velocity_rounded[VELOCITY_W:VELOCITY_FRAC];
-      wire signed [STEP_W-1:0] step = $signed({shifted[ROUNDED_W-1], shifted}) +
-          (tracking ? $signed({{(STEP_W - NU_W) {nu[NU_W-1]}}, nu}) : $signed({STEP_W{1'b0}}));
+      wire signed [NU_W-1:0] nu_used = tracking_reg ? nu : {NU_W{1'b0}};
 
-      wire signed [ROUNDED_W-1:0] track_rounded = block_sum + $signed(track_half);
-      wire signed [ROUNDED_W-1:0] track_increment = track_rounded >>> track_shift;
-      wire signed [STEP_W-1:0] velocity_sum = $signed({{(STEP_W - VELOCITY_W) {velocity_reg[part][VELOCITY_W-1]}}, velocity_reg[part]}) +
-          $signed({track_increment[ROUNDED_W-1], track_increment});
+      // Halving the sum with 2ν adds ν to the rounded step.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [STEP_W:0] step_double = $signed({shifted[DOUBLE_W-1], shifted}) + ROUND_ONE +
+          $signed({{(STEP_W - NU_W) {nu_used[NU_W-1]}}, nu_used, 1'b0});
+      wire signed [STEP_W:0] velocity_double =
+          $signed({track_shifted[DOUBLE_W-1], track_shifted}) + ROUND_ONE +
+          $signed({{(STEP_W - VELOCITY_W) {velocity_reg[part][VELOCITY_W-1]}}, velocity_reg[part], 1'b0});
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [STEP_W-1:0] step = step_double[STEP_W:1];
+      wire signed [STEP_W-1:0] velocity_sum = velocity_double[STEP_W:1];
 
       always @(posedge clk) begin
         if (step > DELTA_MAX) begin
@@ -258,7 +281,7 @@ module pkd_eq_gradient (
         if (!aresetn || clear) begin
           velocity_reg[part] <= {VELOCITY_W{1'b0}};
         end else if (final_valid_reg && (final_mode_reg == MODE_DD)) begin
-          if (!tracking) begin
+          if (!tracking_reg) begin
             velocity_reg[part] <= {VELOCITY_W{1'b0}};
           end else if (velocity_sum > VELOCITY_MAX) begin
             velocity_reg[part] <= VELOCITY_MAX[VELOCITY_W-1:0];

@@ -363,6 +363,13 @@ module pkd_eq_sing #(
   // --------------------------------------------------------------------------
   // Test stages 2 to 4: squared correlation against the energies
   // --------------------------------------------------------------------------
+  // The threshold comes from a port, so it is registered ahead of its product.
+  reg [7:0] threshold_reg;
+
+  always @(posedge clk) begin
+    threshold_reg <= threshold;
+  end
+
   reg [SQUARE_W-1:0] square_re_reg[0:LAGS-1];
   reg [SQUARE_W-1:0] square_im_reg[0:LAGS-1];
   reg [SQUARE_W-1:0] energy_product_reg;
@@ -388,7 +395,7 @@ module pkd_eq_sing #(
                              {{(TEST_W - SQUARE_W) {1'b0}}, square_im_reg[test_lag]}) << 8;
     end
     energy_product_reg <= mean_x_reg * mean_y_reg;
-    right_reg <= energy_product_reg * threshold;
+    right_reg <= energy_product_reg * threshold_reg;
   end
 
   // Smallest singular lag

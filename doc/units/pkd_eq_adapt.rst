@@ -127,9 +127,10 @@ dd_error, the row's regressor, dd_regressor, and dd_pilot, which is set when
 the error was taken against a known symbol. A pilot term enters the gradient
 with eI and eQ replaced by sat16(e·2^G), where G is EQ_STEP.PILOT_GAIN and
 sat16 clamps to −32768 to 32767. A decision-directed term enters unchanged.
-Terms that arrive while the mode is not DD are ignored. A DD term takes the
-gradient input in its cycle, so a blind term that reaches the gradient in the
-same cycle, which can only happen across a mode change, is dropped.
+Terms that arrive while the mode is not DD are ignored. A DD term is
+registered and takes the gradient input in the cycle after dd_valid, so a
+blind term that reaches the gradient in that cycle, which can only happen
+across a mode change, is dropped.
 
 Gradient and accumulators
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -151,9 +152,9 @@ Update
 ~~~~~~
 
 With S the shift of the block's mode (EQ_STEP.CMA_SHIFT, RDE_SHIFT or
-DD_SHIFT, read one cycle after the block completes, and in DD lowered by 2
-while the block count of section Tracking is below its limit), every tap part
-of every filter becomes
+DD_SHIFT, read in the cycle in which the block's last term is added, and in
+DD lowered by 2 while the block count of section Tracking is below its
+limit), every tap part of every filter becomes
 
    h' = sat16(h − Δ − ν),   Δ = floor((A + 2^(S−1)) / 2^S),
 
@@ -187,16 +188,17 @@ Each of the 120 tap parts has a velocity V, a signed 24-bit value in units of
 
 where V is the velocity that every earlier block left and sat24 clamps to
 −2^23 to 2^23 − 1. For a block whose last term is added in cycle c, U is read
-with S in cycle c + 1, V' is formed in the same cycle and holds from cycle
-c + 2, and ν is applied with the block's update. With U = 0 both ν and V' are
+with S in cycle c, V' is formed in cycle c + 1 and holds from cycle c + 2,
+and ν is applied with the block's update. With U = 0 both ν and V' are
 zero. The blocks of CMA and RDE have ν = 0 and leave V unchanged. A clear in
 cycle c sets V to zero from cycle c + 1, ahead of a V' formed in cycle c, so
 the velocity starts from zero in each DD run.
 
 The unit counts the DD blocks since the last clear in a 12-bit count n that
 stops at 4,095. A DD block uses the shift S = max(DD_SHIFT − 2, 0) instead of
-DD_SHIFT when n < 16·EQ_DD.SETTLE, where n counts the blocks before it and
-SETTLE is read with DD_SHIFT. The count includes a block from cycle c + 2,
+DD_SHIFT when n < 16·EQ_DD.SETTLE, where n counts the blocks before it,
+including one that completed in the cycle before, and SETTLE is read with
+DD_SHIFT. The register holding the count includes a block from cycle c + 2,
 as V' does, and a clear sets it to zero in the same way as V. SETTLE = 0
 turns the larger step off. The velocity increment does not depend on the
 shift.
@@ -240,7 +242,7 @@ the parts of c_d and to 16 bits unsigned for ex and ey. Lag d is singular when
 
 with T = EQ_SING.THRESHOLD, which is a threshold on the squared normalized
 correlation in units of 1/256. For a block whose last term is added in cycle
-c, T is read in cycle c + 3 and the detection is made in cycle c + 5. The block
+c, T is read in cycle c + 2 and the detection is made in cycle c + 5. The block
 detects when any lag is singular, and the detection carries the smallest such
 d as its lag.
 
@@ -357,8 +359,8 @@ Latency
 The blind term of a T/2 beat at s_valid in cycle t reaches the gradient in
 cycle t + 15 and is in the accumulators from cycle t + 16. The update of the
 block that it completes shows on the tap bus in cycle t + 18. A DD term at
-dd_valid in cycle t is in the accumulators from cycle t + 3, and the update
-of the block that it completes shows in cycle t + 5. The statistic terms of
+dd_valid in cycle t is in the accumulators from cycle t + 4, and the update
+of the block that it completes shows in cycle t + 6. The statistic terms of
 the T/2 beat in cycle t are in the statistic accumulators from cycle t + 11,
 and the detection of a block that it completes is made in cycle t + 15. Every
 beat in flight when an update shows was filtered with the taps before it,

@@ -253,11 +253,11 @@ SEQ_LOCKED = 5
 
 REG_DELAY = 20
 TERM_ADDED_AT = 15
-DD_ADDED_AT = 2
+DD_ADDED_AT = 3
 UPDATE_SHOWS_AFTER = 3
 STAT_ADDED_AT = 10
 DETECT_AFTER_BLOCK = 5
-THRESHOLD_AFTER_BLOCK = 3
+THRESHOLD_AFTER_BLOCK = 2
 DETECT_RELOAD_AT = 9
 RESTART_DELAY = 2
 
@@ -701,14 +701,14 @@ class EqAdapt(TapBank):
         self.terms_added += 1
         length = (self.eq_block.at(cycle) & 0x3FF) + 1
         if self.count >= length:
-            shift = step_shift(self.eq_step.at(cycle + 1), mode)
+            shift = step_shift(self.eq_step.at(cycle), mode)
             if mode == DD:
-                if self.dd_blocks < SETTLE_BLOCKS * self.eq_dd_settle.at(cycle + 1):
+                if self.dd_blocks < SETTLE_BLOCKS * self.eq_dd_settle.at(cycle):
                     shift = max(shift - SETTLE_SHIFT_DROP, 0)
                 self.dd_blocks = min(self.dd_blocks + 1, DD_COUNT_MAX)
             delta = update_step(self.accumulator, shift)
             if mode == DD:
-                nu, self.velocity = tracking_step(self.velocity, self.accumulator, self.eq_dd_track.at(cycle + 1))
+                nu, self.velocity = tracking_step(self.velocity, self.accumulator, self.eq_dd_track.at(cycle))
                 delta = delta + nu
                 self.moving_blocks += int(nu.any())
                 self.saturated_blocks += int(((self.velocity == VELOCITY_MIN) | (self.velocity == VELOCITY_MAX)).any())

@@ -233,9 +233,9 @@ def test_pilot_term_gain_and_dd_timing():
     reg_i, reg_q = rng.integers(-32, 32, (2, 15)), rng.integers(-32, 32, (2, 15))
     err_i, err_q = np.array([10000, -300]), np.array([-20000, 40])
     model.dd_term(20, True, eq_adapt.pack_error(err_i, err_q), eq_adapt.pack_regressor(reg_i, reg_q))
-    before = model.bus(24)
-    after = model.bus(25)
-    assert model.taps_load(25) and not model.taps_load(24)
+    before = model.bus(25)
+    after = model.bus(26)
+    assert model.taps_load(26) and not model.taps_load(25)
     gained_i = np.clip(err_i * 4, -32768, 32767)
     gained_q = np.clip(err_q * 4, -32768, 32767)
     g_re, g_im = eq_adapt.gradient(gained_i, gained_q, reg_i, reg_q)
@@ -299,15 +299,15 @@ def test_velocity_adds_to_each_dd_update():
         delta = np.array([[floor_div(value + 32, 64) for value in row] for row in block_sum.reshape(2, -1)])
         nu = np.array([[floor_div(value + 128, 256) for value in row] for row in velocity.reshape(2, -1)])
         want = (delta + nu).reshape(block_sum.shape) * keep
-        # a DD term at dd_valid in t shows in t + 5
-        assert np.array_equal(tap_step(model, cycle + 5), want)
+        # a DD term at dd_valid in t shows in t + 6
+        assert np.array_equal(tap_step(model, cycle + 6), want)
         velocity = velocity + np.array([[floor_div(value + 8, 16) for value in row]
                                         for row in block_sum.reshape(2, -1)]).reshape(block_sum.shape)
     assert np.array_equal(model.velocity, velocity)
 
 
 def test_track_shift_is_read_with_the_update_shift():
-    # the term at 20 is added in 22, so U is read in 23
+    # the term at 20 is added in 23, so U is read in 23
     late = dd_block_model(track_shift=0)
     late[0].set_eq_dd_track(24, 4)
     early = dd_block_model(track_shift=0)
@@ -321,38 +321,38 @@ def test_track_shift_is_read_with_the_update_shift():
     delta = (block_sum + 32) >> 6
     increment = (block_sum + 8) >> 4
     assert np.array_equal(late[0].velocity, increment)
-    assert np.array_equal(tap_step(late[0], 45), delta * keep)
+    assert np.array_equal(tap_step(late[0], 46), delta * keep)
     assert np.array_equal(early[0].velocity, 2 * increment)
-    assert np.array_equal(tap_step(early[0], 45), (delta + ((increment + 128) >> 8)) * keep)
+    assert np.array_equal(tap_step(early[0], 46), (delta + ((increment + 128) >> 8)) * keep)
 
 
 def test_track_shift_zero_clears_the_velocity():
     model, term, block_sum = dd_block_model()
     model.dd_term(20, *term)
-    model.set_eq_dd_track(42, 0)
+    model.set_eq_dd_track(43, 0)
     model.dd_term(40, *term)
-    model.set_eq_dd_track(62, 4)
+    model.set_eq_dd_track(63, 4)
     model.dd_term(60, *term)
     model.advance(70)
     keep = eq_adapt.window_mask(15)
     delta = ((block_sum + 32) >> 6) * keep
-    assert np.array_equal(tap_step(model, 45), delta)
-    assert np.array_equal(tap_step(model, 65), delta)
+    assert np.array_equal(tap_step(model, 46), delta)
+    assert np.array_equal(tap_step(model, 66), delta)
     assert np.array_equal(model.velocity, (block_sum + 8) >> 4)
 
 
-@pytest.mark.parametrize("request_cycle", [42, 43])
+@pytest.mark.parametrize("request_cycle", [43, 44])
 def test_clear_empties_the_velocity(request_cycle):
     model, term, block_sum = dd_block_model()
     model.dd_term(20, *term)
     model.dd_term(40, *term)
-    # the block of the term at 40 forms V' in 43, and the registered bank
-    # reset of a request in 42 clears in that same cycle
+    # the block of the term at 40 forms V' in 44, and the registered bank
+    # reset of a request in 43 clears in that same cycle
     model.bank_reset(request_cycle)
     model.dd_term(60, *term)
     model.advance(70)
     keep = eq_adapt.window_mask(15)
-    assert np.array_equal(tap_step(model, 65), ((block_sum + 32) >> 6) * keep)
+    assert np.array_equal(tap_step(model, 66), ((block_sum + 32) >> 6) * keep)
     assert np.array_equal(model.velocity, (block_sum + 8) >> 4)
 
 
@@ -360,7 +360,7 @@ def dd_steps(model, term, terms_at):
     for cycle in terms_at:
         model.dd_term(cycle, *term)
     model.advance(terms_at[-1] + 10)
-    return [tap_step(model, cycle + 5) for cycle in terms_at]
+    return [tap_step(model, cycle + 6) for cycle in terms_at]
 
 
 @pytest.mark.parametrize("dd_shift", [6, 1])
@@ -544,10 +544,10 @@ def test_shift_result_replaces_an_update_of_the_second_row():
     reg_q = np.zeros((2, 15), dtype=int)
     model.dd_term(20, False, eq_adapt.pack_error(np.array([100, 100]), np.array([0, 0])),
                   eq_adapt.pack_regressor(reg_i, reg_q))
-    # the shift requested in 23 reads the bus of 24 and shows in 25 with the update
-    model.row_shift(23, 1)
-    before = model.bus(24)
-    after = model.bus(25)
+    # the shift requested in 24 reads the bus of 25 and shows in 26 with the update
+    model.row_shift(24, 1)
+    before = model.bus(25)
+    after = model.bus(26)
     assert np.array_equal(after[0][0], before[0][0] - 100 * eq_adapt.window_mask(15))
     assert np.array_equal(after[0][1], eq_adapt.shift_row(before[0][1], 1))
 
@@ -564,7 +564,7 @@ def test_block_lowered_below_its_count_ends_at_the_next_term():
     model.dd_term(40, *term)
     model.advance(60)
     loads = [cycle for cycle in range(20, 60) if model.taps_load(cycle)]
-    assert loads == [45]
+    assert loads == [46]
 
 
 def test_clear_keeps_a_detection_made_in_its_cycle():
