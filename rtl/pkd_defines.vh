@@ -142,6 +142,8 @@
 `define PKD_EQ_ERROR_W       16    // error I or Q
 `define PKD_EQ_ERROR_BUS_W   64    // X at 0, Y at 32, each {Q, I}
 `define PKD_EQ_REG_DELAY     20    // T/2 beat to the store input
+`define PKD_EQ_TAP_FRAC_W    8     // guard bits below a tap LSB
+`define PKD_EQ_DELTA_W       26    // tap step in units of 2^-8 LSB
 
 // Register fields, as the registers hold them
 `define PKD_EQ_CTRL_W        5

@@ -311,7 +311,7 @@ module pkd_eq_adapt #(
   // --------------------------------------------------------------------------
   // Gradient and steps
   // --------------------------------------------------------------------------
-  localparam DELTA_W = 18;
+  localparam DELTA_W = `PKD_EQ_DELTA_W;
 
   wire                                  delta_valid;
   wire [4*`PKD_MAX_TAPS*2*DELTA_W-1:0] delta;
@@ -384,8 +384,20 @@ module pkd_eq_adapt #(
   // --------------------------------------------------------------------------
   // Bank register
   // --------------------------------------------------------------------------
+  // Every tap part carries FRAC_W guard bits below it. The pair {tap, guard}
+  // holds the accumulated tap plus half a tap LSB, so the tap on the bus is
+  // the accumulator rounded to 16 bits. Writes, row operations and resets set
+  // the guard bits to one half, which leaves the tap exactly as written.
+  localparam FRAC_W = `PKD_EQ_TAP_FRAC_W;
+  localparam PARTS = 2 * BANK_TAPS;
+  localparam FRACS_W = PARTS * FRAC_W;
+  localparam [FRAC_W-1:0] FRAC_HALF = {1'b1, {(FRAC_W - 1) {1'b0}}};
+  localparam [FRACS_W-1:0] FRACS_RESET = {PARTS{FRAC_HALF}};
+
   reg [TAPS_BUS_W-1:0] bank_reg;
   reg [TAPS_BUS_W-1:0] bank_next;
+  reg [   FRACS_W-1:0] frac_reg;
+  reg [   FRACS_W-1:0] frac_next;
   reg                  taps_load_reg;
   reg                  taps_load_next;
 
@@ -675,24 +687,32 @@ module pkd_eq_adapt #(
   integer mask_filter;
   integer mask_tap;
 
+  localparam FINE_W = TAP_W + FRAC_W;
+  localparam UPDATED_W = DELTA_W + 1;
+
+  localparam signed [UPDATED_W-1:0] FINE_MAX = $signed({{(UPDATED_W - FINE_W) {1'b0}}, TAP_MAX, {FRAC_W{1'b1}}});
+  localparam signed [UPDATED_W-1:0] FINE_MIN = $signed({{(UPDATED_W - FINE_W) {1'b1}}, TAP_MIN, {FRAC_W{1'b0}}});
+
   integer update_part;
-  reg signed [TAP_W+2:0] updated;
+  reg signed [UPDATED_W-1:0] updated;
 
   always @* begin
     bank_next = bank_reg;
-    updated   = {(TAP_W + 3) {1'b0}};
+    frac_next = frac_reg;
+    updated   = {UPDATED_W{1'b0}};
 
     // Adaptation update
     if (delta_valid) begin
-      for (update_part = 0; update_part < 2 * BANK_TAPS; update_part = update_part + 1) begin
-        updated = $signed({{3{bank_reg[update_part*TAP_W+TAP_W-1]}}, bank_reg[update_part*TAP_W+:TAP_W]}) -
+      for (update_part = 0; update_part < PARTS; update_part = update_part + 1) begin
+        updated = $signed({{(UPDATED_W - FINE_W) {bank_reg[update_part*TAP_W+TAP_W-1]}},
+                           bank_reg[update_part*TAP_W+:TAP_W], frac_reg[update_part*FRAC_W+:FRAC_W]}) -
             $signed({delta[update_part*DELTA_W+DELTA_W-1], delta[update_part*DELTA_W+:DELTA_W]});
-        if (updated > $signed({3'b000, TAP_MAX})) begin
-          bank_next[update_part*TAP_W+:TAP_W] = TAP_MAX;
-        end else if (updated < $signed({3'b111, TAP_MIN})) begin
-          bank_next[update_part*TAP_W+:TAP_W] = TAP_MIN;
+        if (updated > FINE_MAX) begin
+          {bank_next[update_part*TAP_W+:TAP_W], frac_next[update_part*FRAC_W+:FRAC_W]} = FINE_MAX[FINE_W-1:0];
+        end else if (updated < FINE_MIN) begin
+          {bank_next[update_part*TAP_W+:TAP_W], frac_next[update_part*FRAC_W+:FRAC_W]} = FINE_MIN[FINE_W-1:0];
         end else begin
-          bank_next[update_part*TAP_W+:TAP_W] = updated[TAP_W-1:0];
+          {bank_next[update_part*TAP_W+:TAP_W], frac_next[update_part*FRAC_W+:FRAC_W]} = updated[FINE_W-1:0];
         end
       end
     end
@@ -700,17 +720,21 @@ module pkd_eq_adapt #(
     // Second row operations
     if (reload_done) begin
       bank_next[TAPS_BUS_W-1:ROW_W] = mirror_row_reg;
+      frac_next[FRACS_W-1:FRACS_W/2] = FRACS_RESET[FRACS_W/2-1:0];
     end else if (req_shift_reg) begin
       bank_next[TAPS_BUS_W-1:ROW_W] = shifted_row;
+      frac_next[FRACS_W-1:FRACS_W/2] = FRACS_RESET[FRACS_W/2-1:0];
     end
 
     // Window write on top of the row operation
     if (write_valid) begin
       bank_next[write_tap*TAP_CPX_W+:TAP_CPX_W] = req_wdata_reg;
+      frac_next[write_tap*2*FRAC_W+:2*FRAC_W]   = {FRAC_HALF, FRAC_HALF};
     end
 
     if (req_reset_reg || req_restart_reg) begin
       bank_next = BANK_RESET;
+      frac_next = FRACS_RESET;
     end
 
     // Taps outside the window are held at zero.
@@ -718,6 +742,7 @@ module pkd_eq_adapt #(
       for (mask_tap = 0; mask_tap < TAPS; mask_tap = mask_tap + 1) begin
         if (!window_mask[mask_tap]) begin
           bank_next[(mask_filter*TAPS+mask_tap)*TAP_CPX_W+:TAP_CPX_W] = {TAP_CPX_W{1'b0}};
+          frac_next[(mask_filter*TAPS+mask_tap)*2*FRAC_W+:2*FRAC_W]   = {FRAC_HALF, FRAC_HALF};
         end
       end
     end
@@ -729,9 +754,11 @@ module pkd_eq_adapt #(
   always @(posedge clk) begin
     if (!aresetn) begin
       bank_reg      <= BANK_RESET;
+      frac_reg      <= FRACS_RESET;
       taps_load_reg <= 1'b0;
     end else begin
       bank_reg      <= bank_next;
+      frac_reg      <= frac_next;
       taps_load_reg <= taps_load_next;
     end
   end

@@ -19,7 +19,7 @@ module pkd_eq_gradient (
     input  wire [                     4:0] track_shift,
     input  wire [                     7:0] settle_blocks,
     output wire                            delta_valid,
-    output wire [4*`PKD_MAX_TAPS*2*18-1:0] delta
+    output wire [4*`PKD_MAX_TAPS*2*`PKD_EQ_DELTA_W-1:0] delta
 );
 
   // --------------------------------------------------------------------------
@@ -36,21 +36,16 @@ module pkd_eq_gradient (
   localparam GRADIENT_W = PRODUCT_W + 1;
   localparam ACC_W = 34;
   localparam ROUNDED_W = ACC_W + 1;
-  localparam DELTA_W = 18;
+  localparam DELTA_W = `PKD_EQ_DELTA_W;
+  localparam FRAC_W = `PKD_EQ_TAP_FRAC_W;
   localparam VELOCITY_W = 24;
-  localparam VELOCITY_FRAC = 8;
-  localparam NU_W = VELOCITY_W - VELOCITY_FRAC + 1;
-  localparam STEP_W = ROUNDED_W + 1;
-  localparam signed [VELOCITY_W:0] VELOCITY_HALF = 1 << (VELOCITY_FRAC - 1);
 
   localparam [MODE_W-1:0] MODE_CMA = `PKD_EQ_MODE_CMA;
   localparam [MODE_W-1:0] MODE_RDE = `PKD_EQ_MODE_RDE;
   localparam [MODE_W-1:0] MODE_DD = `PKD_EQ_MODE_DD;
 
-  localparam signed [STEP_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
-  localparam signed [STEP_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
-  localparam signed [STEP_W-1:0] VELOCITY_MAX = (1 << (VELOCITY_W - 1)) - 1;
-  localparam signed [STEP_W-1:0] VELOCITY_MIN = -(1 << (VELOCITY_W - 1));
+  localparam signed [VELOCITY_W+3:0] VELOCITY_MAX = (1 << (VELOCITY_W - 1)) - 1;
+  localparam signed [VELOCITY_W+3:0] VELOCITY_MIN = -(1 << (VELOCITY_W - 1));
 
   genvar out_pol;
   genvar in_pol;
@@ -226,9 +221,25 @@ module pkd_eq_gradient (
   // --------------------------------------------------------------------------
   // floor((A + 2^(S-1)) / 2^S) is formed as floor((floor(2A / 2^S) + 1) / 2),
   // which also gives A for S = 0 and needs no rounding constant before the
-  // variable shift.
+  // variable shift. The step is in units of 2^-FRAC_W of a tap LSB, the unit
+  // of the velocity, so ν is V itself.
   localparam DOUBLE_W = ROUNDED_W + 1;
-  localparam signed [STEP_W:0] ROUND_ONE = 1;
+  localparam FINE_W = DOUBLE_W + FRAC_W;
+
+  // Shifted sums are clamped before the additions to widths at which every
+  // clamped value still saturates the step or the velocity, so the results
+  // are those of the full widths and the carry chains stay short.
+  localparam STEP_CLAMP_W = DELTA_W + 3;
+  localparam TRACK_CLAMP_W = VELOCITY_W + 4;
+
+  localparam signed [STEP_CLAMP_W:0] STEP_ONE = 1;
+  localparam signed [TRACK_CLAMP_W:0] TRACK_ONE = 1;
+  localparam signed [STEP_CLAMP_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
+  localparam signed [STEP_CLAMP_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
+  localparam [STEP_CLAMP_W-1:0] STEP_CLAMP_MAX = {1'b0, {(STEP_CLAMP_W - 1) {1'b1}}};
+  localparam [STEP_CLAMP_W-1:0] STEP_CLAMP_MIN = {1'b1, {(STEP_CLAMP_W - 1) {1'b0}}};
+  localparam [TRACK_CLAMP_W-1:0] TRACK_CLAMP_MAX = {1'b0, {(TRACK_CLAMP_W - 1) {1'b1}}};
+  localparam [TRACK_CLAMP_W-1:0] TRACK_CLAMP_MIN = {1'b1, {(TRACK_CLAMP_W - 1) {1'b0}}};
 
   reg delta_valid_reg;
   reg [DELTA_W-1:0] delta_reg[0:PARTS-1];
@@ -245,27 +256,32 @@ module pkd_eq_gradient (
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_delta
       wire signed [DOUBLE_W-1:0] block_double = $signed({final_reg[part][ACC_W-1], final_reg[part], 1'b0});
-      wire signed [DOUBLE_W-1:0] shifted = block_double >>> shift_reg;
+      wire signed [FINE_W-1:0] block_fine = $signed({block_double, {FRAC_W{1'b0}}});
+      wire signed [FINE_W-1:0] shifted = block_fine >>> shift_reg;
       wire signed [DOUBLE_W-1:0] track_shifted = block_double >>> track_shift_reg;
+      wire signed [VELOCITY_W-1:0] nu = tracking_reg ? velocity_reg[part] : {VELOCITY_W{1'b0}};
 
-      // Tracking step from the velocity before this block
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [VELOCITY_W:0] velocity_rounded =
-          $signed({velocity_reg[part][VELOCITY_W-1], velocity_reg[part]}) + VELOCITY_HALF;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [NU_W-1:0] nu = velocity_rounded[VELOCITY_W:VELOCITY_FRAC];
-      wire signed [NU_W-1:0] nu_used = tracking_reg ? nu : {NU_W{1'b0}};
+      // Clamps
+      wire step_high = !shifted[FINE_W-1] && (|shifted[FINE_W-2:STEP_CLAMP_W-1]);
+      wire step_low = shifted[FINE_W-1] && !(&shifted[FINE_W-2:STEP_CLAMP_W-1]);
+      wire [STEP_CLAMP_W-1:0] step_clamped = step_high ? STEP_CLAMP_MAX :
+          step_low ? STEP_CLAMP_MIN : shifted[STEP_CLAMP_W-1:0];
+      wire track_high = !track_shifted[DOUBLE_W-1] && (|track_shifted[DOUBLE_W-2:TRACK_CLAMP_W-1]);
+      wire track_low = track_shifted[DOUBLE_W-1] && !(&track_shifted[DOUBLE_W-2:TRACK_CLAMP_W-1]);
+      wire [TRACK_CLAMP_W-1:0] track_clamped = track_high ? TRACK_CLAMP_MAX :
+          track_low ? TRACK_CLAMP_MIN : track_shifted[TRACK_CLAMP_W-1:0];
 
       // Halving the sum with 2ν adds ν to the rounded step.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [STEP_W:0] step_double = $signed({shifted[DOUBLE_W-1], shifted}) + ROUND_ONE +
-          $signed({{(STEP_W - NU_W) {nu_used[NU_W-1]}}, nu_used, 1'b0});
-      wire signed [STEP_W:0] velocity_double =
-          $signed({track_shifted[DOUBLE_W-1], track_shifted}) + ROUND_ONE +
-          $signed({{(STEP_W - VELOCITY_W) {velocity_reg[part][VELOCITY_W-1]}}, velocity_reg[part], 1'b0});
+      wire signed [STEP_CLAMP_W:0] step_double =
+          $signed({step_clamped[STEP_CLAMP_W-1], step_clamped}) + STEP_ONE +
+          $signed({{(STEP_CLAMP_W - VELOCITY_W) {nu[VELOCITY_W-1]}}, nu, 1'b0});
+      wire signed [TRACK_CLAMP_W:0] velocity_double =
+          $signed({track_clamped[TRACK_CLAMP_W-1], track_clamped}) + TRACK_ONE +
+          $signed({{(TRACK_CLAMP_W - VELOCITY_W) {velocity_reg[part][VELOCITY_W-1]}}, velocity_reg[part], 1'b0});
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [STEP_W-1:0] step = step_double[STEP_W:1];
-      wire signed [STEP_W-1:0] velocity_sum = velocity_double[STEP_W:1];
+      wire signed [STEP_CLAMP_W-1:0] step = step_double[STEP_CLAMP_W:1];
+      wire signed [TRACK_CLAMP_W-1:0] velocity_sum = velocity_double[TRACK_CLAMP_W:1];
 
       always @(posedge clk) begin
         if (step > DELTA_MAX) begin

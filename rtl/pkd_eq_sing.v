@@ -302,6 +302,7 @@ module pkd_eq_sing #(
   reg t1_valid_reg;
   reg t2_valid_reg;
   reg t3_valid_reg;
+  reg t4_valid_reg;
   reg signed [MEAN_W-1:0] mean_re_reg[0:LAGS-1];
   reg signed [MEAN_W-1:0] mean_im_reg[0:LAGS-1];
   reg [MEAN_W-1:0] mean_x_reg;
@@ -312,10 +313,12 @@ module pkd_eq_sing #(
       t1_valid_reg <= 1'b0;
       t2_valid_reg <= 1'b0;
       t3_valid_reg <= 1'b0;
+      t4_valid_reg <= 1'b0;
     end else begin
       t1_valid_reg <= final_valid_reg;
       t2_valid_reg <= t1_valid_reg;
       t3_valid_reg <= t2_valid_reg;
+      t4_valid_reg <= t3_valid_reg;
     end
   end
 
@@ -361,9 +364,13 @@ module pkd_eq_sing #(
   end
 
   // --------------------------------------------------------------------------
-  // Test stages 2 to 4: squared correlation against the energies
+  // Test stages 2 to 5: squared correlation against the energies
   // --------------------------------------------------------------------------
   // The threshold comes from a port, so it is registered ahead of its product.
+  // The product is split over two stages by the halves of the threshold.
+  localparam THRESHOLD_HALF = 4;
+  localparam PARTIAL_W = SQUARE_W + THRESHOLD_HALF;
+
   reg [7:0] threshold_reg;
 
   always @(posedge clk) begin
@@ -374,6 +381,9 @@ module pkd_eq_sing #(
   reg [SQUARE_W-1:0] square_im_reg[0:LAGS-1];
   reg [SQUARE_W-1:0] energy_product_reg;
   reg [TEST_W-1:0] left_reg[0:LAGS-1];
+  reg [TEST_W-1:0] left_late_reg[0:LAGS-1];
+  reg [PARTIAL_W-1:0] right_low_reg;
+  reg [PARTIAL_W-1:0] right_high_reg;
   reg [TEST_W-1:0] right_reg;
 
   integer test_lag;
@@ -393,9 +403,13 @@ module pkd_eq_sing #(
       square_im_reg[test_lag] <= square(mean_im_reg[test_lag]);
       left_reg[test_lag] <= ({{(TEST_W - SQUARE_W) {1'b0}}, square_re_reg[test_lag]} +
                              {{(TEST_W - SQUARE_W) {1'b0}}, square_im_reg[test_lag]}) << 8;
+      left_late_reg[test_lag] <= left_reg[test_lag];
     end
     energy_product_reg <= mean_x_reg * mean_y_reg;
-    right_reg <= energy_product_reg * threshold_reg;
+    right_low_reg <= energy_product_reg * threshold_reg[THRESHOLD_HALF-1:0];
+    right_high_reg <= energy_product_reg * threshold_reg[7:THRESHOLD_HALF];
+    right_reg <= {{(TEST_W - PARTIAL_W) {1'b0}}, right_low_reg} +
+        ({{(TEST_W - PARTIAL_W) {1'b0}}, right_high_reg} << THRESHOLD_HALF);
   end
 
   // Smallest singular lag
@@ -408,7 +422,7 @@ module pkd_eq_sing #(
     singular     = 1'b0;
     singular_lag = 4'd0;
     for (pick = LAGS - 1; pick >= 0; pick = pick - 1) begin
-      if (left_reg[pick] >= right_reg) begin
+      if (left_late_reg[pick] >= right_reg) begin
         singular     = 1'b1;
         singular_lag = pick[3:0] - CENTRE[3:0];
       end
@@ -419,7 +433,7 @@ module pkd_eq_sing #(
   // Detection
   // --------------------------------------------------------------------------
   wire blind_mode = (mode == MODE_CMA) || (mode == MODE_RDE);
-  wire statistic_hit = t3_valid_reg && singular;
+  wire statistic_hit = t4_valid_reg && singular;
   wire training_hit = training_enable && training_match && blind_mode;
 
   reg skip_reg;
@@ -437,7 +451,7 @@ module pkd_eq_sing #(
       detect_reg <= statistic_detect || training_hit;
       if (statistic_detect || training_hit) begin
         skip_reg <= 1'b1;
-      end else if (t3_valid_reg) begin
+      end else if (t4_valid_reg) begin
         skip_reg <= 1'b0;
       end
     end

@@ -151,19 +151,30 @@ the accumulators and the count start again from zero.
 Update
 ~~~~~~
 
-With S the shift of the block's mode (EQ_STEP.CMA_SHIFT, RDE_SHIFT or
-DD_SHIFT, read in the cycle in which the block's last term is added, and in
-DD lowered by 2 while the block count of section Tracking is below its
+Every tap part h on the tap bus carries 8 guard bits f below its LSB. The
+two form the fine value w = 2^8·h + f, 24 bits signed in units of 2^−8 of a
+tap LSB. With S the shift of the block's mode (EQ_STEP.CMA_SHIFT, RDE_SHIFT
+or DD_SHIFT, read in the cycle in which the block's last term is added, and
+in DD lowered by 2 while the block count of section Tracking is below its
 limit), every tap part of every filter becomes
 
-   h' = sat16(h − Δ − ν),   Δ = floor((A + 2^(S−1)) / 2^S),
+   w' = sat24(w − Δ − ν),   Δ = floor((2^8·A + 2^(S−1)) / 2^S),
 
-where A is the part's block sum, Δ = A when S is 0, and ν is the tracking
-step of section Tracking, which is zero outside DD. h is the tap as the
-bank holds it in the cycle before the update shows, so a window write or row
-operation that showed earlier is included. The window mask of the MIMO
-equalizer chapter is applied after the update, so taps outside the window stay
-zero. The reset step values give a CMA step near 2^−5 of a tap of 1.0 per unit
+where A is the part's block sum, Δ = 2^8·A when S is 0, ν is the tracking
+step of section Tracking, which is zero outside DD, and sat24 clamps to
+−2^23 to 2^23 − 1. The tap on the bus is then h' = floor(w' / 2^8). w is the
+fine value as the bank holds it in the cycle before the update shows, so a
+window write or row operation that showed earlier is included. The window
+mask of the MIMO equalizer chapter is applied after the update, so taps
+outside the window stay zero.
+
+A tap write, a row shift, a row reload, a bank reset, seq_restart and
+seq_eq_restart set f to 128 for every tap part whose h they set, and so does
+the window mask. w − 128 is therefore an accumulator of the tap in units of
+2^−8 LSB, and h is that accumulator rounded to the nearest LSB, with ties
+rounded up. Steps below one LSB add up in f instead of being lost, which
+keeps small DD steps moving the taps. The register window reads and writes h
+only. The reset step values give a CMA step near 2^−5 of a tap of 1.0 per unit
 of normalized gradient over a block, which converges from the centre spike
 within the acquisition budget.
 
@@ -183,7 +194,7 @@ converge before the small step takes over.
 Each of the 120 tap parts has a velocity V, a signed 24-bit value in units of
 2^−8 of a tap LSB. With U = EQ_DD.TRACK_SHIFT, a DD block with sum A gives
 
-* ν = floor((V + 2^7) / 2^8),
+* ν = V, in the units of w,
 * V' = sat24(V + floor((A + 2^(U−1)) / 2^U)),
 
 where V is the velocity that every earlier block left and sat24 clamps to
@@ -242,7 +253,7 @@ the parts of c_d and to 16 bits unsigned for ex and ey. Lag d is singular when
 
 with T = EQ_SING.THRESHOLD, which is a threshold on the squared normalized
 correlation in units of 1/256. For a block whose last term is added in cycle
-c, T is read in cycle c + 2 and the detection is made in cycle c + 5. The block
+c, T is read in cycle c + 2 and the detection is made in cycle c + 6. The block
 detects when any lag is singular, and the detection carries the smallest such
 d as its lag.
 
@@ -362,7 +373,7 @@ block that it completes shows on the tap bus in cycle t + 18. A DD term at
 dd_valid in cycle t is in the accumulators from cycle t + 4, and the update
 of the block that it completes shows in cycle t + 6. The statistic terms of
 the T/2 beat in cycle t are in the statistic accumulators from cycle t + 11,
-and the detection of a block that it completes is made in cycle t + 15. Every
+and the detection of a block that it completes is made in cycle t + 16. Every
 beat in flight when an update shows was filtered with the taps before it,
 which adds at most 18 cycles to the loop delay of one block.
 

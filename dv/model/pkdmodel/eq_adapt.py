@@ -19,6 +19,13 @@ RELOAD_ENERGY_AT = 1
 RELOAD_MIRROR_AT = 8
 TAP_MIN = -32768
 TAP_MAX = 32767
+# Guard bits below a tap LSB. The fine value of a tap part is tap·2^8 plus its
+# guard bits, which hold the accumulated tap plus half an LSB, so the tap is
+# the accumulator rounded.
+FRAC_BITS = 8
+FRAC_HALF = 1 << (FRAC_BITS - 1)
+FINE_MIN = TAP_MIN << FRAC_BITS
+FINE_MAX = (TAP_MAX << FRAC_BITS) | ((1 << FRAC_BITS) - 1)
 
 
 def negate(value):
@@ -88,11 +95,14 @@ class TapBank:
 
     def __init__(self, taps_count=15, keep_history=True):
         self.tap_i, self.tap_q = centre_spike()
+        self.frac_i = np.full_like(self.tap_i, FRAC_HALF)
+        self.frac_q = np.full_like(self.tap_q, FRAC_HALF)
         self.keep_history = keep_history
         self.reload_ids = 0
         self.cycle = 0
         self.events = defaultdict(list)
         self.history = {}
+        self.fractions = {}
         self.loads = {}
         self.reads = {}
         self.read_request = {}
@@ -159,10 +169,14 @@ class TapBank:
         kinds = [event[0] for event in events]
         tap_i = self.tap_i.copy()
         tap_q = self.tap_q.copy()
+        frac_i = self.frac_i.copy()
+        frac_q = self.frac_q.copy()
         changed = bool(events)
 
         if "reset" in kinds:
             tap_i, tap_q = centre_spike()
+            frac_i[:] = FRAC_HALF
+            frac_q[:] = FRAC_HALF
             for event in events:
                 if event[0] == "reload":
                     self._pending.pop(event[1], None)
@@ -170,8 +184,10 @@ class TapBank:
             # an update first, then row operations, then window writes
             for event in events:
                 if event[0] == "update":
-                    tap_i = np.clip(tap_i - event[1], TAP_MIN, TAP_MAX)
-                    tap_q = np.clip(tap_q - event[2], TAP_MIN, TAP_MAX)
+                    fine_i = np.clip((tap_i << FRAC_BITS) + frac_i - event[1], FINE_MIN, FINE_MAX)
+                    fine_q = np.clip((tap_q << FRAC_BITS) + frac_q - event[2], FINE_MIN, FINE_MAX)
+                    tap_i, frac_i = fine_i >> FRAC_BITS, fine_i & ((1 << FRAC_BITS) - 1)
+                    tap_q, frac_q = fine_q >> FRAC_BITS, fine_q & ((1 << FRAC_BITS) - 1)
             reloads = [event for event in events if event[0] == "reload"]
             shifts = [event for event in events if event[0] == "shift"]
             if reloads:
@@ -185,17 +201,25 @@ class TapBank:
                 symbols = shifts[-1][1]
                 tap_i[1] = shift_row(self.tap_i[1], symbols)
                 tap_q[1] = shift_row(self.tap_q[1], symbols)
+            if reloads or shifts:
+                frac_i[1] = FRAC_HALF
+                frac_q[1] = FRAC_HALF
             for event in events:
                 if event[0] == "write":
                     (output, source, tap), real, imag = event[1], event[2], event[3]
                     tap_i[output, source, tap] = real
                     tap_q[output, source, tap] = imag
+                    frac_i[output, source, tap] = FRAC_HALF
+                    frac_q[output, source, tap] = FRAC_HALF
 
         count = self._count(cycle - 1)
         previous_count = self._count(cycle - 2)
         keep = window_mask(count)
         tap_i[..., ~keep] = 0
         tap_q[..., ~keep] = 0
+        frac_i[..., ~keep] = FRAC_HALF
+        frac_q[..., ~keep] = FRAC_HALF
+        self.frac_i, self.frac_q = frac_i, frac_q
         if count != previous_count:
             changed = True
 
@@ -203,6 +227,7 @@ class TapBank:
         self._applied(cycle, events, "reset" in kinds)
         if self.keep_history:
             self.history[cycle] = (tap_i.copy(), tap_q.copy())
+            self.fractions[cycle] = (frac_i.copy(), frac_q.copy())
             self.loads[cycle] = int(changed)
         else:
             self.history = {cycle: (tap_i, tap_q)}
@@ -235,6 +260,13 @@ class TapBank:
         self.advance(cycle)
         return self.loads[cycle]
 
+    def fine(self, cycle):
+        """Tap parts with their guard bits, tap·2^8 + guard, as held at the end of cycle."""
+        self.advance(cycle)
+        tap_i, tap_q = self.history[cycle]
+        frac_i, frac_q = self.fractions.get(cycle, (np.full_like(tap_i, FRAC_HALF), np.full_like(tap_q, FRAC_HALF)))
+        return (tap_i << FRAC_BITS) + frac_i, (tap_q << FRAC_BITS) + frac_q
+
     def read_data(self, cycle):
         self.advance(cycle)
         return self.reads.get(cycle)
@@ -256,7 +288,7 @@ TERM_ADDED_AT = 15
 DD_ADDED_AT = 3
 UPDATE_SHOWS_AFTER = 3
 STAT_ADDED_AT = 10
-DETECT_AFTER_BLOCK = 5
+DETECT_AFTER_BLOCK = 6
 THRESHOLD_AFTER_BLOCK = 2
 DETECT_RELOAD_AT = 9
 RESTART_DELAY = 2
@@ -369,17 +401,23 @@ def gradient(err_i, err_q, reg_i, reg_q):
 
 
 def update_step(block_sum, shift):
+    """Δ of a block sum in units of 2^-8 of a tap LSB."""
+    fine = block_sum << FRAC_BITS
     if shift == 0:
-        return block_sum
-    return (block_sum + (1 << (shift - 1))) >> shift
+        return fine
+    return (fine + (1 << (shift - 1))) >> shift
 
 
 def tracking_step(velocity, block_sum, track_shift):
-    """Tap step ν of a DD block and the velocity V' that it leaves."""
+    """Tap step ν of a DD block and the velocity V' that it leaves.
+
+    V and ν are both in units of 2^-8 of a tap LSB, the unit of the fine tap
+    value, so ν is V.
+    """
     if track_shift == 0:
         zero = np.zeros_like(block_sum)
         return zero, zero.copy()
-    nu = (velocity + (1 << 7)) >> 8
+    nu = velocity.copy()
     increment = (block_sum + (1 << (track_shift - 1))) >> track_shift
     return nu, np.clip(velocity + increment, VELOCITY_MIN, VELOCITY_MAX)
 

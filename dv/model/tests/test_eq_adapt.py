@@ -112,7 +112,8 @@ def test_update_rounding(shift):
     values = np.array([-(1 << 33), -7, -1, 0, 1, 7, 8, (1 << 33) - 1])
     got = eq_adapt.update_step(values, shift)
     for value, step in zip(values, got):
-        expected = int(value) if shift == 0 else (int(value) + (1 << (shift - 1))) // (1 << shift)
+        fine = int(value) * 256
+        expected = fine if shift == 0 else (fine + (1 << (shift - 1))) // (1 << shift)
         assert step == expected
 
 
@@ -233,16 +234,20 @@ def test_pilot_term_gain_and_dd_timing():
     reg_i, reg_q = rng.integers(-32, 32, (2, 15)), rng.integers(-32, 32, (2, 15))
     err_i, err_q = np.array([10000, -300]), np.array([-20000, 40])
     model.dd_term(20, True, eq_adapt.pack_error(err_i, err_q), eq_adapt.pack_regressor(reg_i, reg_q))
-    before = model.bus(25)
-    after = model.bus(26)
+    before = model.fine(25)
+    after = model.fine(26)
     assert model.taps_load(26) and not model.taps_load(25)
     gained_i = np.clip(err_i * 4, -32768, 32767)
     gained_q = np.clip(err_q * 4, -32768, 32767)
     g_re, g_im = eq_adapt.gradient(gained_i, gained_q, reg_i, reg_q)
     keep = eq_adapt.window_mask(15)
-    want_i = np.clip(before[0] - ((g_re + 4) >> 3), -32768, 32767) * keep
-    want_q = np.clip(before[1] - ((g_im + 4) >> 3), -32768, 32767) * keep
+    lowest, highest = -32768 * 256, 32767 * 256 + 255
+    want_i = np.where(keep, np.clip(before[0] - ((g_re * 256 + 4) >> 3), lowest, highest), 128)
+    want_q = np.where(keep, np.clip(before[1] - ((g_im * 256 + 4) >> 3), lowest, highest), 128)
     assert np.array_equal(after[0], want_i) and np.array_equal(after[1], want_q)
+    # the bus carries the fine value rounded to a tap LSB
+    bus = model.bus(26)
+    assert np.array_equal(bus[0], want_i >> 8) and np.array_equal(bus[1], want_q >> 8)
 
 
 # =============================================================================
@@ -260,7 +265,7 @@ def test_tracking_step_against_integers():
         nu, after = eq_adapt.tracking_step(velocity, block_sum, shift)
         for index in range(200):
             v, a = int(velocity[index]), int(block_sum[index])
-            assert nu[index] == floor_div(v + 128, 256)
+            assert nu[index] == v
             want = v + floor_div(a + (1 << (shift - 1)), 1 << shift)
             assert after[index] == min(max(want, -(1 << 23)), (1 << 23) - 1)
     nu, after = eq_adapt.tracking_step(velocity, block_sum, 0)
@@ -283,8 +288,8 @@ def dd_block_model(track_shift=4, dd_shift=6, settle=0, error_divisor=1):
 
 
 def tap_step(model, cycle):
-    """What the update showing in cycle took off every tap part."""
-    before, after = model.bus(cycle - 1), model.bus(cycle)
+    """What the update showing in cycle took off every tap part, in units of 2^-8 LSB."""
+    before, after = model.fine(cycle - 1), model.fine(cycle)
     keep = eq_adapt.window_mask(15)
     return np.stack([(before[0] - after[0]) * keep, (before[1] - after[1]) * keep])
 
@@ -296,9 +301,8 @@ def test_velocity_adds_to_each_dd_update():
     velocity = np.zeros_like(block_sum)
     keep = eq_adapt.window_mask(15)
     for cycle in (20, 40, 60, 80):
-        delta = np.array([[floor_div(value + 32, 64) for value in row] for row in block_sum.reshape(2, -1)])
-        nu = np.array([[floor_div(value + 128, 256) for value in row] for row in velocity.reshape(2, -1)])
-        want = (delta + nu).reshape(block_sum.shape) * keep
+        delta = np.array([[floor_div(value * 256 + 32, 64) for value in row] for row in block_sum.reshape(2, -1)])
+        want = (delta.reshape(block_sum.shape) + velocity) * keep
         # a DD term at dd_valid in t shows in t + 6
         assert np.array_equal(tap_step(model, cycle + 6), want)
         velocity = velocity + np.array([[floor_div(value + 8, 16) for value in row]
@@ -318,12 +322,12 @@ def test_track_shift_is_read_with_the_update_shift():
         model.advance(50)
     block_sum = early[2]
     keep = eq_adapt.window_mask(15)
-    delta = (block_sum + 32) >> 6
+    delta = (block_sum * 256 + 32) >> 6
     increment = (block_sum + 8) >> 4
     assert np.array_equal(late[0].velocity, increment)
     assert np.array_equal(tap_step(late[0], 46), delta * keep)
     assert np.array_equal(early[0].velocity, 2 * increment)
-    assert np.array_equal(tap_step(early[0], 46), (delta + ((increment + 128) >> 8)) * keep)
+    assert np.array_equal(tap_step(early[0], 46), (delta + increment) * keep)
 
 
 def test_track_shift_zero_clears_the_velocity():
@@ -335,7 +339,7 @@ def test_track_shift_zero_clears_the_velocity():
     model.dd_term(60, *term)
     model.advance(70)
     keep = eq_adapt.window_mask(15)
-    delta = ((block_sum + 32) >> 6) * keep
+    delta = ((block_sum * 256 + 32) >> 6) * keep
     assert np.array_equal(tap_step(model, 46), delta)
     assert np.array_equal(tap_step(model, 66), delta)
     assert np.array_equal(model.velocity, (block_sum + 8) >> 4)
@@ -352,7 +356,7 @@ def test_clear_empties_the_velocity(request_cycle):
     model.dd_term(60, *term)
     model.advance(70)
     keep = eq_adapt.window_mask(15)
-    assert np.array_equal(tap_step(model, 66), ((block_sum + 32) >> 6) * keep)
+    assert np.array_equal(tap_step(model, 66), ((block_sum * 256 + 32) >> 6) * keep)
     assert np.array_equal(model.velocity, (block_sum + 8) >> 4)
 
 
@@ -369,8 +373,9 @@ def test_settle_blocks_take_the_larger_step(dd_shift):
     steps = dd_steps(model, term, list(range(20, 20 + 18 * 10, 10)))
     keep = eq_adapt.window_mask(15)
     settle_shift = max(dd_shift - 2, 0)
-    large = (block_sum if settle_shift == 0 else (block_sum + (1 << (settle_shift - 1))) >> settle_shift) * keep
-    small = ((block_sum + (1 << (dd_shift - 1))) >> dd_shift) * keep
+    fine = block_sum * 256
+    large = (fine if settle_shift == 0 else (fine + (1 << (settle_shift - 1))) >> settle_shift) * keep
+    small = ((fine + (1 << (dd_shift - 1))) >> dd_shift) * keep
     assert all(np.array_equal(step, large) for step in steps[:16])
     assert all(np.array_equal(step, small) for step in steps[16:])
 
@@ -382,7 +387,7 @@ def test_clear_restarts_the_settle_count():
         model.dd_term(cycle, *term)
     model.bank_reset(first[-1] + 8)
     steps = dd_steps(model, term, [first[-1] + 30, first[-1] + 40])
-    large = ((block_sum + 8) >> 4) * eq_adapt.window_mask(15)
+    large = ((block_sum * 256 + 8) >> 4) * eq_adapt.window_mask(15)
     assert all(np.array_equal(step, large) for step in steps)
 
 
@@ -392,7 +397,7 @@ def test_settle_is_read_with_the_shift():
     terms_at = list(range(20, 20 + 17 * 10, 10))
     model.set_eq_dd_settle(terms_at[-1] + 3, 2)
     steps = dd_steps(model, term, terms_at)
-    assert np.array_equal(steps[-1], ((block_sum + 8) >> 4) * eq_adapt.window_mask(15))
+    assert np.array_equal(steps[-1], ((block_sum * 256 + 8) >> 4) * eq_adapt.window_mask(15))
 
 
 def test_blind_blocks_keep_velocity_and_take_no_step():
@@ -404,7 +409,7 @@ def test_blind_blocks_keep_velocity_and_take_no_step():
     blind_sum = np.full_like(model.velocity, 640)
     model._accumulate(30, CMA, (blind_sum[0], blind_sum[1]))
     model.advance(40)
-    assert np.array_equal(tap_step(model, 33), np.where(eq_adapt.window_mask(15), 40, 0) * np.ones_like(blind_sum))
+    assert np.array_equal(tap_step(model, 33), np.where(eq_adapt.window_mask(15), 40 * 256, 0) * np.ones_like(blind_sum))
     assert (model.velocity == 1 << 12).all()
 
 
