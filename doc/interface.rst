@@ -469,7 +469,7 @@ EQ_CTRL    1:0     MODE            0       0 follow the sequencer, 1 CMA, 2 RDE,
 EQ_CTRL    4       FREEZE          0       stop adaptation, the bank keeps its taps
 EQ_STEP    4:0     CMA_SHIFT       4       update shift in CMA
 EQ_STEP    12:8    RDE_SHIFT       5       update shift in RDE
-EQ_STEP    20:16   DD_SHIFT        9       update shift in DD
+EQ_STEP    20:16   DD_SHIFT        8       update shift in DD
 EQ_STEP    25:24   PILOT_GAIN      2       pilot errors weighted by 2^PILOT_GAIN in DD
 EQ_BLOCK   9:0     LENGTH          15      terms per block, minus one
 EQ_SING    0       ENABLE          1       correlation rule of the singularity detector
@@ -481,8 +481,8 @@ EQ_STATUS  11:8    LAG             0       signed lag of the last detection, sym
 EQ_STATUS  12      RULE            0       the last detection came from the training rule
 EQ_STATUS  31:16   UPDATES         0       updates applied, modulo 2^16
 EQ_DD      5:0     REF_SCALE       12      DD reference scale 1 + REF_SCALE/512
-EQ_DD      12:8    TRACK_SHIFT     8       tap velocity gain 2^−TRACK_SHIFT, 0 for none
-EQ_DD      23:16   SETTLE          10      DD blocks at DD_SHIFT − 2 after a clear, units of 16
+EQ_DD      12:8    TRACK_SHIFT     6       tap velocity gain 2^−TRACK_SHIFT, 0 for none
+EQ_DD      23:16   SETTLE          1       DD blocks at DD_SHIFT − 2 after a clear, units of 16
 =========  ======  ==============  ======  ==============================================
 
 The convergence measure that moves the sequencer from CMA to RDE is set and

@@ -257,6 +257,12 @@ BENCHES = [
         "testcases": ["AdaptationLock64Qam"],
     },
     {
+        "name": "top_lanes16_adapt_dd",
+        "model": "top_lanes16",
+        "module": "test_adaptation",
+        "testcases": ["DecisionDirectedTracking"],
+    },
+    {
         "name": "top_lanes16_acquisition",
         "model": "top_lanes16",
         "module": "test_acquisition",
@@ -346,6 +352,19 @@ FULL_BENCHES = [
             "TimingPlus100ppmInputGaps",
             "FrequencyPlus250MHzInputGaps",
         ],
+    },
+    # DD accuracy with the polarization held still, a measurement beside the tracking case
+    {
+        "name": "top_lanes4_adapt_still",
+        "model": "top_lanes4",
+        "module": "test_adaptation",
+        "testcases": ["DecisionDirectedStill"],
+    },
+    {
+        "name": "top_lanes16_adapt_still",
+        "model": "top_lanes16",
+        "module": "test_adaptation",
+        "testcases": ["DecisionDirectedStill"],
     },
 ]
 

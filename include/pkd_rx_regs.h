@@ -359,7 +359,7 @@
 #define PKD_EQ_STEP_PILOT_GAIN_SHIFT  24u
 #define PKD_EQ_STEP_FIELD_MASK        0x1Fu
 #define PKD_EQ_STEP_PILOT_GAIN_MASK   0x03000000u
-#define PKD_EQ_STEP_RESET             0x02090504u
+#define PKD_EQ_STEP_RESET             0x02080504u
 
 #define PKD_EQ_BLOCK_LENGTH_MASK      0x000003FFu
 #define PKD_EQ_BLOCK_RESET            0x0000000Fu
@@ -398,7 +398,7 @@
 #define PKD_EQ_DD_TRACK_SHIFT_MASK    0x00001F00u
 #define PKD_EQ_DD_SETTLE_SHIFT        16u
 #define PKD_EQ_DD_SETTLE_MASK         0x00FF0000u
-#define PKD_EQ_DD_RESET               0x000A080Cu
+#define PKD_EQ_DD_RESET               0x0001060Cu
 
 // ----------------------------------------------------------------------------
 // Signal monitors

@@ -43,11 +43,11 @@ module pkd_ctrl_adapt (
   localparam [ADDR_W-1:0] ADDR_EQ_DD = 10'h047;
 
   localparam [31:0] RESET_EQ_CTRL = 32'h0000_0000;
-  localparam [31:0] RESET_EQ_STEP = 32'h0209_0504;
+  localparam [31:0] RESET_EQ_STEP = 32'h0208_0504;
   localparam [31:0] RESET_EQ_BLOCK = 32'h0000_000F;
   localparam [31:0] RESET_EQ_SING = 32'h0000_8083;
   localparam [31:0] RESET_EQ_CONV = 32'h0004_5407;
-  localparam [31:0] RESET_EQ_DD = 32'h000A_080C;
+  localparam [31:0] RESET_EQ_DD = 32'h0001_060C;
 
   localparam [31:0] MASK_EQ_CTRL = 32'h0000_0013;
   localparam [31:0] MASK_EQ_STEP = 32'h031F_1F1F;

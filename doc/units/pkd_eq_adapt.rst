@@ -214,16 +214,26 @@ as V' does, and a clear sets it to zero in the same way as V. SETTLE = 0
 turns the larger step off. The velocity increment does not depend on the
 shift.
 
-The reset values of DD_SHIFT, PILOT_GAIN and TRACK_SHIFT in the interface
-description come from a double-precision study at 64-QAM, 14 dB,
-linewidth·Ts = 1e-4 and LANES = 4, with the polarization turning at 3e-5 rad
-per symbol. Over four channel seeds they kept the settled BER 6 % to 10 %
-above that of an equalizer that tracks the rotation perfectly, where the
-former first-order rule with DD_SHIFT = 7 and PILOT_GAIN = 1 gave 17 % to
-26 %. The study started from the ideal taps. REF_SCALE and SETTLE were then
-set in top-level runs from the taps that RDE leaves. REF_SCALE depends on the
-SNR, since the gain bias of LMS grows with the noise, and 16·SETTLE blocks
-cover about 10,000 symbols at LANES = 4.
+The reset values of DD_SHIFT, PILOT_GAIN, TRACK_SHIFT and SETTLE in the
+interface description are set for LANES = 16, which forms one DD term per
+beat, a quarter of the terms per symbol of LANES = 4. They come from the
+double-precision form of this algorithm at 64-QAM, 14 dB, linewidth·Ts = 1e-4,
+P = 32 and K = 2, with the polarization turning at 3e-5 rad per symbol,
+started from the ideal taps. Over two channel seeds DD_SHIFT = 8, PILOT_GAIN =
+2 and TRACK_SHIFT = 6 gave the lowest settled BER of the settings tried, 7.5 %
+and 10.1 % above that of a fixed equalizer on the channel without the
+rotation, where the former values (DD_SHIFT = 9, TRACK_SHIFT = 8 and SETTLE =
+10) gave 11.3 % and 13.5 %. The regressor quantized to 6 bits a part changed
+the BER of that form by at most 0.2 % of its value against 8 bits, in six
+settings. SETTLE = 1 keeps the larger step for the first 16 blocks after a
+clear, about 4,100 symbols at LANES = 16. In a top-level run from the taps
+that RDE leaves, the taps took about 17,000 symbols in DD to settle with it,
+and with SETTLE = 3 frame sync had lost its lock by the end of the same run.
+The DD terms come from rows released by the lookahead store, so at LANES = 16
+the loop delay spans several blocks and limits the step. REF_SCALE keeps its
+value, which depends on the SNR, since the gain bias of LMS grows with the
+noise. At LANES = 4 the same settings adapt about four times as fast per
+symbol, so the top-level DD test there keeps the former values.
 
 Singularity detector
 ~~~~~~~~~~~~~~~~~~~~

@@ -17,6 +17,7 @@ module pkd_eq_adapt_chk (
     input logic                                      row_reload,
     input logic                                      bank_reset,
     input logic [4*`PKD_MAX_TAPS*`PKD_TAP_CPX_W-1:0] taps,
+    input logic [  8*`PKD_MAX_TAPS*`PKD_EQ_TAP_FRAC_W-1:0] taps_frac,
     input logic                                      taps_load,
     input logic                                      s_valid,
     input logic                                      y_valid,
@@ -43,25 +44,40 @@ module pkd_eq_adapt_chk (
   localparam int DETECT_LATENCY = 9;
   localparam int FILTER_LATENCY = 7;
   localparam logic [31:0] TAP_ONE = 32'd16384;
+  localparam int FRAC_W = `PKD_EQ_TAP_FRAC_W;
+  localparam logic [FRAC_W-1:0] FRAC_HALF = 1 << (FRAC_W - 1);
 
   // ==========================================================================
   // Window and reset state
   // ==========================================================================
   logic [3:0] half_span;
   logic outside_nonzero;
+  logic outside_guarded;
   logic is_reset_bank;
+  logic guard_half;
 
   assign half_span = (tap_count - 4'd1) >> 1;
 
   always_comb begin
     outside_nonzero = 1'b0;
+    outside_guarded = 1'b0;
     is_reset_bank   = 1'b1;
+    guard_half      = 1'b1;
     for (int filter = 0; filter < 4; filter++) begin
       for (int tap = 0; tap < TAPS; tap++) begin
         logic [31:0] value;
+        logic [2*FRAC_W-1:0] guard;
         value = taps[(filter*TAPS+tap)*32+:32];
+        guard = taps_frac[(filter*TAPS+tap)*2*FRAC_W+:2*FRAC_W];
+        if (guard != {FRAC_HALF, FRAC_HALF}) begin
+          guard_half = 1'b0;
+        end
         if ((tap + int'(half_span) < CENTRE || tap > CENTRE + int'(half_span)) && value != '0) begin
           outside_nonzero = 1'b1;
+        end
+        if ((tap + int'(half_span) < CENTRE || tap > CENTRE + int'(half_span)) &&
+            guard != {FRAC_HALF, FRAC_HALF}) begin
+          outside_guarded = 1'b1;
         end
         if ((filter == 0 || filter == 3) && tap == CENTRE) begin
           if (value != TAP_ONE) is_reset_bank = 1'b0;
@@ -84,6 +100,10 @@ module pkd_eq_adapt_chk (
   a_window_zero :
   assert property (@(posedge clk) disable iff (!aresetn) $stable(tap_count) |-> !outside_nonzero);
 
+  // A masked tap keeps no guard bits, so it comes back exactly zero.
+  a_window_guard_half :
+  assert property (@(posedge clk) disable iff (!aresetn) $stable(tap_count) |-> !outside_guarded);
+
   a_write_loads :
   assert property (@(posedge clk) disable iff (!aresetn)
       tap_write && valid_address |-> ##REQUEST_LATENCY taps_load);
@@ -96,7 +116,7 @@ module pkd_eq_adapt_chk (
 
   a_reset_bank :
   assert property (@(posedge clk) disable iff (!aresetn)
-      bank_reset |-> ##REQUEST_LATENCY taps_load && is_reset_bank);
+      bank_reset |-> ##REQUEST_LATENCY taps_load && is_reset_bank && guard_half);
 
   // ==========================================================================
   // Adaptation
@@ -151,6 +171,7 @@ bind pkd_eq_adapt pkd_eq_adapt_chk u_eq_adapt_chk (
     .row_reload(row_reload),
     .bank_reset(bank_reset),
     .taps        (taps),
+    .taps_frac   (frac_reg),
     .taps_load   (taps_load),
     .s_valid     (s_valid),
     .y_valid     (y_valid),

@@ -12,7 +12,7 @@ from top.test_carrier import (BER_MARGIN, GMI_MARGIN, channel_superframes, deliv
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, demap, frame, metrics, twin, twin_eq
 from pkdmodel.beat import Settings
-from pkdmodel.eq_adapt import CMA, DD, EQ_BLOCK_RESET, EQ_DD_RESET, RDE, inverse_rows
+from pkdmodel.eq_adapt import CMA, DD, EQ_BLOCK_RESET, EQ_DD_RESET, EQ_STEP_RESET, RDE, inverse_rows
 from pkdmodel.store import StoreModel
 
 # The sequencer is not used, so the modes are forced through EQ_CTRL. The
@@ -186,8 +186,20 @@ class DecisionDirectedTracking(AdaptationTest):
     compare_output = False
     dd_symbols = 40_000
     sop_rate = 3e-5
-    eq_step = step_word(cma=4, rde=5, dd=9, pilot_gain=2)
-    eq_dd = EQ_DD_RESET
+
+    # The reset values are set for LANES = 16, which forms a quarter of the DD
+    # terms per symbol of LANES = 4. LANES = 4 keeps the steps of its own study.
+    @property
+    def eq_step(self):
+        if self.lanes == 16:
+            return EQ_STEP_RESET
+        return step_word(cma=4, rde=5, dd=9, pilot_gain=2)
+
+    @property
+    def eq_dd(self):
+        if self.lanes == 16:
+            return EQ_DD_RESET
+        return 12 | (8 << 8) | (10 << 16)
 
     def extra_symbols(self):
         return self.dd_symbols
@@ -341,3 +353,10 @@ class DecisionDirectedTracking(AdaptationTest):
             "adaptive twin", self.adaptive_twin(settings, dd_starts), delivered, dd_starts, settings)
         assert fixed_ber <= BER_MARGIN * twin_ber, f"BER {fixed_ber:.4g} over {BER_MARGIN} x twin {twin_ber:.4g}"
         assert abs(fixed_gmi - twin_gmi) <= GMI_MARGIN, f"GMI {fixed_gmi:.4f} against twin {twin_gmi:.4f}"
+
+
+@pyuvm.test()
+class DecisionDirectedStill(DecisionDirectedTracking):
+    """DD and pilot LMS after lock with the polarization held still, against the same twins."""
+
+    sop_rate = 0.0

@@ -301,9 +301,9 @@ STAT_ENERGY_LIMIT = (1 << 16) - 1
 LAGS = np.arange(-7, 8)
 SPAN = MAX_TAPS
 
-EQ_STEP_RESET = 4 | (5 << 8) | (9 << 16) | (2 << 24)
+EQ_STEP_RESET = 4 | (5 << 8) | (8 << 16) | (2 << 24)
 EQ_BLOCK_RESET = 15
-EQ_DD_RESET = 12 | (8 << 8) | (10 << 16)
+EQ_DD_RESET = 12 | (6 << 8) | (1 << 16)
 TRACK_SHIFT_RESET = (EQ_DD_RESET >> 8) & 0x1F
 SETTLE_RESET = (EQ_DD_RESET >> 16) & 0xFF
 SETTLE_BLOCKS = 16

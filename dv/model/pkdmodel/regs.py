@@ -57,8 +57,8 @@ def frame_timeout(length):
 
 
 TIM_LOOP_RESET = (1 << 8) | (13 << 16)
-EQ_STEP_RESET = 4 | (5 << 8) | (9 << 16) | (2 << 24)
-EQ_DD_RESET = 12 | (8 << 8) | (10 << 16)
+EQ_STEP_RESET = 4 | (5 << 8) | (8 << 16) | (2 << 24)
+EQ_DD_RESET = 12 | (6 << 8) | (1 << 16)
 EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
 EQ_CONV_RESET = 7 | (84 << 8) | (4 << 16)
 
