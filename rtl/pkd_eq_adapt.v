@@ -441,16 +441,19 @@ module pkd_eq_adapt #(
   localparam PADDED_W = PADDED_TAPS * TAP_CPX_W;
   localparam PADDED_INDEX_W = 6;
 
-  wire [PADDED_W-1:0] padded_yx = {
-    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
-    bank_reg[FILTER_YX*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
-    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
-  };
-  wire [PADDED_W-1:0] padded_yy = {
-    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
-    bank_reg[FILTER_YY*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
-    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
-  };
+  wire [PADDED_W-1:0] padded[0:FILTERS-1];
+
+  genvar filter;
+
+  generate
+    for (filter = 0; filter < FILTERS; filter = filter + 1) begin : g_padded_bank
+      assign padded[filter] = {
+        {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
+        bank_reg[filter*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
+        {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
+      };
+    end
+  endgenerate
   wire [PADDED_INDEX_W-1:0] shift_offset = {
     {(PADDED_INDEX_W - 5) {req_shift_symbols_reg[3]}}, req_shift_symbols_reg, 1'b0
   };
@@ -464,9 +467,9 @@ module pkd_eq_adapt #(
     for (shift_index = 0; shift_index < TAPS; shift_index = shift_index + 1) begin
       shift_source = shift_index[PADDED_INDEX_W-1:0] + SHIFT_PAD[PADDED_INDEX_W-1:0] + shift_offset;
       shifted_row[shift_index*TAP_CPX_W+:TAP_CPX_W] =
-          padded_yx[shift_source*TAP_CPX_W+:TAP_CPX_W];
+          padded[FILTER_YX][shift_source*TAP_CPX_W+:TAP_CPX_W];
       shifted_row[(TAPS+shift_index)*TAP_CPX_W+:TAP_CPX_W] =
-          padded_yy[shift_source*TAP_CPX_W+:TAP_CPX_W];
+          padded[FILTER_YY][shift_source*TAP_CPX_W+:TAP_CPX_W];
     end
   end
 
@@ -637,16 +640,6 @@ module pkd_eq_adapt #(
   // --------------------------------------------------------------------------
   reg [ROW_W-1:0] mirror_row_reg;
 
-  wire [PADDED_W-1:0] padded_xx = {
-    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
-    bank_reg[FILTER_XX*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
-    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
-  };
-  wire [PADDED_W-1:0] padded_xy = {
-    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
-    bank_reg[FILTER_XY*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
-    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
-  };
   wire [PADDED_INDEX_W-1:0] mirror_base = {1'b0, centroid_reg, 1'b0} + SHIFT_PAD[PADDED_INDEX_W-1:0];
 
   integer mirror_index;
@@ -660,8 +653,8 @@ module pkd_eq_adapt #(
   always @* begin
     for (mirror_index = 0; mirror_index < TAPS; mirror_index = mirror_index + 1) begin
       mirror_source = mirror_base - mirror_index[PADDED_INDEX_W-1:0];
-      mirror_xx = padded_xx[mirror_source*TAP_CPX_W+:TAP_CPX_W];
-      mirror_xy = padded_xy[mirror_source*TAP_CPX_W+:TAP_CPX_W];
+      mirror_xx = padded[FILTER_XX][mirror_source*TAP_CPX_W+:TAP_CPX_W];
+      mirror_xy = padded[FILTER_XY][mirror_source*TAP_CPX_W+:TAP_CPX_W];
       // hyx = -conj(hxy), hyy = conj(hxx)
       mirror_row_next[mirror_index*TAP_CPX_W+:TAP_CPX_W] = {
         mirror_xy[TAP_CPX_W-1:TAP_W], negate_sat(mirror_xy[TAP_W-1:0])

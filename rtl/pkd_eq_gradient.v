@@ -120,26 +120,25 @@ module pkd_eq_gradient (
   // --------------------------------------------------------------------------
   // Stage 3: accumulators and block count
   // --------------------------------------------------------------------------
-  reg [BLOCK_W-1:0] count_reg;
-  reg               final_valid_reg;
-  reg [MODE_W-1:0]  final_mode_reg;
+  wire              add;
+  wire              block_done;
+  wire              final_valid;
+  reg  [MODE_W-1:0] final_mode_reg;
 
-  wire add = gradient_valid_reg && (gradient_mode_reg == mode);
-  wire block_done = add && (count_reg >= block_length);
-
-  always @(posedge clk) begin
-    if (!aresetn || clear) begin
-      count_reg       <= {BLOCK_W{1'b0}};
-      final_valid_reg <= 1'b0;
-    end else begin
-      final_valid_reg <= block_done;
-      if (block_done) begin
-        count_reg <= {BLOCK_W{1'b0}};
-      end else if (add) begin
-        count_reg <= count_reg + 1'b1;
-      end
-    end
-  end
+  pkd_eq_block_count #(
+      .COUNT_W(BLOCK_W)
+  ) u_count (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .clear      (clear),
+      .term_valid (gradient_valid_reg),
+      .term_mode  (gradient_mode_reg),
+      .mode       (mode),
+      .last_count (block_length),
+      .add        (add),
+      .block_done (block_done),
+      .final_valid(final_valid)
+  );
 
   always @(posedge clk) begin
     final_mode_reg <= mode;
@@ -178,7 +177,7 @@ module pkd_eq_gradient (
   localparam SETTLE_W = 12;
 
   reg  [SETTLE_W-1:0] settle_count_reg;
-  wire                settle_due = final_valid_reg && (final_mode_reg == MODE_DD);
+  wire                settle_due = final_valid && (final_mode_reg == MODE_DD);
 
   // The shift is chosen in the cycle of the block's last term, so a block
   // that completed in the cycle before is counted here as well.
@@ -249,7 +248,7 @@ module pkd_eq_gradient (
     if (!aresetn || clear) begin
       delta_valid_reg <= 1'b0;
     end else begin
-      delta_valid_reg <= final_valid_reg;
+      delta_valid_reg <= final_valid;
     end
   end
 
@@ -296,7 +295,7 @@ module pkd_eq_gradient (
       always @(posedge clk) begin
         if (!aresetn || clear) begin
           velocity_reg[part] <= {VELOCITY_W{1'b0}};
-        end else if (final_valid_reg && (final_mode_reg == MODE_DD)) begin
+        end else if (final_valid && (final_mode_reg == MODE_DD)) begin
           if (!tracking_reg) begin
             velocity_reg[part] <= {VELOCITY_W{1'b0}};
           end else if (velocity_sum > VELOCITY_MAX) begin

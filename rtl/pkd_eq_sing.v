@@ -216,26 +216,25 @@ module pkd_eq_sing #(
   wire [3:0] log_clamped = (log_terms < 4'd4) ? 4'd4 : (log_terms > 4'd10) ? 4'd10 : log_terms;
   wire [COUNT_W-1:0] last_count = ({{(COUNT_W - 1) {1'b0}}, 1'b1} << log_clamped) - 1'b1;
 
-  reg [COUNT_W-1:0] count_reg;
-  reg final_valid_reg;
-  reg [3:0] final_log_reg;
+  wire       add;
+  wire       block_done;
+  wire       final_valid;
+  reg  [3:0] final_log_reg;
 
-  wire add = s3_valid_reg && (s3_mode_reg == mode);
-  wire block_done = add && (count_reg >= last_count);
-
-  always @(posedge clk) begin
-    if (!aresetn || clear) begin
-      count_reg       <= {COUNT_W{1'b0}};
-      final_valid_reg <= 1'b0;
-    end else begin
-      final_valid_reg <= block_done;
-      if (block_done) begin
-        count_reg <= {COUNT_W{1'b0}};
-      end else if (add) begin
-        count_reg <= count_reg + 1'b1;
-      end
-    end
-  end
+  pkd_eq_block_count #(
+      .COUNT_W(COUNT_W)
+  ) u_count (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .clear      (clear),
+      .term_valid (s3_valid_reg),
+      .term_mode  (s3_mode_reg),
+      .mode       (mode),
+      .last_count (last_count),
+      .add        (add),
+      .block_done (block_done),
+      .final_valid(final_valid)
+  );
 
   always @(posedge clk) begin
     final_log_reg <= log_clamped;
@@ -315,7 +314,7 @@ module pkd_eq_sing #(
       t3_valid_reg <= 1'b0;
       t4_valid_reg <= 1'b0;
     end else begin
-      t1_valid_reg <= final_valid_reg;
+      t1_valid_reg <= final_valid;
       t2_valid_reg <= t1_valid_reg;
       t3_valid_reg <= t2_valid_reg;
       t4_valid_reg <= t3_valid_reg;

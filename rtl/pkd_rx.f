@@ -25,6 +25,7 @@ pkd_em_soft.v
 pkd_eq_adapt.v
 pkd_eq_blind.v
 pkd_eq_conv.v
+pkd_eq_block_count.v
 pkd_eq_gradient.v
 pkd_eq_reg_delay.v
 pkd_eq_sing.v

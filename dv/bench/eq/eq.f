@@ -7,6 +7,7 @@
 ../../../rtl/pkd_eq_adapt.v
 ../../../rtl/pkd_eq_blind.v
 ../../../rtl/pkd_eq_conv.v
+../../../rtl/pkd_eq_block_count.v
 ../../../rtl/pkd_eq_gradient.v
 ../../../rtl/pkd_eq_sing.v
 ../../../rtl/pkd_eq_store_reg.v

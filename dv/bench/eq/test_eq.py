@@ -2,19 +2,18 @@
 # test_eq.py : equalizer filter and tap bank against the model
 # =============================================================================
 import sys
-from dataclasses import dataclass
 from pathlib import Path
 
 import cocotb
 import numpy as np
 import pyuvm
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
-from pyuvm import (ConfigDB, uvm_analysis_port, uvm_component, uvm_driver, uvm_env,
-                   uvm_sequence, uvm_sequence_item, uvm_sequencer, uvm_subscriber, uvm_test)
+from cocotb.triggers import RisingEdge
+from pyuvm import ConfigDB, uvm_env, uvm_sequencer, uvm_subscriber, uvm_test
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
+from eq_agents import CycleItem, EqDriver, EqMonitor, PlanSequence, tap_address  # noqa: E402
 from pkdmodel import beat  # noqa: E402
 from pkdmodel.eq_adapt import TapBank, window_mask  # noqa: E402
 from pkdmodel.mimo import MimoEq  # noqa: E402
@@ -28,21 +27,6 @@ MAX_REPORTED = 10
 # =============================================================================
 # Stimulus
 # =============================================================================
-@dataclass(eq=False)
-class CycleItem(uvm_sequence_item):
-    half_beat: object = None
-    tap_write: tuple = None
-    tap_read: int = None
-    row_shift: int = None
-    row_reload: bool = False
-    bank_reset: bool = False
-    taps_count: int = None
-    cycle: int = 0
-
-    def __post_init__(self):
-        uvm_sequence_item.__init__(self, "cycle")
-
-
 def random_half_beat(rng, lanes, head_lane, amplitude=511):
     counts = (14, 15, 16) if lanes == 16 else (3, 4)
     count = int(rng.choice(counts))
@@ -60,97 +44,6 @@ def random_tap_word(rng, scale):
     real = int(np.clip(rng.normal(0, scale), -32768, 32767))
     imag = int(np.clip(rng.normal(0, scale), -32768, 32767))
     return (real & 0xFFFF) | ((imag & 0xFFFF) << 16)
-
-
-def tap_address(output, source, tap):
-    return (output << 5) | (source << 4) | tap
-
-
-class PlanSequence(uvm_sequence):
-    """Plays a prepared list of cycle items."""
-
-    def __init__(self, name, plan):
-        super().__init__(name)
-        self.plan = plan
-
-    async def body(self):
-        for item in self.plan:
-            await self.start_item(item)
-            await self.finish_item(item)
-
-
-# =============================================================================
-# Driver and monitor
-# =============================================================================
-class EqDriver(uvm_driver):
-    def build_phase(self):
-        self.dut = ConfigDB().get(self, "", "DUT")
-        self.lanes = ConfigDB().get(self, "", "LANES")
-        self.clock_count = ConfigDB().get(self, "", "COUNTER")
-
-    def idle(self):
-        dut = self.dut
-        dut.s_valid.value = 0
-        dut.tap_write.value = 0
-        dut.row_shift.value = 0
-        dut.row_reload.value = 0
-        dut.bank_reset.value = 0
-
-    async def run_phase(self):
-        dut = self.dut
-        while True:
-            item = await self.seq_item_port.get_next_item()
-            await RisingEdge(dut.clk)
-            item.cycle = self.clock_count[0] + 1
-            self.idle()
-            if item.half_beat is not None:
-                dut.s_valid.value = 1
-                dut.s_lane_valid.value = item.half_beat.lane_valid
-                dut.s_head_lane.value = item.half_beat.head_lane
-                dut.s_data.value = item.half_beat.pack()
-            if item.tap_write is not None:
-                dut.tap_write.value = 1
-                dut.tap_addr.value = item.tap_write[0]
-                dut.tap_wdata.value = item.tap_write[1]
-            elif item.tap_read is not None:
-                dut.tap_addr.value = item.tap_read
-            if item.row_shift is not None:
-                dut.row_shift.value = 1
-                dut.row_shift_symbols.value = item.row_shift & 0xF
-            if item.row_reload:
-                dut.row_reload.value = 1
-            if item.bank_reset:
-                dut.bank_reset.value = 1
-            if item.taps_count is not None:
-                settings = beat.Settings(eq_taps=item.taps_count).with_recip()
-                dut.cfg_active.value = settings.pack()
-            self.seq_item_port.item_done()
-
-
-class EqMonitor(uvm_component):
-    def build_phase(self):
-        self.dut = ConfigDB().get(self, "", "DUT")
-        self.clock_count = ConfigDB().get(self, "", "COUNTER")
-        self.port = uvm_analysis_port("port", self)
-
-    async def run_phase(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            self.clock_count[0] += 1
-            sample = {
-                "cycle": self.clock_count[0],
-                "m_valid": int(dut.m_valid.value),
-                "taps": int(dut.taps.value),
-                "taps_load": int(dut.taps_load.value),
-                "tap_rdata": int(dut.tap_rdata.value),
-            }
-            if sample["m_valid"]:
-                sample["m_lane_valid"] = int(dut.m_lane_valid.value)
-                sample["m_head_lane"] = int(dut.m_head_lane.value)
-                sample["m_data"] = int(dut.m_data.value)
-            self.port.write(sample)
 
 
 # =============================================================================
@@ -277,6 +170,7 @@ class EqBaseTest(uvm_test):
         ConfigDB().set(None, "*", "LANES", self.lanes)
         ConfigDB().set(None, "*", "COUNTER", [0])
         ConfigDB().set(None, "*", "TEST", self)
+        ConfigDB().set(None, "*", "FORMAT", beat.Settings().format)
         self.env = EqEnv("env", self)
         self.head_lane = 0
         self.plan = []
