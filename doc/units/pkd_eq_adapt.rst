@@ -228,12 +228,13 @@ the BER of that form by at most 0.2 % of its value against 8 bits, in six
 settings. SETTLE = 1 keeps the larger step for the first 16 blocks after a
 clear, about 4,100 symbols at LANES = 16. In a top-level run from the taps
 that RDE leaves, the taps took about 17,000 symbols in DD to settle with it,
-and with SETTLE = 3 frame sync had lost its lock by the end of the same run.
+and in a second run with SETTLE = 3 frame sync had lost its lock by the end.
 The DD terms come from rows released by the lookahead store, so at LANES = 16
-the loop delay spans several blocks and limits the step. REF_SCALE keeps its
-value, which depends on the SNR, since the gain bias of LMS grows with the
-noise. At LANES = 4 the same settings adapt about four times as fast per
-symbol, so the top-level DD test there keeps the former values.
+the loop delay spans several blocks, which is the likely limit on the step.
+REF_SCALE keeps its value, which depends on the SNR, since the gain bias of
+LMS grows with the noise. At LANES = 4 the same settings adapt about four
+times as fast per symbol, so the top-level DD test there keeps the former
+values.
 
 Singularity detector
 ~~~~~~~~~~~~~~~~~~~~
