@@ -283,19 +283,35 @@ module pkd_eq_adapt #(
     pilot_weight(dd_error[ERROR_W-1:0], pilot_gain)
   };
 
+  // DD term register
+  reg                           dd_take_reg;
+  reg [`PKD_EQ_ERROR_BUS_W-1:0] dd_error_reg;
+  reg [      `PKD_EQ_REG_W-1:0] dd_regressor_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      dd_take_reg <= 1'b0;
+    end else begin
+      dd_take_reg <= dd_valid && (mode_reg == MODE_DD);
+    end
+  end
+
+  always @(posedge clk) begin
+    dd_error_reg     <= dd_weighted;
+    dd_regressor_reg <= dd_regressor;
+  end
+
   // A DD term takes the gradient input only in DD, where no blind term is
   // formed, so the two meet only across a mode change.
-  wire take_dd = dd_valid && (mode_reg == MODE_DD);
-
-  wire                             term_valid = take_dd || blind_valid;
-  wire [              MODE_W-1:0] term_mode = take_dd ? MODE_DD : blind_mode;
-  wire [ `PKD_EQ_ERROR_BUS_W-1:0] term_error = take_dd ? dd_weighted : blind_error;
-  wire [       `PKD_EQ_REG_W-1:0] term_regressor = take_dd ? dd_regressor : blind_regressor;
+  wire                            term_valid = dd_take_reg || blind_valid;
+  wire [              MODE_W-1:0] term_mode = dd_take_reg ? MODE_DD : blind_mode;
+  wire [`PKD_EQ_ERROR_BUS_W-1:0] term_error = dd_take_reg ? dd_error_reg : blind_error;
+  wire [      `PKD_EQ_REG_W-1:0] term_regressor = dd_take_reg ? dd_regressor_reg : blind_regressor;
 
   // --------------------------------------------------------------------------
   // Gradient and steps
   // --------------------------------------------------------------------------
-  localparam DELTA_W = 18;
+  localparam DELTA_W = `PKD_EQ_DELTA_W;
 
   wire                                  delta_valid;
   wire [4*`PKD_MAX_TAPS*2*DELTA_W-1:0] delta;
@@ -368,8 +384,20 @@ module pkd_eq_adapt #(
   // --------------------------------------------------------------------------
   // Bank register
   // --------------------------------------------------------------------------
+  // Every tap part carries FRAC_W guard bits below it. The pair {tap, guard}
+  // holds the accumulated tap plus half a tap LSB, so the tap on the bus is
+  // the accumulator rounded to 16 bits. Writes, row operations and resets set
+  // the guard bits to one half, which leaves the tap exactly as written.
+  localparam FRAC_W = `PKD_EQ_TAP_FRAC_W;
+  localparam PARTS = 2 * BANK_TAPS;
+  localparam FRACS_W = PARTS * FRAC_W;
+  localparam [FRAC_W-1:0] FRAC_HALF = {1'b1, {(FRAC_W - 1) {1'b0}}};
+  localparam [FRACS_W-1:0] FRACS_RESET = {PARTS{FRAC_HALF}};
+
   reg [TAPS_BUS_W-1:0] bank_reg;
   reg [TAPS_BUS_W-1:0] bank_next;
+  reg [   FRACS_W-1:0] frac_reg;
+  reg [   FRACS_W-1:0] frac_next;
   reg                  taps_load_reg;
   reg                  taps_load_next;
 
@@ -413,16 +441,19 @@ module pkd_eq_adapt #(
   localparam PADDED_W = PADDED_TAPS * TAP_CPX_W;
   localparam PADDED_INDEX_W = 6;
 
-  wire [PADDED_W-1:0] padded_yx = {
-    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
-    bank_reg[FILTER_YX*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
-    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
-  };
-  wire [PADDED_W-1:0] padded_yy = {
-    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
-    bank_reg[FILTER_YY*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
-    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
-  };
+  wire [PADDED_W-1:0] padded[0:FILTERS-1];
+
+  genvar filter;
+
+  generate
+    for (filter = 0; filter < FILTERS; filter = filter + 1) begin : g_padded_bank
+      assign padded[filter] = {
+        {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
+        bank_reg[filter*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
+        {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
+      };
+    end
+  endgenerate
   wire [PADDED_INDEX_W-1:0] shift_offset = {
     {(PADDED_INDEX_W - 5) {req_shift_symbols_reg[3]}}, req_shift_symbols_reg, 1'b0
   };
@@ -436,9 +467,9 @@ module pkd_eq_adapt #(
     for (shift_index = 0; shift_index < TAPS; shift_index = shift_index + 1) begin
       shift_source = shift_index[PADDED_INDEX_W-1:0] + SHIFT_PAD[PADDED_INDEX_W-1:0] + shift_offset;
       shifted_row[shift_index*TAP_CPX_W+:TAP_CPX_W] =
-          padded_yx[shift_source*TAP_CPX_W+:TAP_CPX_W];
+          padded[FILTER_YX][shift_source*TAP_CPX_W+:TAP_CPX_W];
       shifted_row[(TAPS+shift_index)*TAP_CPX_W+:TAP_CPX_W] =
-          padded_yy[shift_source*TAP_CPX_W+:TAP_CPX_W];
+          padded[FILTER_YY][shift_source*TAP_CPX_W+:TAP_CPX_W];
     end
   end
 
@@ -609,16 +640,6 @@ module pkd_eq_adapt #(
   // --------------------------------------------------------------------------
   reg [ROW_W-1:0] mirror_row_reg;
 
-  wire [PADDED_W-1:0] padded_xx = {
-    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
-    bank_reg[FILTER_XX*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
-    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
-  };
-  wire [PADDED_W-1:0] padded_xy = {
-    {((PADDED_TAPS - SHIFT_PAD - TAPS) * TAP_CPX_W) {1'b0}},
-    bank_reg[FILTER_XY*TAPS*TAP_CPX_W+:TAPS*TAP_CPX_W],
-    {(SHIFT_PAD * TAP_CPX_W) {1'b0}}
-  };
   wire [PADDED_INDEX_W-1:0] mirror_base = {1'b0, centroid_reg, 1'b0} + SHIFT_PAD[PADDED_INDEX_W-1:0];
 
   integer mirror_index;
@@ -632,8 +653,8 @@ module pkd_eq_adapt #(
   always @* begin
     for (mirror_index = 0; mirror_index < TAPS; mirror_index = mirror_index + 1) begin
       mirror_source = mirror_base - mirror_index[PADDED_INDEX_W-1:0];
-      mirror_xx = padded_xx[mirror_source*TAP_CPX_W+:TAP_CPX_W];
-      mirror_xy = padded_xy[mirror_source*TAP_CPX_W+:TAP_CPX_W];
+      mirror_xx = padded[FILTER_XX][mirror_source*TAP_CPX_W+:TAP_CPX_W];
+      mirror_xy = padded[FILTER_XY][mirror_source*TAP_CPX_W+:TAP_CPX_W];
       // hyx = -conj(hxy), hyy = conj(hxx)
       mirror_row_next[mirror_index*TAP_CPX_W+:TAP_CPX_W] = {
         mirror_xy[TAP_CPX_W-1:TAP_W], negate_sat(mirror_xy[TAP_W-1:0])
@@ -659,24 +680,32 @@ module pkd_eq_adapt #(
   integer mask_filter;
   integer mask_tap;
 
+  localparam FINE_W = TAP_W + FRAC_W;
+  localparam UPDATED_W = DELTA_W + 1;
+
+  localparam signed [UPDATED_W-1:0] FINE_MAX = $signed({{(UPDATED_W - FINE_W) {1'b0}}, TAP_MAX, {FRAC_W{1'b1}}});
+  localparam signed [UPDATED_W-1:0] FINE_MIN = $signed({{(UPDATED_W - FINE_W) {1'b1}}, TAP_MIN, {FRAC_W{1'b0}}});
+
   integer update_part;
-  reg signed [TAP_W+2:0] updated;
+  reg signed [UPDATED_W-1:0] updated;
 
   always @* begin
     bank_next = bank_reg;
-    updated   = {(TAP_W + 3) {1'b0}};
+    frac_next = frac_reg;
+    updated   = {UPDATED_W{1'b0}};
 
     // Adaptation update
     if (delta_valid) begin
-      for (update_part = 0; update_part < 2 * BANK_TAPS; update_part = update_part + 1) begin
-        updated = $signed({{3{bank_reg[update_part*TAP_W+TAP_W-1]}}, bank_reg[update_part*TAP_W+:TAP_W]}) -
+      for (update_part = 0; update_part < PARTS; update_part = update_part + 1) begin
+        updated = $signed({{(UPDATED_W - FINE_W) {bank_reg[update_part*TAP_W+TAP_W-1]}},
+                           bank_reg[update_part*TAP_W+:TAP_W], frac_reg[update_part*FRAC_W+:FRAC_W]}) -
             $signed({delta[update_part*DELTA_W+DELTA_W-1], delta[update_part*DELTA_W+:DELTA_W]});
-        if (updated > $signed({3'b000, TAP_MAX})) begin
-          bank_next[update_part*TAP_W+:TAP_W] = TAP_MAX;
-        end else if (updated < $signed({3'b111, TAP_MIN})) begin
-          bank_next[update_part*TAP_W+:TAP_W] = TAP_MIN;
+        if (updated > FINE_MAX) begin
+          {bank_next[update_part*TAP_W+:TAP_W], frac_next[update_part*FRAC_W+:FRAC_W]} = FINE_MAX[FINE_W-1:0];
+        end else if (updated < FINE_MIN) begin
+          {bank_next[update_part*TAP_W+:TAP_W], frac_next[update_part*FRAC_W+:FRAC_W]} = FINE_MIN[FINE_W-1:0];
         end else begin
-          bank_next[update_part*TAP_W+:TAP_W] = updated[TAP_W-1:0];
+          {bank_next[update_part*TAP_W+:TAP_W], frac_next[update_part*FRAC_W+:FRAC_W]} = updated[FINE_W-1:0];
         end
       end
     end
@@ -684,17 +713,21 @@ module pkd_eq_adapt #(
     // Second row operations
     if (reload_done) begin
       bank_next[TAPS_BUS_W-1:ROW_W] = mirror_row_reg;
+      frac_next[FRACS_W-1:FRACS_W/2] = FRACS_RESET[FRACS_W/2-1:0];
     end else if (req_shift_reg) begin
       bank_next[TAPS_BUS_W-1:ROW_W] = shifted_row;
+      frac_next[FRACS_W-1:FRACS_W/2] = FRACS_RESET[FRACS_W/2-1:0];
     end
 
     // Window write on top of the row operation
     if (write_valid) begin
       bank_next[write_tap*TAP_CPX_W+:TAP_CPX_W] = req_wdata_reg;
+      frac_next[write_tap*2*FRAC_W+:2*FRAC_W]   = {FRAC_HALF, FRAC_HALF};
     end
 
     if (req_reset_reg || req_restart_reg) begin
       bank_next = BANK_RESET;
+      frac_next = FRACS_RESET;
     end
 
     // Taps outside the window are held at zero.
@@ -702,6 +735,7 @@ module pkd_eq_adapt #(
       for (mask_tap = 0; mask_tap < TAPS; mask_tap = mask_tap + 1) begin
         if (!window_mask[mask_tap]) begin
           bank_next[(mask_filter*TAPS+mask_tap)*TAP_CPX_W+:TAP_CPX_W] = {TAP_CPX_W{1'b0}};
+          frac_next[(mask_filter*TAPS+mask_tap)*2*FRAC_W+:2*FRAC_W]   = {FRAC_HALF, FRAC_HALF};
         end
       end
     end
@@ -713,9 +747,11 @@ module pkd_eq_adapt #(
   always @(posedge clk) begin
     if (!aresetn) begin
       bank_reg      <= BANK_RESET;
+      frac_reg      <= FRACS_RESET;
       taps_load_reg <= 1'b0;
     end else begin
       bank_reg      <= bank_next;
+      frac_reg      <= frac_next;
       taps_load_reg <= taps_load_next;
     end
   end

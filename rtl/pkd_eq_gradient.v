@@ -19,7 +19,7 @@ module pkd_eq_gradient (
     input  wire [                     4:0] track_shift,
     input  wire [                     7:0] settle_blocks,
     output wire                            delta_valid,
-    output wire [4*`PKD_MAX_TAPS*2*18-1:0] delta
+    output wire [4*`PKD_MAX_TAPS*2*`PKD_EQ_DELTA_W-1:0] delta
 );
 
   // --------------------------------------------------------------------------
@@ -36,21 +36,16 @@ module pkd_eq_gradient (
   localparam GRADIENT_W = PRODUCT_W + 1;
   localparam ACC_W = 34;
   localparam ROUNDED_W = ACC_W + 1;
-  localparam DELTA_W = 18;
+  localparam DELTA_W = `PKD_EQ_DELTA_W;
+  localparam FRAC_W = `PKD_EQ_TAP_FRAC_W;
   localparam VELOCITY_W = 24;
-  localparam VELOCITY_FRAC = 8;
-  localparam NU_W = VELOCITY_W - VELOCITY_FRAC + 1;
-  localparam STEP_W = ROUNDED_W + 1;
-  localparam signed [VELOCITY_W:0] VELOCITY_HALF = 1 << (VELOCITY_FRAC - 1);
 
   localparam [MODE_W-1:0] MODE_CMA = `PKD_EQ_MODE_CMA;
   localparam [MODE_W-1:0] MODE_RDE = `PKD_EQ_MODE_RDE;
   localparam [MODE_W-1:0] MODE_DD = `PKD_EQ_MODE_DD;
 
-  localparam signed [STEP_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
-  localparam signed [STEP_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
-  localparam signed [STEP_W-1:0] VELOCITY_MAX = (1 << (VELOCITY_W - 1)) - 1;
-  localparam signed [STEP_W-1:0] VELOCITY_MIN = -(1 << (VELOCITY_W - 1));
+  localparam signed [VELOCITY_W+3:0] VELOCITY_MAX = (1 << (VELOCITY_W - 1)) - 1;
+  localparam signed [VELOCITY_W+3:0] VELOCITY_MIN = -(1 << (VELOCITY_W - 1));
 
   genvar out_pol;
   genvar in_pol;
@@ -125,26 +120,25 @@ module pkd_eq_gradient (
   // --------------------------------------------------------------------------
   // Stage 3: accumulators and block count
   // --------------------------------------------------------------------------
-  reg [BLOCK_W-1:0] count_reg;
-  reg               final_valid_reg;
-  reg [MODE_W-1:0]  final_mode_reg;
+  wire              add;
+  wire              block_done;
+  wire              final_valid;
+  reg  [MODE_W-1:0] final_mode_reg;
 
-  wire add = gradient_valid_reg && (gradient_mode_reg == mode);
-  wire block_done = add && (count_reg >= block_length);
-
-  always @(posedge clk) begin
-    if (!aresetn || clear) begin
-      count_reg       <= {BLOCK_W{1'b0}};
-      final_valid_reg <= 1'b0;
-    end else begin
-      final_valid_reg <= block_done;
-      if (block_done) begin
-        count_reg <= {BLOCK_W{1'b0}};
-      end else if (add) begin
-        count_reg <= count_reg + 1'b1;
-      end
-    end
-  end
+  pkd_eq_block_count #(
+      .COUNT_W(BLOCK_W)
+  ) u_count (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .clear      (clear),
+      .term_valid (gradient_valid_reg),
+      .term_mode  (gradient_mode_reg),
+      .mode       (mode),
+      .last_count (block_length),
+      .add        (add),
+      .block_done (block_done),
+      .final_valid(final_valid)
+  );
 
   always @(posedge clk) begin
     final_mode_reg <= mode;
@@ -177,40 +171,74 @@ module pkd_eq_gradient (
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Stage 4: rounded steps
+  // Step shifts of the completing block
   // --------------------------------------------------------------------------
   // DD blocks since the last clear, saturating
   localparam SETTLE_W = 12;
 
   reg  [SETTLE_W-1:0] settle_count_reg;
-  wire                settling = settle_count_reg < {settle_blocks, 4'd0};
-  wire [         4:0] shift_settle = (shift_dd > 5'd2) ? shift_dd - 5'd2 : 5'd0;
+  wire                settle_due = final_valid && (final_mode_reg == MODE_DD);
+
+  // The shift is chosen in the cycle of the block's last term, so a block
+  // that completed in the cycle before is counted here as well.
+  wire [SETTLE_W:0] settle_blocks_before = {1'b0, settle_count_reg} + {{SETTLE_W{1'b0}}, settle_due};
+  wire settling = settle_blocks_before < {1'b0, settle_blocks, 4'd0};
+  wire [4:0] shift_settle = (shift_dd > 5'd2) ? shift_dd - 5'd2 : 5'd0;
 
   always @(posedge clk) begin
     if (!aresetn || clear) begin
       settle_count_reg <= {SETTLE_W{1'b0}};
-    end else if (final_valid_reg && (final_mode_reg == MODE_DD) && (settle_count_reg != {SETTLE_W{1'b1}})) begin
+    end else if (settle_due && (settle_count_reg != {SETTLE_W{1'b1}})) begin
       settle_count_reg <= settle_count_reg + 1'b1;
     end
   end
 
-  reg [4:0] shift;
+  reg [4:0] shift_next;
 
   always @* begin
-    case (final_mode_reg)
-      MODE_CMA: shift = shift_cma;
-      MODE_RDE: shift = shift_rde;
-      default:  shift = settling ? shift_settle : shift_dd;
+    case (mode)
+      MODE_CMA: shift_next = shift_cma;
+      MODE_RDE: shift_next = shift_rde;
+      default:  shift_next = settling ? shift_settle : shift_dd;
     endcase
   end
 
-  // 2^(S - 1) for S > 0, nothing for S = 0
-  wire [ROUNDED_W-1:0] half_step = {{(ROUNDED_W - 1) {1'b0}}, (shift != 5'd0)} << (shift - (shift != 5'd0));
+  reg [4:0] shift_reg;
+  reg [4:0] track_shift_reg;
+  reg       tracking_reg;
 
-  // Velocity rounding constant 2^(U - 1), used only when U > 0
-  wire tracking = (final_mode_reg == MODE_DD) && (track_shift != 5'd0);
-  wire [4:0] track_half_shift = track_shift - (track_shift != 5'd0);
-  wire [ROUNDED_W-1:0] track_half = {{(ROUNDED_W - 1) {1'b0}}, 1'b1} << track_half_shift;
+  always @(posedge clk) begin
+    if (block_done) begin
+      shift_reg       <= shift_next;
+      track_shift_reg <= track_shift;
+      tracking_reg    <= (mode == MODE_DD) && (track_shift != 5'd0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 4: rounded steps
+  // --------------------------------------------------------------------------
+  // floor((A + 2^(S-1)) / 2^S) is formed as floor((floor(2A / 2^S) + 1) / 2),
+  // which also gives A for S = 0 and needs no rounding constant before the
+  // variable shift. The step is in units of 2^-FRAC_W of a tap LSB, the unit
+  // of the velocity, so ν is V itself.
+  localparam DOUBLE_W = ROUNDED_W + 1;
+  localparam FINE_W = DOUBLE_W + FRAC_W;
+
+  // Shifted sums are clamped before the additions to widths at which every
+  // clamped value still saturates the step or the velocity, so the results
+  // are those of the full widths and the carry chains stay short.
+  localparam STEP_CLAMP_W = DELTA_W + 3;
+  localparam TRACK_CLAMP_W = VELOCITY_W + 4;
+
+  localparam signed [STEP_CLAMP_W:0] STEP_ONE = 1;
+  localparam signed [TRACK_CLAMP_W:0] TRACK_ONE = 1;
+  localparam signed [STEP_CLAMP_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
+  localparam signed [STEP_CLAMP_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
+  localparam [STEP_CLAMP_W-1:0] STEP_CLAMP_MAX = {1'b0, {(STEP_CLAMP_W - 1) {1'b1}}};
+  localparam [STEP_CLAMP_W-1:0] STEP_CLAMP_MIN = {1'b1, {(STEP_CLAMP_W - 1) {1'b0}}};
+  localparam [TRACK_CLAMP_W-1:0] TRACK_CLAMP_MAX = {1'b0, {(TRACK_CLAMP_W - 1) {1'b1}}};
+  localparam [TRACK_CLAMP_W-1:0] TRACK_CLAMP_MIN = {1'b1, {(TRACK_CLAMP_W - 1) {1'b0}}};
 
   reg delta_valid_reg;
   reg [DELTA_W-1:0] delta_reg[0:PARTS-1];
@@ -220,29 +248,39 @@ module pkd_eq_gradient (
     if (!aresetn || clear) begin
       delta_valid_reg <= 1'b0;
     end else begin
-      delta_valid_reg <= final_valid_reg;
+      delta_valid_reg <= final_valid;
     end
   end
 
   generate
     for (part = 0; part < PARTS; part = part + 1) begin : g_delta
-      wire signed [ROUNDED_W-1:0] block_sum = $signed({final_reg[part][ACC_W-1], final_reg[part]});
-      wire signed [ROUNDED_W-1:0] rounded = block_sum + $signed(half_step);
-      wire signed [ROUNDED_W-1:0] shifted = rounded >>> shift;
+      wire signed [DOUBLE_W-1:0] block_double = $signed({final_reg[part][ACC_W-1], final_reg[part], 1'b0});
+      wire signed [FINE_W-1:0] block_fine = $signed({block_double, {FRAC_W{1'b0}}});
+      wire signed [FINE_W-1:0] shifted = block_fine >>> shift_reg;
+      wire signed [DOUBLE_W-1:0] track_shifted = block_double >>> track_shift_reg;
+      wire signed [VELOCITY_W-1:0] nu = tracking_reg ? velocity_reg[part] : {VELOCITY_W{1'b0}};
 
-      // Tracking step from the velocity before this block
+      // Clamps
+      wire step_high = !shifted[FINE_W-1] && (|shifted[FINE_W-2:STEP_CLAMP_W-1]);
+      wire step_low = shifted[FINE_W-1] && !(&shifted[FINE_W-2:STEP_CLAMP_W-1]);
+      wire [STEP_CLAMP_W-1:0] step_clamped = step_high ? STEP_CLAMP_MAX :
+          step_low ? STEP_CLAMP_MIN : shifted[STEP_CLAMP_W-1:0];
+      wire track_high = !track_shifted[DOUBLE_W-1] && (|track_shifted[DOUBLE_W-2:TRACK_CLAMP_W-1]);
+      wire track_low = track_shifted[DOUBLE_W-1] && !(&track_shifted[DOUBLE_W-2:TRACK_CLAMP_W-1]);
+      wire [TRACK_CLAMP_W-1:0] track_clamped = track_high ? TRACK_CLAMP_MAX :
+          track_low ? TRACK_CLAMP_MIN : track_shifted[TRACK_CLAMP_W-1:0];
+
+      // Halving the sum with 2ν adds ν to the rounded step.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [VELOCITY_W:0] velocity_rounded =
-          $signed({velocity_reg[part][VELOCITY_W-1], velocity_reg[part]}) + VELOCITY_HALF;
+      wire signed [STEP_CLAMP_W:0] step_double =
+          $signed({step_clamped[STEP_CLAMP_W-1], step_clamped}) + STEP_ONE +
+          $signed({{(STEP_CLAMP_W - VELOCITY_W) {nu[VELOCITY_W-1]}}, nu, 1'b0});
+      wire signed [TRACK_CLAMP_W:0] velocity_double =
+          $signed({track_clamped[TRACK_CLAMP_W-1], track_clamped}) + TRACK_ONE +
+          $signed({{(TRACK_CLAMP_W - VELOCITY_W) {velocity_reg[part][VELOCITY_W-1]}}, velocity_reg[part], 1'b0});
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [NU_W-1:0] nu = velocity_rounded[VELOCITY_W:VELOCITY_FRAC];
-      wire signed [STEP_W-1:0] step = $signed({shifted[ROUNDED_W-1], shifted}) +
-          (tracking ? $signed({{(STEP_W - NU_W) {nu[NU_W-1]}}, nu}) : $signed({STEP_W{1'b0}}));
-
-      wire signed [ROUNDED_W-1:0] track_rounded = block_sum + $signed(track_half);
-      wire signed [ROUNDED_W-1:0] track_increment = track_rounded >>> track_shift;
-      wire signed [STEP_W-1:0] velocity_sum = $signed({{(STEP_W - VELOCITY_W) {velocity_reg[part][VELOCITY_W-1]}}, velocity_reg[part]}) +
-          $signed({track_increment[ROUNDED_W-1], track_increment});
+      wire signed [STEP_CLAMP_W-1:0] step = step_double[STEP_CLAMP_W:1];
+      wire signed [TRACK_CLAMP_W-1:0] velocity_sum = velocity_double[TRACK_CLAMP_W:1];
 
       always @(posedge clk) begin
         if (step > DELTA_MAX) begin
@@ -257,8 +295,8 @@ module pkd_eq_gradient (
       always @(posedge clk) begin
         if (!aresetn || clear) begin
           velocity_reg[part] <= {VELOCITY_W{1'b0}};
-        end else if (final_valid_reg && (final_mode_reg == MODE_DD)) begin
-          if (!tracking) begin
+        end else if (final_valid && (final_mode_reg == MODE_DD)) begin
+          if (!tracking_reg) begin
             velocity_reg[part] <= {VELOCITY_W{1'b0}};
           end else if (velocity_sum > VELOCITY_MAX) begin
             velocity_reg[part] <= VELOCITY_MAX[VELOCITY_W-1:0];

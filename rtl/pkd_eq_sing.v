@@ -216,26 +216,25 @@ module pkd_eq_sing #(
   wire [3:0] log_clamped = (log_terms < 4'd4) ? 4'd4 : (log_terms > 4'd10) ? 4'd10 : log_terms;
   wire [COUNT_W-1:0] last_count = ({{(COUNT_W - 1) {1'b0}}, 1'b1} << log_clamped) - 1'b1;
 
-  reg [COUNT_W-1:0] count_reg;
-  reg final_valid_reg;
-  reg [3:0] final_log_reg;
+  wire       add;
+  wire       block_done;
+  wire       final_valid;
+  reg  [3:0] final_log_reg;
 
-  wire add = s3_valid_reg && (s3_mode_reg == mode);
-  wire block_done = add && (count_reg >= last_count);
-
-  always @(posedge clk) begin
-    if (!aresetn || clear) begin
-      count_reg       <= {COUNT_W{1'b0}};
-      final_valid_reg <= 1'b0;
-    end else begin
-      final_valid_reg <= block_done;
-      if (block_done) begin
-        count_reg <= {COUNT_W{1'b0}};
-      end else if (add) begin
-        count_reg <= count_reg + 1'b1;
-      end
-    end
-  end
+  pkd_eq_block_count #(
+      .COUNT_W(COUNT_W)
+  ) u_count (
+      .clk        (clk),
+      .aresetn    (aresetn),
+      .clear      (clear),
+      .term_valid (s3_valid_reg),
+      .term_mode  (s3_mode_reg),
+      .mode       (mode),
+      .last_count (last_count),
+      .add        (add),
+      .block_done (block_done),
+      .final_valid(final_valid)
+  );
 
   always @(posedge clk) begin
     final_log_reg <= log_clamped;
@@ -302,6 +301,7 @@ module pkd_eq_sing #(
   reg t1_valid_reg;
   reg t2_valid_reg;
   reg t3_valid_reg;
+  reg t4_valid_reg;
   reg signed [MEAN_W-1:0] mean_re_reg[0:LAGS-1];
   reg signed [MEAN_W-1:0] mean_im_reg[0:LAGS-1];
   reg [MEAN_W-1:0] mean_x_reg;
@@ -312,10 +312,12 @@ module pkd_eq_sing #(
       t1_valid_reg <= 1'b0;
       t2_valid_reg <= 1'b0;
       t3_valid_reg <= 1'b0;
+      t4_valid_reg <= 1'b0;
     end else begin
-      t1_valid_reg <= final_valid_reg;
+      t1_valid_reg <= final_valid;
       t2_valid_reg <= t1_valid_reg;
       t3_valid_reg <= t2_valid_reg;
+      t4_valid_reg <= t3_valid_reg;
     end
   end
 
@@ -361,12 +363,26 @@ module pkd_eq_sing #(
   end
 
   // --------------------------------------------------------------------------
-  // Test stages 2 to 4: squared correlation against the energies
+  // Test stages 2 to 5: squared correlation against the energies
   // --------------------------------------------------------------------------
+  // The threshold comes from a port, so it is registered ahead of its product.
+  // The product is split over two stages by the halves of the threshold.
+  localparam THRESHOLD_HALF = 4;
+  localparam PARTIAL_W = SQUARE_W + THRESHOLD_HALF;
+
+  reg [7:0] threshold_reg;
+
+  always @(posedge clk) begin
+    threshold_reg <= threshold;
+  end
+
   reg [SQUARE_W-1:0] square_re_reg[0:LAGS-1];
   reg [SQUARE_W-1:0] square_im_reg[0:LAGS-1];
   reg [SQUARE_W-1:0] energy_product_reg;
   reg [TEST_W-1:0] left_reg[0:LAGS-1];
+  reg [TEST_W-1:0] left_late_reg[0:LAGS-1];
+  reg [PARTIAL_W-1:0] right_low_reg;
+  reg [PARTIAL_W-1:0] right_high_reg;
   reg [TEST_W-1:0] right_reg;
 
   integer test_lag;
@@ -386,9 +402,13 @@ module pkd_eq_sing #(
       square_im_reg[test_lag] <= square(mean_im_reg[test_lag]);
       left_reg[test_lag] <= ({{(TEST_W - SQUARE_W) {1'b0}}, square_re_reg[test_lag]} +
                              {{(TEST_W - SQUARE_W) {1'b0}}, square_im_reg[test_lag]}) << 8;
+      left_late_reg[test_lag] <= left_reg[test_lag];
     end
     energy_product_reg <= mean_x_reg * mean_y_reg;
-    right_reg <= energy_product_reg * threshold;
+    right_low_reg <= energy_product_reg * threshold_reg[THRESHOLD_HALF-1:0];
+    right_high_reg <= energy_product_reg * threshold_reg[7:THRESHOLD_HALF];
+    right_reg <= {{(TEST_W - PARTIAL_W) {1'b0}}, right_low_reg} +
+        ({{(TEST_W - PARTIAL_W) {1'b0}}, right_high_reg} << THRESHOLD_HALF);
   end
 
   // Smallest singular lag
@@ -401,7 +421,7 @@ module pkd_eq_sing #(
     singular     = 1'b0;
     singular_lag = 4'd0;
     for (pick = LAGS - 1; pick >= 0; pick = pick - 1) begin
-      if (left_reg[pick] >= right_reg) begin
+      if (left_late_reg[pick] >= right_reg) begin
         singular     = 1'b1;
         singular_lag = pick[3:0] - CENTRE[3:0];
       end
@@ -412,7 +432,7 @@ module pkd_eq_sing #(
   // Detection
   // --------------------------------------------------------------------------
   wire blind_mode = (mode == MODE_CMA) || (mode == MODE_RDE);
-  wire statistic_hit = t3_valid_reg && singular;
+  wire statistic_hit = t4_valid_reg && singular;
   wire training_hit = training_enable && training_match && blind_mode;
 
   reg skip_reg;
@@ -430,7 +450,7 @@ module pkd_eq_sing #(
       detect_reg <= statistic_detect || training_hit;
       if (statistic_detect || training_hit) begin
         skip_reg <= 1'b1;
-      end else if (t3_valid_reg) begin
+      end else if (t4_valid_reg) begin
         skip_reg <= 1'b0;
       end
     end

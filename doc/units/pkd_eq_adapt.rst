@@ -127,9 +127,10 @@ dd_error, the row's regressor, dd_regressor, and dd_pilot, which is set when
 the error was taken against a known symbol. A pilot term enters the gradient
 with eI and eQ replaced by sat16(e·2^G), where G is EQ_STEP.PILOT_GAIN and
 sat16 clamps to −32768 to 32767. A decision-directed term enters unchanged.
-Terms that arrive while the mode is not DD are ignored. A DD term takes the
-gradient input in its cycle, so a blind term that reaches the gradient in the
-same cycle, which can only happen across a mode change, is dropped.
+Terms that arrive while the mode is not DD are ignored. A DD term is
+registered and takes the gradient input in the cycle after dd_valid, so a
+blind term that reaches the gradient in that cycle, which can only happen
+across a mode change, is dropped.
 
 Gradient and accumulators
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -150,19 +151,30 @@ the accumulators and the count start again from zero.
 Update
 ~~~~~~
 
-With S the shift of the block's mode (EQ_STEP.CMA_SHIFT, RDE_SHIFT or
-DD_SHIFT, read one cycle after the block completes, and in DD lowered by 2
-while the block count of section Tracking is below its limit), every tap part
-of every filter becomes
+Every tap part h on the tap bus carries 8 guard bits f below its LSB. The
+two form the fine value w = 2^8·h + f, 24 bits signed in units of 2^−8 of a
+tap LSB. With S the shift of the block's mode (EQ_STEP.CMA_SHIFT, RDE_SHIFT
+or DD_SHIFT, read in the cycle in which the block's last term is added, and
+in DD lowered by 2 while the block count of section Tracking is below its
+limit), every tap part of every filter becomes
 
-   h' = sat16(h − Δ − ν),   Δ = floor((A + 2^(S−1)) / 2^S),
+   w' = sat24(w − Δ − ν),   Δ = floor((2^8·A + 2^(S−1)) / 2^S),
 
-where A is the part's block sum, Δ = A when S is 0, and ν is the tracking
-step of section Tracking, which is zero outside DD. h is the tap as the
-bank holds it in the cycle before the update shows, so a window write or row
-operation that showed earlier is included. The window mask of the MIMO
-equalizer chapter is applied after the update, so taps outside the window stay
-zero. The reset step values give a CMA step near 2^−5 of a tap of 1.0 per unit
+where A is the part's block sum, Δ = 2^8·A when S is 0, ν is the tracking
+step of section Tracking, which is zero outside DD, and sat24 clamps to
+−2^23 to 2^23 − 1. The tap on the bus is then h' = floor(w' / 2^8). w is the
+fine value as the bank holds it in the cycle before the update shows, so a
+window write or row operation that showed earlier is included. The window
+mask of the MIMO equalizer chapter is applied after the update, so taps
+outside the window stay zero.
+
+A tap write, a row shift, a row reload, a bank reset, seq_restart and
+seq_eq_restart set f to 128 for every tap part whose h they set, and so does
+the window mask. w − 128 is therefore an accumulator of the tap in units of
+2^−8 LSB, and h is that accumulator rounded to the nearest LSB, with ties
+rounded up. Steps below one LSB add up in f instead of being lost, which
+keeps small DD steps moving the taps. The register window reads and writes h
+only. The reset step values give a CMA step near 2^−5 of a tap of 1.0 per unit
 of normalized gradient over a block, which converges from the centre spike
 within the acquisition budget.
 
@@ -182,35 +194,47 @@ converge before the small step takes over.
 Each of the 120 tap parts has a velocity V, a signed 24-bit value in units of
 2^−8 of a tap LSB. With U = EQ_DD.TRACK_SHIFT, a DD block with sum A gives
 
-* ν = floor((V + 2^7) / 2^8),
+* ν = V, in the units of w,
 * V' = sat24(V + floor((A + 2^(U−1)) / 2^U)),
 
 where V is the velocity that every earlier block left and sat24 clamps to
 −2^23 to 2^23 − 1. For a block whose last term is added in cycle c, U is read
-with S in cycle c + 1, V' is formed in the same cycle and holds from cycle
-c + 2, and ν is applied with the block's update. With U = 0 both ν and V' are
+with S in cycle c, V' is formed in cycle c + 1 and holds from cycle c + 2,
+and ν is applied with the block's update. With U = 0 both ν and V' are
 zero. The blocks of CMA and RDE have ν = 0 and leave V unchanged. A clear in
 cycle c sets V to zero from cycle c + 1, ahead of a V' formed in cycle c, so
 the velocity starts from zero in each DD run.
 
 The unit counts the DD blocks since the last clear in a 12-bit count n that
 stops at 4,095. A DD block uses the shift S = max(DD_SHIFT − 2, 0) instead of
-DD_SHIFT when n < 16·EQ_DD.SETTLE, where n counts the blocks before it and
-SETTLE is read with DD_SHIFT. The count includes a block from cycle c + 2,
+DD_SHIFT when n < 16·EQ_DD.SETTLE, where n counts the blocks before it,
+including one that completed in the cycle before, and SETTLE is read with
+DD_SHIFT. The register holding the count includes a block from cycle c + 2,
 as V' does, and a clear sets it to zero in the same way as V. SETTLE = 0
 turns the larger step off. The velocity increment does not depend on the
 shift.
 
-The reset values of DD_SHIFT, PILOT_GAIN and TRACK_SHIFT in the interface
-description come from a double-precision study at 64-QAM, 14 dB,
-linewidth·Ts = 1e-4 and LANES = 4, with the polarization turning at 3e-5 rad
-per symbol. Over four channel seeds they kept the settled BER 6 % to 10 %
-above that of an equalizer that tracks the rotation perfectly, where the
-former first-order rule with DD_SHIFT = 7 and PILOT_GAIN = 1 gave 17 % to
-26 %. The study started from the ideal taps. REF_SCALE and SETTLE were then
-set in top-level runs from the taps that RDE leaves. REF_SCALE depends on the
-SNR, since the gain bias of LMS grows with the noise, and 16·SETTLE blocks
-cover about 10,000 symbols at LANES = 4.
+The reset values of DD_SHIFT, PILOT_GAIN, TRACK_SHIFT and SETTLE in the
+interface description are set for LANES = 16, which forms one DD term per
+beat, a quarter of the terms per symbol of LANES = 4. They come from the
+double-precision form of this algorithm at 64-QAM, 14 dB, linewidth·Ts = 1e-4,
+P = 32 and K = 2, with the polarization turning at 3e-5 rad per symbol,
+started from the ideal taps. Over two channel seeds DD_SHIFT = 8, PILOT_GAIN =
+2 and TRACK_SHIFT = 6 gave the lowest settled BER of the settings tried, 7.5 %
+and 10.1 % above that of a fixed equalizer on the channel without the
+rotation, where the former values (DD_SHIFT = 9, TRACK_SHIFT = 8 and SETTLE =
+10) gave 11.3 % and 13.5 %. The regressor quantized to 6 bits a part changed
+the BER of that form by at most 0.2 % of its value against 8 bits, in six
+settings. SETTLE = 1 keeps the larger step for the first 16 blocks after a
+clear, about 4,100 symbols at LANES = 16. In a top-level run from the taps
+that RDE leaves, the taps took about 17,000 symbols in DD to settle with it,
+and in a second run with SETTLE = 3 frame sync had lost its lock by the end.
+The DD terms come from rows released by the lookahead store, so at LANES = 16
+the loop delay spans several blocks, which is the likely limit on the step.
+REF_SCALE keeps its value, which depends on the SNR, since the gain bias of
+LMS grows with the noise. At LANES = 4 the same settings adapt about four
+times as fast per symbol, so the top-level DD test there keeps the former
+values.
 
 Singularity detector
 ~~~~~~~~~~~~~~~~~~~~
@@ -240,7 +264,7 @@ the parts of c_d and to 16 bits unsigned for ex and ey. Lag d is singular when
 
 with T = EQ_SING.THRESHOLD, which is a threshold on the squared normalized
 correlation in units of 1/256. For a block whose last term is added in cycle
-c, T is read in cycle c + 3 and the detection is made in cycle c + 5. The block
+c, T is read in cycle c + 2 and the detection is made in cycle c + 6. The block
 detects when any lag is singular, and the detection carries the smallest such
 d as its lag.
 
@@ -357,10 +381,10 @@ Latency
 The blind term of a T/2 beat at s_valid in cycle t reaches the gradient in
 cycle t + 15 and is in the accumulators from cycle t + 16. The update of the
 block that it completes shows on the tap bus in cycle t + 18. A DD term at
-dd_valid in cycle t is in the accumulators from cycle t + 3, and the update
-of the block that it completes shows in cycle t + 5. The statistic terms of
+dd_valid in cycle t is in the accumulators from cycle t + 4, and the update
+of the block that it completes shows in cycle t + 6. The statistic terms of
 the T/2 beat in cycle t are in the statistic accumulators from cycle t + 11,
-and the detection of a block that it completes is made in cycle t + 15. Every
+and the detection of a block that it completes is made in cycle t + 16. Every
 beat in flight when an update shows was filtered with the taps before it,
 which adds at most 18 cycles to the loop delay of one block.
 
