@@ -39,6 +39,8 @@ module pkd_alias_check #(
   localparam OFS_W = 8;
   localparam J_IN_W = 24;
   localparam J_W = J_IN_W + OFS_W + 1;
+  localparam J_HALF_W = J_IN_W / 2;
+  localparam HALF_GAIN_W = J_HALF_W + OFS_W;
   localparam RECIP_W = 18;
   localparam HYP_W = RECIP_W + OFS_W;
   localparam JD_W = J_W + PHASE_W + 1;
@@ -51,6 +53,10 @@ module pkd_alias_check #(
   localparam METRIC_W = Q_W + 2;
   localparam SUM_W = METRIC_W + 1;
   localparam ACC_W = 40;
+  localparam THRESHOLD_W = 4;
+  localparam LIMIT_W = Q_W - 1 + THRESHOLD_W;
+  // Two limits a row over at most 2^15 rows
+  localparam LIMIT_ACC_W = LIMIT_W + 16;
   localparam COUNT_W = 16;
   localparam SKIP_W = 9;
   localparam [SKIP_W-1:0] SKIP_ROWS = 9'd256;
@@ -64,6 +70,14 @@ module pkd_alias_check #(
   reg run_reg;
   reg [SKIP_W-1:0] skip_reg;
   reg [LFSR_W-1:0] lfsr_reg;
+
+  // The threshold is a register field, so taking it a cycle late costs
+  // nothing and keeps the port budget out of the limit product.
+  reg [THRESHOLD_W-1:0] threshold_reg;
+
+  always @(posedge clk) begin
+    threshold_reg <= alias_threshold;
+  end
 
   wire restart = alias_restart | (alias_run & ~run_reg) | ~alias_run;
 
@@ -150,7 +164,8 @@ module pkd_alias_check #(
   // ==========================================================================
   // Stages 2 to 5: interpolation gain, prior mean and hypothesis angle
   // ==========================================================================
-  reg [J_W-1:0] step_gain_2_reg;
+  reg [HALF_GAIN_W-1:0] step_gain_low_2_reg;
+  reg [HALF_GAIN_W-1:0] step_gain_high_2_reg;
   reg [J_IN_W-1:0] j0_2_reg;
   /* verilator lint_off UNUSEDSIGNAL */
   reg [HYP_W-1:0] hypothesis_2_reg;
@@ -168,11 +183,15 @@ module pkd_alias_check #(
   reg [PHASE_W-1:0] delta_3_reg[0:`PKD_POLS-1];
   reg [CPX_W-1:0] symbol_reg[2:7][0:`PKD_POLS-1];
 
+  // The gain product is formed in halves and added with J0 in the next
+  // stage, because the whole 8 by 24 product missed the clock in synthesis.
   always @(posedge clk) begin
-    step_gain_2_reg  <= position_1_reg * j1_1_reg;
-    j0_2_reg         <= j0_1_reg;
+    step_gain_low_2_reg <= position_1_reg * j1_1_reg[0+:J_HALF_W];
+    step_gain_high_2_reg <= position_1_reg * j1_1_reg[J_HALF_W+:J_HALF_W];
+    j0_2_reg <= j0_1_reg;
     hypothesis_2_reg <= position_1_reg * recip_1_reg;
-    gain_3_reg       <= step_gain_2_reg + {{(J_W - J_IN_W) {1'b0}}, j0_2_reg};
+    gain_3_reg           <= {{(J_W - HALF_GAIN_W - J_HALF_W) {1'b0}}, step_gain_high_2_reg, {J_HALF_W{1'b0}}} +
+        {{(J_W - HALF_GAIN_W) {1'b0}}, step_gain_low_2_reg} + {{(J_W - J_IN_W) {1'b0}}, j0_2_reg};
     hypothesis_3_reg <= hypothesis_2_reg[3+:PHASE_W];
   end
 
@@ -277,7 +296,7 @@ module pkd_alias_check #(
   reg signed [METRIC_W-1:0] metric_true_reg[0:`PKD_POLS-1];
   reg signed [METRIC_W-1:0] metric_down_reg[0:`PKD_POLS-1];
   reg signed [METRIC_W-1:0] metric_up_reg[0:`PKD_POLS-1];
-  reg [Q_W-2:0] power_13_reg[0:`PKD_POLS-1];
+  reg [LIMIT_W-1:0] limit_13_reg[0:`PKD_POLS-1];
 
   generate
     for (pol = 0; pol < `PKD_POLS; pol = pol + 1) begin : g_fourth
@@ -315,7 +334,7 @@ module pkd_alias_check #(
         metric_true_reg[pol] <= -{{(METRIC_W - Q_W) {fourth_12_reg[pol][Q_W-1]}}, fourth_12_reg[pol]};
         metric_down_reg[pol] <= -down_rotated[METRIC_W-1:0];
         metric_up_reg[pol] <= -up_rotated[METRIC_W-1:0];
-        power_13_reg[pol] <= power_12_reg[pol];
+        limit_13_reg[pol] <= power_12_reg[pol] * threshold_reg;
       end
     end
   endgenerate
@@ -338,7 +357,7 @@ module pkd_alias_check #(
   reg signed [SUM_W-1:0] sum_true_reg;
   reg signed [SUM_W-1:0] sum_down_reg;
   reg signed [SUM_W-1:0] sum_up_reg;
-  reg [SUM_W-1:0] sum_power_reg;
+  reg [LIMIT_W:0] sum_limit_reg;
 
   always @(posedge clk) begin
     if (!aresetn || restart) begin
@@ -355,8 +374,7 @@ module pkd_alias_check #(
                      {metric_down_reg[1][METRIC_W-1], metric_down_reg[1]};
     sum_up_reg    <= {metric_up_reg[0][METRIC_W-1], metric_up_reg[0]} +
                      {metric_up_reg[1][METRIC_W-1], metric_up_reg[1]};
-    sum_power_reg <= {{(SUM_W - Q_W + 1) {1'b0}}, power_13_reg[0]} +
-                     {{(SUM_W - Q_W + 1) {1'b0}}, power_13_reg[1]};
+    sum_limit_reg <= {1'b0, limit_13_reg[0]} + {1'b0, limit_13_reg[1]};
   end
 
   // ==========================================================================
@@ -365,7 +383,7 @@ module pkd_alias_check #(
   reg signed [ACC_W-1:0] acc_true_reg;
   reg signed [ACC_W-1:0] acc_down_reg;
   reg signed [ACC_W-1:0] acc_up_reg;
-  reg [ACC_W-1:0] acc_power_reg;
+  reg [LIMIT_ACC_W-1:0] acc_limit_reg;
   reg [COUNT_W-1:0] rows_reg;
 
   wire [COUNT_W:0] rows_needed = {{COUNT_W{1'b0}}, 1'b1} << alias_length;
@@ -374,26 +392,26 @@ module pkd_alias_check #(
   wire signed [ACC_W-1:0] next_true = acc_true_reg + {{(ACC_W - SUM_W) {sum_true_reg[SUM_W-1]}}, sum_true_reg};
   wire signed [ACC_W-1:0] next_down = acc_down_reg + {{(ACC_W - SUM_W) {sum_down_reg[SUM_W-1]}}, sum_down_reg};
   wire signed [ACC_W-1:0] next_up = acc_up_reg + {{(ACC_W - SUM_W) {sum_up_reg[SUM_W-1]}}, sum_up_reg};
-  wire [ACC_W-1:0] next_power = acc_power_reg + {{(ACC_W - SUM_W) {1'b0}}, sum_power_reg};
+  wire [LIMIT_ACC_W-1:0] next_limit = acc_limit_reg + {{(LIMIT_ACC_W - LIMIT_W - 1) {1'b0}}, sum_limit_reg};
 
   reg final_valid_reg;
   reg signed [ACC_W-1:0] final_true_reg;
   reg signed [ACC_W-1:0] final_down_reg;
   reg signed [ACC_W-1:0] final_up_reg;
-  reg [ACC_W-1:0] final_power_reg;
+  reg [LIMIT_ACC_W-1:0] final_limit_reg;
 
   always @(posedge clk) begin
     if (!aresetn || restart || last_row) begin
       acc_true_reg  <= {ACC_W{1'b0}};
       acc_down_reg  <= {ACC_W{1'b0}};
       acc_up_reg    <= {ACC_W{1'b0}};
-      acc_power_reg <= {ACC_W{1'b0}};
+      acc_limit_reg <= {LIMIT_ACC_W{1'b0}};
       rows_reg      <= {COUNT_W{1'b0}};
     end else if (valid_14_reg) begin
       acc_true_reg  <= next_true;
       acc_down_reg  <= next_down;
       acc_up_reg    <= next_up;
-      acc_power_reg <= next_power;
+      acc_limit_reg <= next_limit;
       rows_reg      <= rows_reg + 1'b1;
     end
   end
@@ -411,72 +429,54 @@ module pkd_alias_check #(
       final_true_reg  <= next_true;
       final_down_reg  <= next_down;
       final_up_reg    <= next_up;
-      final_power_reg <= next_power;
+      final_limit_reg <= next_limit;
     end
   end
 
   // ==========================================================================
-  // Verdict
+  // Verdict stage 1: margins over the neighbours, direction and metric
   // ==========================================================================
-  localparam DIFF_W = ACC_W + 6;
-
-  // The compare 16*S0 < T*S_a is built as a carry-save sum of 16*S0 and the
-  // negated partial products of T*S_a, followed by a carry tree for the sign.
-  // A product with a ripple adder and then a compare does not fit one cycle
-  // from the threshold port.
-  function [2*DIFF_W-1:0] compress;
-    input [DIFF_W-1:0] a;
-    input [DIFF_W-1:0] b;
-    input [DIFF_W-1:0] c;
-    begin
-      compress = {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
-    end
-  endfunction
-
-  function carry_out;
-    input [DIFF_W-2:0] a;
-    input [DIFF_W-2:0] b;
-    reg [DIFF_W-2:0] generate_bits;
-    reg [DIFF_W-2:0] propagate_bits;
-    integer span;
-    integer bit_index;
-    begin
-      generate_bits  = a & b;
-      propagate_bits = a | b;
-      for (span = 1; span < DIFF_W - 1; span = span * 2) begin
-        for (bit_index = 0; bit_index + span < DIFF_W - 1; bit_index = bit_index + 2 * span) begin
-          generate_bits[bit_index] = generate_bits[bit_index+span] |
-              (propagate_bits[bit_index+span] & generate_bits[bit_index]);
-          propagate_bits[bit_index] = propagate_bits[bit_index+span] & propagate_bits[bit_index];
-        end
-      end
-      carry_out = generate_bits[0];
-    end
-  endfunction
-
-  // Operands of 16*S0 - T*S_a
-  wire [DIFF_W-1:0] true_term = {{2{final_true_reg[ACC_W-1]}}, final_true_reg, 4'd0};
-  wire [DIFF_W-1:0] power_term = {6'd0, final_power_reg};
-  wire [DIFF_W-1:0] minus_0 = alias_threshold[0] ? ~power_term : {DIFF_W{1'b1}};
-  wire [DIFF_W-1:0] minus_1 = alias_threshold[1] ? ~(power_term << 1) : {DIFF_W{1'b1}};
-  wire [DIFF_W-1:0] minus_2 = alias_threshold[2] ? ~(power_term << 2) : {DIFF_W{1'b1}};
-  wire [DIFF_W-1:0] minus_3 = alias_threshold[3] ? ~(power_term << 3) : {DIFF_W{1'b1}};
-
-  // Carry-save tree, with 4 completing the four negations
-  wire [2*DIFF_W-1:0] level_1a = compress(true_term, minus_0, minus_1);
-  wire [2*DIFF_W-1:0] level_1b = compress(minus_2, minus_3, 4);
-  wire [2*DIFF_W-1:0] level_2 = compress(level_1a[0+:DIFF_W], level_1a[DIFF_W+:DIFF_W], level_1b[0+:DIFF_W]);
-  wire [2*DIFF_W-1:0] level_3 = compress(level_2[0+:DIFF_W], level_2[DIFF_W+:DIFF_W], level_1b[DIFF_W+:DIFF_W]);
-  wire [DIFF_W-1:0] sum_bits = level_3[0+:DIFF_W];
-  wire [DIFF_W-1:0] carry_bits = level_3[DIFF_W+:DIFF_W];
-
-  wire threshold_above = sum_bits[DIFF_W-1] ^ carry_bits[DIFF_W-1] ^
-      carry_out(sum_bits[DIFF_W-2:0], carry_bits[DIFF_W-2:0]);
+  localparam MARGIN_W = ACC_W + 1;
+  localparam COMPARE_W = MARGIN_W + 5;
 
   wire [4:0] metric_shift = {1'b0, alias_length} + 5'd1;
   wire signed [ACC_W-1:0] metric_wide = final_true_reg >>> metric_shift;
   wire metric_high = (metric_wide > $signed({{(ACC_W - 16) {1'b0}}, 16'h7FFF}));
   wire metric_low = (metric_wide < $signed({{(ACC_W - 16) {1'b1}}, 16'h8000}));
+
+  reg verdict_valid_reg;
+  reg signed [MARGIN_W-1:0] margin_down_reg;
+  reg signed [MARGIN_W-1:0] margin_up_reg;
+  reg verdict_down_reg;
+  reg [LIMIT_ACC_W-1:0] verdict_limit_reg;
+  reg [15:0] verdict_metric_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn || restart) begin
+      verdict_valid_reg <= 1'b0;
+    end else begin
+      verdict_valid_reg <= final_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    margin_down_reg    <= {final_true_reg[ACC_W-1], final_true_reg} - {final_down_reg[ACC_W-1], final_down_reg};
+    margin_up_reg      <= {final_true_reg[ACC_W-1], final_true_reg} - {final_up_reg[ACC_W-1], final_up_reg};
+    verdict_down_reg <= (final_down_reg > final_up_reg);
+    verdict_limit_reg <= final_limit_reg;
+    verdict_metric_reg <= metric_high ? 16'h7FFF : (metric_low ? 16'h8000 : metric_wide[15:0]);
+  end
+
+  // ==========================================================================
+  // Verdict stage 2: 16 times the margin over the better neighbour against the limit
+  // ==========================================================================
+  wire signed [MARGIN_W-1:0] margin = verdict_down_reg ? margin_down_reg : margin_up_reg;
+  wire signed [COMPARE_W-1:0] scaled_margin = {
+    {(COMPARE_W - MARGIN_W - 4) {margin[MARGIN_W-1]}}, margin, 4'd0
+  };
+  wire signed [COMPARE_W-1:0] limit = {{(COMPARE_W - LIMIT_ACC_W) {1'b0}}, verdict_limit_reg};
+  wire true_lock = (scaled_margin >= limit);
+  wire false_lock = (scaled_margin <= -limit);
 
   reg alias_valid_reg;
   reg alias_false_reg;
@@ -490,11 +490,11 @@ module pkd_alias_check #(
       alias_down_reg   <= 1'b0;
       alias_metric_reg <= 16'd0;
     end else begin
-      alias_valid_reg <= final_valid_reg & ~restart;
-      if (final_valid_reg && !restart) begin
-        alias_false_reg  <= threshold_above;
-        alias_down_reg   <= (final_down_reg > final_up_reg);
-        alias_metric_reg <= metric_high ? 16'h7FFF : (metric_low ? 16'h8000 : metric_wide[15:0]);
+      alias_valid_reg <= verdict_valid_reg & ~restart & (true_lock | false_lock);
+      if (verdict_valid_reg) begin
+        alias_false_reg  <= ~true_lock;
+        alias_down_reg   <= verdict_down_reg;
+        alias_metric_reg <= verdict_metric_reg;
       end
     end
   end

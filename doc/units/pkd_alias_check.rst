@@ -40,7 +40,7 @@ alias_run           in   1               the check runs (section Modes of
 alias_restart       in   1               restart the average, one-cycle pulse
 alias_length        in   4               FREQ_CTRL.ALIAS_LENGTH
 alias_threshold     in   4               FREQ_CTRL.ALIAS_THRESHOLD
-alias_valid         out  1               an average is complete, one-cycle pulse
+alias_valid         out  1               an average gave a verdict, one-cycle pulse
 alias_false         out  1               with alias_valid, false lock
 alias_down          out  1               with alias_valid, step the NCO down
 alias_metric        out  16              mean of m0 of the last average
@@ -93,21 +93,34 @@ by −2π·n/P against the pilots, and m_up that of a step one alias too low.
 Average and verdict
 ~~~~~~~~~~~~~~~~~~~
 
-While alias_run is high the unit sums m0, m_down, m_up and a over both
+While alias_run is high the unit sums m0, m_down and m_up over both
 polarizations of the samples of N = 2^ALIAS_LENGTH rows that hold a sample,
-into S0, S_down, S_up and S_a. After the N-th such row it pulses alias_valid
-with
+into S0, S_down and S_up, and sums the limit T·a into S_t, where T is
+ALIAS_THRESHOLD as registered at the port one cycle before the sample's
+product is formed. After the N-th such row it decides with the margin of the
+NCO's alias over the better neighbour, D = S0 − S_down when S_down > S_up and
+D = S0 − S_up otherwise:
 
-* alias_false = 1 when 16·S0 < ALIAS_THRESHOLD·S_a,
-* alias_down = 1 when S_down > S_up,
+* true lock when 16·D ≥ S_t, with alias_valid high and alias_false low,
+* false lock when 16·D ≤ −S_t, with alias_valid and alias_false high,
+* no verdict otherwise, with alias_valid low,
 
-and starts the next average at once. alias_metric is
-S0 >> (ALIAS_LENGTH + 1), limited to −32,768 to 32,767. The sums are exact.
+and alias_down = 1 when S_down > S_up. The next average starts at once in
+every case. alias_metric is S0 >> (ALIAS_LENGTH + 1), limited to −32,768 to
+32,767. alias_false, alias_down and alias_metric follow every completed
+average and are read with alias_valid. The sums are exact.
 
-The table below gives the ratio S0/S_a in double precision at true lock, so
-the reset threshold of 2/16 = 0.125 leaves room at every format. At a false
-lock the ratio is 0 within the noise of the average, about 0.03 rms for
-N = 1,024 at 64-QAM and 10 dB.
+At true lock D is S0 less a neighbour whose rotation averages out, and at a
+false lock one alias off it is the negative of the same quantity, so the rule
+needs the data to show a clean constellation at one alias and not at the
+other. When the data show none, because the taps have not yet separated the
+polarizations or the signal is too weak, the check makes no verdict. A
+compare of S0 alone with the threshold would read such data as a false lock
+at the true frequency and step the NCO away from it.
+
+The table below gives the ratio S0/S_a of a true lock in double precision,
+where S_a is the sum of a, so the reset threshold of 2/16 = 0.125 leaves room
+at every format.
 
 ==========  =================  ========================
 Format      Without noise      At the SNR given
@@ -117,6 +130,31 @@ QPSK        1.00               0.70 at 10 dB
 64-QAM      0.45               0.34 at 10 dB
 256-QAM     0.43               0.42 at 20 dB
 ==========  =================  ========================
+
+The chance of a wrong verdict, false lock at the true alias or true lock one
+alias off, is the chance that 16·(S_n − S0) ≥ S_t for the neighbour S_n
+that is not the true alias. It was found from the mean and variance of the
+per-sample terms m_n − m0 − T·a/16, taken over 10^6 samples in double
+precision with a phase error of 0.1 rad rms on the pilot-interpolated phase
+and positions uniform over the block, and a normal law for their sum over the
+2·N samples of an average. The table below gives it for the reset average of
+256 rows and threshold of 2, with the rule of comparing S0 alone with the
+threshold over 1,024 rows beside it. The normal law understates the tail of
+a sum of fourth powers somewhat, so the figures are estimates.
+
+==========  ======  =========  ========================  ======================
+Format      SNR     P          Wrong verdict, 256 rows   S0 alone, 1,024 rows
+==========  ======  =========  ========================  ======================
+QPSK        10 dB   32, 256    below 10^-40              2.7·10^-13, 3.0·10^-10
+16-QAM      12 dB   32, 256    1.9·10^-13, 2.5·10^-13    2.4·10^-9, 3.2·10^-8
+64-QAM      10 dB   32, 256    7.1·10^-9, 8.7·10^-9      8.4·10^-8, 4.7·10^-7
+64-QAM      14 dB   32, 256    8.5·10^-12, 1.2·10^-11    5.5·10^-9, 6.3·10^-8
+256-QAM     20 dB   32, 256    5.6·10^-13, 8.9·10^-13    1.3·10^-9, 4.3·10^-8
+==========  ======  =========  ========================  ======================
+
+At true lock the chance of no verdict, which costs one more average, is
+4.8·10^-3 at 64-QAM and 10 dB and 1.4·10^-4 at 14 dB for P = 32. The
+testbench tool alias_verdict_odds.py prints these figures.
 
 The check only reports. In FINE the sequencer steps the NCO by one alias in
 the direction of alias_down when alias_false is set, and runs FINE again. In
@@ -138,4 +176,5 @@ Latency
 ~~~~~~~
 
 The last sample of an average at s_valid in cycle t gives alias_valid in
-cycle t + 16.
+cycle t + 17. The verdict takes two stages after the sums, the margins and
+the direction in the first and the compare with the limit in the second.

@@ -22,10 +22,10 @@ module pkd_alias_check_chk (
   a_no_verdict_after_restart :
   assert property (@(posedge clk) disable iff (!aresetn) alias_restart |=> !alias_valid);
 
-  // A one-bit history of 15 cycles is cheap in simulation.
+  // A one-bit history of 16 cycles is cheap in simulation.
   /* verilator lint_off TICKCOUNT */
   a_verdict_latency :
-  assert property (@(posedge clk) disable iff (!aresetn) alias_valid |-> $past(valid_1_reg, 15));
+  assert property (@(posedge clk) disable iff (!aresetn) alias_valid |-> $past(valid_1_reg, 16));
   /* verilator lint_on TICKCOUNT */
 
   a_no_sample_while_skipping :

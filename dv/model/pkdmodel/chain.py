@@ -359,7 +359,7 @@ TIM_RESULT_DELAY = 22
 KALMAN_RECORD_DELAY = 24
 ROW_FROM_BEAT = 8
 ROW_FROM_RECORD = 5
-ALIAS_VALID_DELAY = 16
+ALIAS_VALID_DELAY = 17
 OUTPUT_DECISION_DELAY = 48 + 19 + 9
 # Frame sync state changes after the beat that completes the deciding row
 CONFIRM_FROM_ROW = 7

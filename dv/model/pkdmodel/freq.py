@@ -426,6 +426,24 @@ class AliasVerdict:
     metric: int
 
 
+def alias_verdict(sums, length):
+    """(false_lock, down, metric) of a completed average, None when it shows neither.
+
+    The margin of the NCO's alias over the better neighbour decides: true
+    lock when 16 times the margin reaches the limit, false lock when 16 times
+    the margin of the neighbour does.
+    """
+    true_sum, down_sum, up_sum, limit = sums
+    down = down_sum > up_sum
+    margin = true_sum - (down_sum if down else up_sum)
+    metric = min(max(true_sum >> (length + 1), -METRIC_LIMIT - 1), METRIC_LIMIT)
+    if 16 * margin >= limit:
+        return False, down, metric
+    if -16 * margin >= limit:
+        return True, down, metric
+    return None
+
+
 class AliasCheck:
     """Fourth-power test of the store's rows against the pilot-interpolated phase."""
 
@@ -433,6 +451,7 @@ class AliasCheck:
         self.lanes = lanes
         self.lane_mask = lanes - 1
         self.verdicts = []
+        self.averages = 0
         self.rows_seen = 0
         self.reset()
 
@@ -501,11 +520,13 @@ class AliasCheck:
             self.sums[0] += -q_re
             self.sums[1] += -((q_re * cos_h - q_im * sin_h) >> 15)
             self.sums[2] += -((q_re * cos_h + q_im * sin_h) >> 15)
-            self.sums[3] += power
+            self.sums[3] += power * threshold
         self.count += 1
         if self.count == 1 << length:
-            metric = min(max(self.sums[0] >> (length + 1), -METRIC_LIMIT - 1), METRIC_LIMIT)
-            self.verdicts.append(AliasVerdict(self.rows_seen, 16 * self.sums[0] < threshold * self.sums[3],
-                                              self.sums[1] > self.sums[2], metric))
+            self.averages += 1
+            verdict = alias_verdict(self.sums, length)
+            if verdict is not None:
+                false_lock, down, metric = verdict
+                self.verdicts.append(AliasVerdict(self.rows_seen, false_lock, down, metric))
             self.sums = [0, 0, 0, 0]
             self.count = 0

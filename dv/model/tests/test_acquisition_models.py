@@ -9,7 +9,7 @@ from pkdmodel import channel
 from pkdmodel.beat import HalfBeat, Settings, lane_run
 from pkdmodel.cond import CondControls, InputCond
 from pkdmodel.frame import known_point, training_codes
-from pkdmodel.freq import AliasCheck, FreqRec, TimedPilot, training_estimate
+from pkdmodel.freq import AliasCheck, FreqRec, TimedPilot, alias_verdict, training_estimate
 from pkdmodel.timing import STEP_MAX, STEP_MIN, STEP_NOMINAL, GardnerLoop, TimingRec, detector_sums
 
 
@@ -127,3 +127,22 @@ def test_alias_lfsr_period():
         check.row(None, None, 10, 2)
     assert seen[0] == 1 and seen[127] == 1
     assert len(set(seen[:127])) == 127
+
+
+def test_alias_verdict_needs_a_margin():
+    # sums (S0, S_down, S_up, S_t) of an average of 2^8 rows, S_t = 2·S_a
+    power = 1_000_000
+    limit = 2 * power
+    # clean constellation at the NCO's alias
+    assert alias_verdict([400_000, 10_000, -5_000, limit], 8) == (False, True, 400_000 >> 9)
+    # clean constellation one alias down: false lock, step down
+    assert alias_verdict([5_000, 380_000, -20_000, limit], 8)[:2] == (True, True)
+    # one alias up: false lock, step up
+    assert alias_verdict([5_000, -20_000, 380_000, limit], 8)[:2] == (True, False)
+    # no clean constellation anywhere, as with polarizations still mixed
+    assert alias_verdict([100_000, 40_000, 60_000, limit], 8) is None
+    assert alias_verdict([10_000, 0, 0, limit], 8) is None
+    # the margin decides at its edges, 16·D against S_t
+    assert alias_verdict([125_000, 0, 0, limit], 8) == (False, False, 125_000 >> 9)
+    assert alias_verdict([124_999, 0, 0, limit], 8) is None
+    assert alias_verdict([0, 125_000, 0, limit], 8)[:2] == (True, True)
