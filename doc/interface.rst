@@ -388,8 +388,8 @@ FREQ_CTRL    1       LOOP             0       run the fine loop
 FREQ_CTRL    2       ALIAS            0       run the alias check
 FREQ_CTRL    4       STEP_ALIAS       0       write 1 to step the NCO by one alias, reads 0
 FREQ_CTRL    5       STEP_DOWN        0       direction of STEP_ALIAS, 1 for −1/(P·Ts)
-FREQ_CTRL    11:8    ALIAS_LENGTH     10      log2 of the rows per alias average
-FREQ_CTRL    15:12   ALIAS_THRESHOLD  2       false-lock threshold in sixteenths
+FREQ_CTRL    11:8    ALIAS_LENGTH     8       log2 of the rows per alias average
+FREQ_CTRL    15:12   ALIAS_THRESHOLD  2       verdict margin in sixteenths
 FREQ_LOOP    3:0     KP               0       proportional gain 2^-KP, 0 turns it off
 FREQ_LOOP    11:8    KI               6       integral gain 2^-KI, 0 turns it off
 ===========  ======  ===============  ======  ==============================================
@@ -409,10 +409,10 @@ FREQ_STATUS    23:0    STEP             0       NCO step, signed, 2^-8 phase uni
 FREQ_STATUS    24      ACQ_PENDING      0       a training estimate is pending
 FREQ_STATUS    25      LOOP_ACTIVE      0       the fine loop runs
 FREQ_STATUS    31:28   ACQ_COUNT        0       training estimates applied, modulo 16
-ALIAS_STATUS   0       FALSE            0       the last average said false lock
-ALIAS_STATUS   1       DOWN             0       the last average said step down
-ALIAS_STATUS   15:8    COUNT            0       averages completed, modulo 256
-ALIAS_STATUS   31:16   METRIC           0       mean fourth-power metric of the last average
+ALIAS_STATUS   0       FALSE            0       the last verdict said false lock
+ALIAS_STATUS   1       DOWN             0       the last verdict said step down
+ALIAS_STATUS   15:8    COUNT            0       verdicts made, modulo 256
+ALIAS_STATUS   31:16   METRIC           0       mean fourth-power metric of the last verdict
 =============  ======  ===============  ======  ==============================================
 
 STEP counts 2^-24 of a turn per symbol, so an offset of Δf gives

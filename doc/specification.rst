@@ -986,8 +986,9 @@ States                      Symbols
 SETTLE, CMA and RDE         40,000
 RDE to the first training   up to one superframe, L
 FRAME                       the confirmation and the next training, up to 2·L
-FINE                        one alias average, 1,280 rows with FREQ_CTRL at
-                            reset (5,120 at LANES = 4, 20,480 at LANES = 16)
+FINE                        one alias average, 256 skipped and 256 averaged
+                            rows with FREQ_CTRL at reset (2,048 at LANES = 4,
+                            8,192 at LANES = 16)
 ==========================  ====================================================
 
 X/Y alignment
@@ -1015,6 +1016,13 @@ fix. At a false lock one alias too high the check reports down, and one alias
 too low it reports up, so each fix moves toward the true frequency. A false
 alarm at the true frequency moves the NCO one alias away, and the verdict that
 follows reports the way back.
+
+An average that shows a clean constellation neither at the NCO's alias nor at
+a neighbour gives no verdict (chapter Alias check, section Average and
+verdict). FINE then goes on with the next average and its timer keeps
+counting. When the taps have not separated the polarizations no verdict
+comes, and the FINE timeout restarts acquisition with the taps at the centre
+spike.
 
 Each fix sets ALIAS_FIX, counts once in ALIAS_FIX_COUNT and clears the FINE
 timer. SEQ_STATUS.ALIAS_FIXES shows the number of fixes made, and a verdict of

@@ -206,7 +206,7 @@
 #define PKD_FREQ_ALIAS_THRESHOLD_SHIFT 12u
 #define PKD_FREQ_ALIAS_THRESHOLD_MASK 0x0000F000u
 #define PKD_FREQ_CTRL_MASK            0x0000FF27u
-#define PKD_FREQ_CTRL_RESET           0x00002A00u
+#define PKD_FREQ_CTRL_RESET           0x00002800u
 
 #define PKD_FREQ_KP_SHIFT             0u
 #define PKD_FREQ_KP_MASK              0x0000000Fu

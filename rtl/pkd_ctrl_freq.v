@@ -47,7 +47,7 @@ module pkd_ctrl_freq (
   localparam [ADDR_W-1:0] ADDR_FREQ_STATUS = 10'h03E;
   localparam [ADDR_W-1:0] ADDR_ALIAS_STATUS = 10'h03F;
 
-  localparam [31:0] RESET_FREQ_CTRL = 32'h0000_2A00;
+  localparam [31:0] RESET_FREQ_CTRL = 32'h0000_2800;
   localparam [31:0] RESET_FREQ_LOOP = 32'h0000_0600;
   localparam [31:0] MASK_FREQ_CTRL = 32'h0000_FF27;
   localparam [31:0] MASK_FREQ_LOOP = 32'h0000_0F0F;

@@ -33,7 +33,7 @@ CTRL_LOOP = 1 << 1
 CTRL_ALIAS = 1 << 2
 CTRL_STEP_ALIAS = 1 << 4
 CTRL_STEP_DOWN = 1 << 5
-FREQ_CTRL_RESET = (10 << 8) | (2 << 12)
+FREQ_CTRL_RESET = (8 << 8) | (2 << 12)
 FREQ_LOOP_RESET = 6 << 8
 
 

@@ -34,7 +34,7 @@ CFG_MODE_RESET = 2 | (2 << 4) | (2 << 8) | (1 << 12) | (7 << 16) | (15 << 24)
 PN_VAR_RESET = 2698608
 COND_CTRL_RESET = 7 | (8 << 4) | (8 << 8) | (6 << 12) | (91 << 16)
 SYNC_CTRL_RESET = 1 | (8 << 8) | (3 << 16)
-FREQ_CTRL_RESET = (10 << 8) | (2 << 12)
+FREQ_CTRL_RESET = (8 << 8) | (2 << 12)
 FREQ_LOOP_RESET = 6 << 8
 CFG_FRAME_RESET_L = 32 * 64
 
