@@ -260,7 +260,7 @@ BENCHES = [
         "name": "top_lanes16_acquisition",
         "model": "top_lanes16",
         "module": "test_acquisition",
-        "testcases": ["TimingPlus100ppm", "TimingSweep", "FrequencyMinus500MHz", "AliasStartHigh"],
+        "testcases": ["TimingPlus100ppm", "TimingSweep", "FrequencyMinus500MHz", "AliasStartHigh", "AliasMixedTrueStep"],
     },
     {
         "name": "top_lanes16_seq_chain",

@@ -415,6 +415,8 @@ class FrequencyPlus250MHzInputGaps(FrequencyAcquisition):
 ALIAS_SYMBOLS_LOG2 = 12
 ALIAS_THRESHOLD = 2
 PAUSE_CYCLES = 1500
+# Rotation that the taps of AliasMixedTrueStep leave in, a signal to interference ratio of 4.2 dB
+MIXED_ANGLE = 0.55
 
 
 class AliasAcquisition(AcquisitionTest):
@@ -551,3 +553,42 @@ class AliasTrueLock(AliasAcquisition):
         assert counts >= 2, f"only {counts} averages completed"
         assert not flagged, f"false lock flagged at cycles {[read.cycle for read in flagged][:5]}"
         assert not self.final_alias & 1
+
+
+@pyuvm.test()
+class AliasMixedTrueStep(AliasAcquisition):
+    """From the true step with the polarizations left mixed, no average may say false lock.
+
+    The taps undo all but MIXED_ANGLE of the channel rotation, which leaves the
+    pilots near 4 dB SNR at 64-QAM and 14 dB, as taps that RDE has not yet
+    separated give them. The fourth-power mean at the true alias then lies
+    below the threshold, and the check must hold its verdict rather than step
+    the NCO away from the true frequency.
+    """
+
+    frame = Settings(format=2, p=32, m=32, k=2, pn_var=pn_var_at(1e-4))
+    snr_db = 14.0
+    linewidth = 1e-4
+    offset_hz = 500e6
+    seed = 524
+    alias_offset = 0
+    symbols = 40_000
+
+    async def load_rotation(self):
+        residual = np.array([
+            [np.cos(ANGLE - MIXED_ANGLE), -np.sin(ANGLE - MIXED_ANGLE) * np.exp(-1j * RETARDANCE)],
+            [np.sin(ANGLE - MIXED_ANGLE) * np.exp(1j * RETARDANCE), np.cos(ANGLE - MIXED_ANGLE)],
+        ])
+        inverse = residual.conj().T
+        for output in range(2):
+            for source in range(2):
+                value = inverse[output, source] * TAP_ONE
+                await self.write_tap(output, source, CENTRE_TAP, int(round(value.real)), int(round(value.imag)))
+
+    def check_verdicts(self, verdicts):
+        chain = self.model()
+        flagged = [read for read in self.alias_reads if (read.value >> 8) & 0xFF and read.value & 1]
+        self.logger.info(f"{chain.alias.averages} averages completed in the model, {len(verdicts)} of them verdicts")
+        assert chain.alias.averages >= 3, f"only {chain.alias.averages} averages completed"
+        assert not flagged, f"false lock flagged at cycles {[read.cycle for read in flagged][:5]}"
+        assert not self.final_alias & 1, f"ALIAS_STATUS {self.final_alias:#x}: false lock at the true step"
