@@ -511,11 +511,13 @@ class SequencerOutputStart(SequencerTest):
         await self.pulse([("freq_acq_done", 1)])
         await self.expect_state(FINE)
 
-        # FINE holds the output for about four superframes
+        # FINE holds the output for about four superframes. The alias check's
+        # own verdicts are held off, because one average is shorter than that.
+        await self.hold("alias_valid", 0)
         await self.cycles(1100)
         assert not self.env.output.received, "output before LOCKED"
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
-        locked = await self.step_to([("alias_valid", 1)], LOCKED) + 1
+        locked = await self.step_to([("alias_valid", 1), ("alias_false", 0)], LOCKED) + 1
         for _ in range(20_000):
             await RisingEdge(self.dut.clk)
             if len(self.env.output.received) >= 2:
