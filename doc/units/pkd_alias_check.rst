@@ -95,9 +95,9 @@ Average and verdict
 
 While alias_run is high the unit sums m0, m_down and m_up over both
 polarizations of the samples of N = 2^ALIAS_LENGTH rows that hold a sample,
-into S0, S_down and S_up, and sums the limit T·a into S_t, where T is
-ALIAS_THRESHOLD as registered at the port one cycle before the sample's
-product is formed. After the N-th such row it decides with the margin of the
+into S0, S_down and S_up, and sums T·a into the limit S_t, with T the value
+of ALIAS_THRESHOLD taken for each sample through a register at the port.
+After the N-th such row it decides with the margin of the
 NCO's alias over the better neighbour, D = S0 − S_down when S_down > S_up and
 D = S0 − S_up otherwise:
 
