@@ -269,6 +269,12 @@ BENCHES = [
         "testcases": ["SeqLock64Qam"],
     },
     {
+        "name": "top_lanes16_accuracy",
+        "model": "top_lanes16",
+        "module": "test_accuracy",
+        "testcases": ["ResetQam64Snr14Linewidth1e4Short"],
+    },
+    {
         "name": "top_lanes16_lock",
         "model": "top_lanes16",
         "module": "test_lock",
@@ -380,8 +386,9 @@ MUTANT_BENCHES = [
 
 
 # BER and GMI against the double-precision twin over the accuracy grid, run by
-# make accuracy outside CI because of their run time. The LANES = 16 point
-# shares the model of the product build above.
+# make accuracy outside CI because of their run time. The LANES = 16 grid runs
+# from reset in the product configuration on the model of the product build
+# above, and the LANES = 4 grid on loaded taps.
 ACCURACY_CASES = [
     f"Qam64Snr{snr}Linewidth{linewidth}" for linewidth in ("1e5", "5e5", "1e4") for snr in (12, 14, 16)
 ] + ["QpskSnr8Linewidth1e4", "Qam16Snr14Linewidth1e4", "Qam256Snr24Linewidth1e5"]
@@ -401,7 +408,7 @@ ACCURACY_BENCHES = [
         "name": "accuracy_lanes16",
         "model": "top_lanes16",
         "module": "test_accuracy",
-        "testcases": ["Qam64Snr14Linewidth1e4"],
+        "testcases": ["Reset" + name for name in ACCURACY_CASES],
     },
 ]
 

@@ -253,3 +253,84 @@ def pair_superframes(fixed_payloads, result, output, config, step_nats):
         pairs.append((np.concatenate(llr) * step_nats, np.concatenate(twin_by_start[start]),
                       np.concatenate(truth)))
     return pairs, covered, unpaired
+
+
+# =============================================================================
+# Acquisition from reset
+# =============================================================================
+# Product configuration: LANES = 16, the sequencer on and the Kalman gains on
+# the block's own N0 estimate. Each point draws its own rotation, sampling
+# phase, carrier offset and symbol-rate offset from its seed.
+RESET_GRID = GRID
+RESET_OFFSET_MHZ = 500.0
+RESET_OFFSET_PPM = 100.0
+MON_CTRL_PRODUCT = (1 << 8) | 8
+
+
+@dataclass(frozen=True)
+class ResetPoint:
+    point: Point
+    seed: int
+
+    @property
+    def name(self):
+        return "Reset" + self.point.name
+
+    def offsets(self):
+        """Rotation, sampling phase, carrier offset (Hz) and symbol-rate offset (ppm) of the point."""
+        from .channel import random_jones
+        draws = np.random.default_rng([self.seed, 3])
+        jones = random_jones(draws)
+        timing = float(draws.random())
+        freq = float(draws.uniform(-RESET_OFFSET_MHZ, RESET_OFFSET_MHZ)) * 1e6
+        ppm = float(draws.uniform(-RESET_OFFSET_PPM, RESET_OFFSET_PPM))
+        return jones, timing, freq, ppm
+
+
+RESET_POINTS = [ResetPoint(point, 401 + index) for index, point in enumerate(RESET_GRID)]
+
+
+def reset_channel(reset_point, lanes, symbols, p=32, m=32):
+    from .channel import ChannelConfig
+    jones, timing, freq, ppm = reset_point.offsets()
+    point = reset_point.point
+    return ChannelConfig(fmt=point.fmt, p=p, m=m, symbols=symbols, seed=reset_point.seed, snr_db=point.snr_db,
+                         linewidth_ts=point.linewidth, jones=jones, timing_offset=timing, freq_offset_hz=freq,
+                         ppm=ppm, lanes=lanes,
+                         frame_offset=int(np.random.default_rng(reset_point.seed).integers(0, p * m)))
+
+
+def genie_channel(config):
+    """The same data, phase noise and noise without rotation, offsets or symbol-rate error."""
+    from dataclasses import replace
+    return replace(config, jones=np.eye(2), freq_offset_hz=0.0, ppm=0.0, timing_offset=15.0 / 16.0)
+
+
+def acquiring_config(point, lanes, p=32, m=32, k=2, em_iter=2, em_cand=1, ma_len=7):
+    from . import twin_acq
+    return twin_acq.AcqConfig(lanes=lanes, fmt=point.fmt, p=p, m=m, k=k, em_iter=em_iter, em_cand=em_cand,
+                              ma_len=ma_len, pn_var=pn_var_register(point.linewidth) / 2**32)
+
+
+def against_twins(delivered, samples, output, genie_output, point, lanes, step_nats, acq_config=None):
+    """Delivered superframes against the acquiring twin and the perfectly equalized one.
+
+    delivered holds the LLR slots [pol, symbol, slot] of each whole superframe
+    that the block or the bit-true chain delivered after lock. Returns the
+    paired result of each twin, the acquiring twin itself and a text line.
+    """
+    from . import twin_acq, twin_chain
+    config = acq_config or acquiring_config(point, lanes)
+    acquired = twin_acq.run(samples, config)
+    result = twin_acq.AcquiringResult(acquired)
+    pairs, covered, unpaired = pair_superframes(delivered, result, output, config, step_nats)
+    genie_config = twin_chain.TwinConfig(lanes=lanes, fmt=point.fmt, p=config.p, m=config.m, k=config.k,
+                                         em_iter=config.em_iter, em_cand=config.em_cand, ma_len=config.ma_len,
+                                         pn_var=config.pn_var, n0=float(n0_register(point.snr_db)))
+    genie = twin_chain.run(twin_chain.samples_from_beats(genie_output.beats), genie_config)
+    genie_pairs, _, _ = pair_superframes(delivered, genie, output, genie_config, step_nats)
+    text = (f"{len(delivered)} superframes delivered, {len(result.superframes())} from the acquiring twin "
+            f"(LOCKED at symbol {acquired.lock_symbol}), {len(covered)} paired, unpaired {unpaired}")
+    same = paired(pairs) if pairs else None
+    perfect = paired(genie_pairs) if genie_pairs else None
+    return same, perfect, acquired, text

@@ -209,7 +209,7 @@ def symbol_llr(u, fmt, n0):
 # -----------------------------------------------------------------------------
 # Whole recovery
 # -----------------------------------------------------------------------------
-def recover(y, known, known_symbol, first_grid, settings):
+def recover(y, known, known_symbol, first_grid, settings, llr=True):
     """Carrier recovery of one polarization.
 
     y, known and known_symbol are per-symbol arrays. Grid points lie at
@@ -249,6 +249,6 @@ def recover(y, known, known_symbol, first_grid, settings):
         "em": theta,
         "phase": final,
         "derotated": derotated,
-        "llr": symbol_llr(derotated, settings.fmt, settings.n0),
+        "llr": symbol_llr(derotated, settings.fmt, settings.n0) if llr else None,
         "valid": valid,
     }

@@ -10,7 +10,7 @@ import os
 import numpy as np
 import pytest
 
-from pkdmodel import accuracy, channel, demap, twin_chain
+from pkdmodel import accuracy, channel, demap, twin_acq, twin_chain
 from pkdmodel.beat import Settings
 from pkdmodel.chain import Chain, Controls
 from pkdmodel.cond import CondControls
@@ -63,3 +63,67 @@ def test_chain_against_twin(point):
     print(f"{point.name}: {result.summary()}")
     failures = result.failures(point)
     assert not failures, "; ".join(failures)
+
+
+# =============================================================================
+# Acquiring twin from reset
+# =============================================================================
+# The acquiring twin must reach LOCKED on its own within the acquisition
+# limit and deliver superframes that decode to consecutive channel
+# superframes. Its penalty against the perfectly equalized twin is printed.
+LOCK_LIMIT_SYMBOLS = 100_000
+SYMBOL_RATE = 5.0e9
+AFTER_LOCK_SUPERFRAMES = 22
+RESET_CASES = [(16, accuracy.RESET_POINTS[7]), (4, accuracy.RESET_POINTS[9])]
+if os.environ.get("PKD_ACCURACY_GRID") == "full":
+    RESET_CASES = [(16, point) for point in accuracy.RESET_POINTS] + [(4, accuracy.RESET_POINTS[9])]
+
+
+def reset_run(lanes, reset_point, symbols):
+    config = accuracy.reset_channel(reset_point, lanes, symbols, P, M)
+    output = channel.generate(config)
+    samples = twin_chain.samples_from_beats(output.beats)
+    acquired = twin_acq.run(samples, accuracy.acquiring_config(reset_point.point, lanes, P, M, K))
+    return config, output, acquired
+
+
+@pytest.mark.parametrize("lanes,reset_point", RESET_CASES, ids=lambda value: str(getattr(value, "name", value)))
+def test_acquiring_twin(lanes, reset_point):
+    length = P * M
+    symbols = 40_000 + (AFTER_LOCK_SUPERFRAMES + 3) * length if lanes == 16 else \
+        24_000 + (AFTER_LOCK_SUPERFRAMES + 3) * length
+    config, output, acquired = reset_run(lanes, reset_point, symbols)
+    states = [(entry["state"], entry["symbol"]) for entry in acquired.state_log]
+    print(f"{reset_point.name} LANES={lanes}: states {states}")
+    assert acquired.lock_symbol is not None, f"LOCKED not reached in {symbols} symbols, states {states}"
+    assert acquired.lock_symbol <= LOCK_LIMIT_SYMBOLS
+
+    # the NCO ends inside the fine loop's pull-in of the channel's offset
+    sign = -1.0 if acquired.hypothesis & 2 else 1.0
+    residual = wrap_turn(acquired.freq - sign * 2.0 * np.pi * config.freq_offset_hz / SYMBOL_RATE)
+    assert abs(residual) <= np.pi / P, f"NCO step {residual:.5f} rad per symbol from the channel's"
+
+    superframes = acquired.superframes()
+    assert len(superframes) >= accuracy.MIN_SUPERFRAMES, f"{len(superframes)} superframes after lock"
+    layout_data = twin_chain.FrameLayout(P, M).kinds()[accuracy.TRAIN_LEN:] == twin_chain.KIND_DATA
+    starts = np.flatnonzero(output.positions == 0)
+    found = []
+    for item in superframes:
+        hard = [(item["llr"][pol][layout_data] < 0).astype(int) for pol in range(2)]
+        found.append(accuracy.channel_start(hard, output.labels, starts, layout_data, length))
+    assert np.all(np.diff(found) == length), f"superframes decode to channel starts {found}"
+
+    delivered_like = [np.stack(item["llr"]) for item in superframes]
+    genie = channel.generate(accuracy.genie_channel(config))
+    genie_config = twin_chain.TwinConfig(lanes=lanes, fmt=reset_point.point.fmt, p=P, m=M, k=K,
+                                         pn_var=accuracy.pn_var_register(reset_point.point.linewidth) / 2**32,
+                                         n0=float(accuracy.n0_register(reset_point.point.snr_db)))
+    perfect = twin_chain.run(twin_chain.samples_from_beats(genie.beats), genie_config)
+    pairs, _, _ = accuracy.pair_superframes(delivered_like, perfect, output, genie_config, 1.0)
+    assert pairs, "no superframe of the acquiring twin is covered by the perfectly equalized one"
+    print(f"{reset_point.name} LANES={lanes}: acquiring twin against the perfectly equalized twin: "
+          f"{accuracy.paired(pairs).summary()}")
+
+
+def wrap_turn(phase):
+    return (phase + np.pi) % (2.0 * np.pi) - np.pi
