@@ -256,6 +256,7 @@ class ResetAccuracyTest(TrafficTest):
     """
 
     reset_point = accuracy.RESET_POINTS[7]
+    eq_dd = None
     superframes_after_lock = 24
     min_compared = accuracy.MIN_SUPERFRAMES
     compare_output = False
@@ -299,6 +300,8 @@ class ResetAccuracyTest(TrafficTest):
         await self.begin()
         self.env.registers.apb.log.setLevel("WARNING")
         await self.write("MON_CTRL", accuracy.MON_CTRL_PRODUCT)
+        if self.eq_dd is not None:
+            await self.write("EQ_DD", self.eq_dd)
         await self.write("SEQ_CTRL", 1)
         self.traffic_output = channel.generate(self.channel_config())
         self.lock_beats = None
@@ -344,18 +347,19 @@ class ResetAccuracyTest(TrafficTest):
     def check_phase(self):
         super().check_phase()
         self.logger.info(f"states (state, symbol) {self.states}")
-        assert self.lock_beats is not None, f"LOCKED not reached, states {self.states}"
-        lock_symbol = self.symbols_in(self.lock_beats)
-        assert lock_symbol <= LOCK_LIMIT_SYMBOLS, f"LOCKED first read at symbol {lock_symbol:.0f}"
-        assert self.final_status & 0x7 == regs.SEQ_LOCKED, f"SEQ_STATUS {self.final_status:#x} at the end"
         delivered = [accuracy.payload_llrs([entry.llr_beat for entry in beats])
                      for beats in whole_superframes(self.env.output.received)]
-        assert delivered, "no whole superframe delivered"
         samples = twin_chain.samples_from_beats([in_beat for _, in_beat in self.env.input.accepted])
+        lock_symbol = self.symbols_in(self.lock_beats) if self.lock_beats is not None else -1.0
         self.save(samples, delivered, lock_symbol)
+        assert self.lock_beats is not None, f"LOCKED not reached, states {self.states}"
+        assert lock_symbol <= LOCK_LIMIT_SYMBOLS, f"LOCKED first read at symbol {lock_symbol:.0f}"
+        assert self.final_status & 0x7 == regs.SEQ_LOCKED, f"SEQ_STATUS {self.final_status:#x} at the end"
+        assert delivered, "no whole superframe delivered"
         genie = channel.generate(accuracy.genie_channel(self.channel_config()))
         same, perfect, acquired, text = accuracy.against_twins(
-            delivered, samples, self.traffic_output, genie, self.point, self.lanes, demap.LLR_STEP_NATS)
+            delivered, samples, self.traffic_output, genie, self.point, self.lanes, demap.LLR_STEP_NATS,
+            self.acquiring_config())
         self.logger.info(f"block LOCKED at symbol {lock_symbol:.0f}; {text}")
         self.logger.info(f"twin states {[(entry['state'], entry['symbol']) for entry in acquired.state_log]}")
         self.log_stages(acquired)
@@ -367,6 +371,16 @@ class ResetAccuracyTest(TrafficTest):
                          f"{same.summary()}")
         failures = same.failures(self.point, self.min_compared)
         assert not failures, "; ".join(failures)
+
+    def acquiring_config(self):
+        """The twin's settings, with EQ_DD as the test wrote it."""
+        config = accuracy.acquiring_config(self.point, self.lanes, P, M, K)
+        if self.eq_dd is not None:
+            settings = config.settings
+            settings.ref_scale = self.eq_dd & 0x3F
+            settings.track_shift = (self.eq_dd >> 8) & 0x1F
+            settings.settle = (self.eq_dd >> 16) & 0xFF
+        return config
 
     def log_stages(self, acquired):
         """Loop states of the block at the end of the run beside the twin's."""
@@ -388,10 +402,11 @@ class ResetAccuracyTest(TrafficTest):
 
     def save(self, samples, delivered, lock_symbol):
         """Input samples and delivered LLRs, so that the twin can be run again without the simulation."""
-        np.savez_compressed(results_dir() / f"{type(self).__name__}.npz", samples=samples,
-                            delivered=np.stack(delivered), lock_symbol=lock_symbol, lanes=self.lanes,
-                            seed=self.seed, symbols=self.channel_symbols, taps=self.final_taps,
-                            status=np.array([self.final[name] for name in STATUS_READS]))
+        np.savez_compressed(
+            results_dir() / f"{type(self).__name__}.npz", samples=samples,
+            delivered=np.stack(delivered) if delivered else np.zeros(0), lock_symbol=lock_symbol,
+            lanes=self.lanes, seed=self.seed, symbols=self.channel_symbols, taps=self.final_taps,
+            status=np.array([self.final[name] for name in STATUS_READS]))
 
 
 def reset_case(reset_point, **extra):

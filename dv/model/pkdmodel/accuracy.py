@@ -306,10 +306,13 @@ def genie_channel(config):
     return replace(config, jones=np.eye(2), freq_offset_hz=0.0, ppm=0.0, timing_offset=15.0 / 16.0)
 
 
-def acquiring_config(point, lanes, p=32, m=32, k=2, em_iter=2, em_cand=1, ma_len=7):
+def acquiring_config(point, lanes, p=32, m=32, k=2, em_iter=2, em_cand=1, ma_len=7, n0_feedback=True):
+    """Settings of the acquiring twin for a point, with every register at reset but MON_CTRL as given."""
     from . import twin_acq
-    return twin_acq.AcqConfig(lanes=lanes, fmt=point.fmt, p=p, m=m, k=k, em_iter=em_iter, em_cand=em_cand,
-                              ma_len=ma_len, pn_var=pn_var_register(point.linewidth) / 2**32)
+    config = twin_acq.AcqConfig(lanes=lanes, fmt=point.fmt, p=p, m=m, k=k, em_iter=em_iter, em_cand=em_cand,
+                                ma_len=ma_len, pn_var=pn_var_register(point.linewidth) / 2**32)
+    config.settings.n0_feedback = n0_feedback
+    return config
 
 
 def against_twins(delivered, samples, output, genie_output, point, lanes, step_nats, acq_config=None):

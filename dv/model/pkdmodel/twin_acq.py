@@ -922,14 +922,19 @@ class AcquiringTwin:
             self._n0_change(symbol, n0)
 
     def _n0_change(self, symbol, n0):
-        """The new N0 applies from the first superframe start at least 8,192 symbols after the window's pilot."""
+        """The new N0 applies from the first superframe start at least 8,192 symbols after the window's pilot.
+
+        An estimate whose pilot lies before the switch of the last change
+        requests nothing, so with windows of 8,192 symbols every other
+        estimate is taken.
+        """
+        if len(self.n0_sets) > 1 and symbol < self.n0_sets[-1][0]:
+            return
         gen = int(self.tag_gen[symbol])
         start = self._gen_start(gen)
         length = self.config.length
         earliest = symbol + N0_DISTANCE
         first = start + -(-(earliest - start) // length) * length
-        if self.n0_sets and first <= self.n0_sets[-1][0]:
-            return
         self.n0_sets.append((first, n0))
 
     # -------------------------------------------------------------------------
