@@ -1041,6 +1041,83 @@ the pulses still to be sent. presetn clears ENABLE, so the state becomes
 MANUAL, and the timeouts and SEQ_ALIAS take their reset values. Neither reset
 pulses seq_restart, sets an interrupt or counts.
 
+Product configuration and accuracy
+==================================
+
+The product runs at LANES = 16 and acquires from reset with the sequencer on,
+the equalizer adapting from the centre spike and the Kalman gains following
+the block's own N0 estimate. The reset values of SEQ_CTRL and MON_CTRL leave
+the sequencer and the N0 feedback off in this release, so software must set
+them.
+
+Product configuration
+---------------------
+
+After presetn, software writes the registers below in the order given and
+leaves every other register at its reset value. TIM_STEP, FREQ_STEP, the
+taps and the loop controls are therefore those of reset, and N0_DEFAULT
+applies until the first N0 estimate arrives.
+
+=====  ===============================  ================================================
+Step   Register                         Value
+=====  ===============================  ================================================
+1      CFG_FRAME, CFG_MODE, CFG_PN_VAR  frame settings of the link, σ² of its lasers
+2      COMMIT                           1, with the input idle
+3      MON_CTRL                         N0_FEEDBACK = 1, AVG_LOG2 = 8 (0x108)
+4      SEQ_CTRL                         ENABLE = 1
+=====  ===============================  ================================================
+
+Reference model
+---------------
+
+Accuracy is measured against a double-precision model of the same algorithm
+(the acquiring twin), which takes the 8-bit input samples that the block
+accepted. It runs every function of this specification from reset with the
+settings of the table above: input conditioning, the timing loop with its
+cubic interpolator and gearbox, the equalizer with CMA, RDE, DD and pilot
+LMS in blocks and the singularity detector, frame sync, the training
+estimate, the fine loop, the alias check and its step, the Kalman smoother,
+prior and EM, the moving average, the signal monitor with N0 feedback and
+the sequencer. Its arithmetic is that of real numbers, without the widths,
+roundings and saturations of the units. Every feedback path keeps the delay
+that the unit chapters give in cycles, counted as one beat per cycle, so the
+loops have the dynamics of the block. The twin takes N0 from its own
+estimate, formed by the estimator of the signal monitors, and switches at
+the first superframe start 8,192 symbols after the window's last pilot.
+
+A second reference, the perfectly equalized twin, takes the same data,
+phase noise and noise without rotation, offsets or symbol-rate error, at
+the programmed timing step and with the centre spike, and N0 of the
+channel. The BER against it is the penalty of acquisition and adaptation,
+and is reported without a limit.
+
+Accuracy targets
+----------------
+
+The targets apply at LANES = 16 in the product configuration, over the
+superframes that the block delivers after it enters LOCKED, each paired with
+the twin's superframe that decodes to the same channel superframe.
+
+* The BER is at most 1.10 times that of the acquiring twin, and the GMI lies
+  within 0.05 bit per symbol of it.
+* The 95 % interval of the BER ratio, paired by superframe, has a half-width
+  of at most 0.10, and at least 20 superframes are compared.
+
+Each point draws its own polarization rotation, sampling phase, carrier
+offset (uniform within ±500 MHz) and symbol-rate offset (uniform within
+±100 ppm). The points are listed below, with P = 32, M = 32, K = 2, two EM
+iterations over four candidates and a moving average of 7. At the points of
+the other formats the twin's BER must lie from 1e-3 to 5e-2.
+
+==========  ================  ==========================
+Format      SNR               Δν·Ts
+==========  ================  ==========================
+64-QAM      12, 14 and 16 dB  1e-5, 5e-5 and 1e-4
+QPSK        8 dB              1e-4
+16-QAM      14 dB             1e-4
+256-QAM     24 dB             1e-5
+==========  ================  ==========================
+
 Units
 =====
 
