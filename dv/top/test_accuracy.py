@@ -406,6 +406,7 @@ class ResetAccuracyTest(TrafficTest):
             results_dir() / f"{type(self).__name__}.npz", samples=samples,
             delivered=np.stack(delivered) if delivered else np.zeros(0), lock_symbol=lock_symbol,
             lanes=self.lanes, seed=self.seed, symbols=self.channel_symbols, taps=self.final_taps,
+            point=np.array([self.point.fmt, self.point.snr_db, self.point.linewidth]), eq_dd=self.eq_dd or -1,
             status=np.array([self.final[name] for name in STATUS_READS]))
 
 

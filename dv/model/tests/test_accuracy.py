@@ -3,8 +3,10 @@
 # =============================================================================
 # Both models take the same 8-bit input beats of a rotated channel with laser
 # phase noise and AWGN. The bit-true chain gives the LLRs that the top-level
-# tests require of the RTL, so this grid predicts the top-level accuracy runs.
-# make test runs three points of the grid and make accuracy all twelve.
+# tests require of the RTL, so this grid predicts the top-level accuracy runs
+# on loaded taps. make test runs three points of the grid and make accuracy all
+# twelve. The bit-true chain model has no timed DD path, so the runs from reset
+# check the acquiring twin against the channel instead.
 import os
 
 import numpy as np
