@@ -80,7 +80,7 @@ BENCHES = [
         "name": "top_lanes4_accuracy",
         "model": "top_lanes4",
         "module": "test_accuracy",
-        "testcases": ["Qam64Snr14Linewidth1e4Short"],
+        "testcases": ["Qam64Snr14Linewidth1e4Short", "ResetQam64Snr14Linewidth1e4Short"],
     },
     {
         "name": "top_lanes4_frequency",
