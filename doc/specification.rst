@@ -1072,7 +1072,7 @@ Reference model
 
 Accuracy is measured against a double-precision model of the same algorithm
 (the acquiring twin), which takes the 8-bit input samples that the block
-accepted. It runs every function of this specification from reset with the
+accepted. It runs every step of the receive algorithm from reset with the
 settings of the table above: input conditioning, the timing loop with its
 cubic interpolator and gearbox, the equalizer with CMA, RDE, DD and pilot
 LMS in blocks and the singularity detector, frame sync, the training
