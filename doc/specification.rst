@@ -1048,7 +1048,12 @@ The product runs at LANES = 16 and acquires from reset with the sequencer on,
 the equalizer adapting from the centre spike and the Kalman gains following
 the block's own N0 estimate. The reset values of SEQ_CTRL and MON_CTRL leave
 the sequencer and the N0 feedback off in this release, so software must set
-them.
+them. Software must also clear EQ_DD.SETTLE. At LANES = 16 about half the DD
+terms are pilot terms, and with the larger settling step on top the DD loop
+has too much gain for the delay of the store and EM, so it wanders instead of
+settling (a double-precision model of the loop gives a BER after lock that
+rises from 0.018 to 0.07 at QPSK and 8 dB with SETTLE at reset, and stays
+near 0.013 with SETTLE at 0).
 
 Product configuration
 ---------------------
@@ -1064,7 +1069,8 @@ Step   Register                         Value
 1      CFG_FRAME, CFG_MODE, CFG_PN_VAR  frame settings of the link, σ² of its lasers
 2      COMMIT                           1, with the input idle
 3      MON_CTRL                         N0_FEEDBACK = 1, AVG_LOG2 = 8 (0x108)
-4      SEQ_CTRL                         ENABLE = 1
+4      EQ_DD                            REF_SCALE = 12, TRACK_SHIFT = 8, SETTLE = 0 (0x80C)
+5      SEQ_CTRL                         ENABLE = 1
 =====  ===============================  ================================================
 
 Reference model

@@ -38,12 +38,8 @@ def main():
         point = reset_point(saved)
         lanes = int(saved["lanes"])
         config = accuracy.reset_channel(point, lanes, int(saved["symbols"]), P, M)
-        acq_config = accuracy.acquiring_config(point.point, lanes, P, M, K)
         eq_dd = int(saved["eq_dd"]) if "eq_dd" in saved else -1
-        if eq_dd >= 0:
-            acq_config.settings.ref_scale = eq_dd & 0x3F
-            acq_config.settings.track_shift = (eq_dd >> 8) & 0x1F
-            acq_config.settings.settle = (eq_dd >> 16) & 0xFF
+        acq_config = accuracy.acquiring_config(point.point, lanes, P, M, K, eq_dd=None if eq_dd < 0 else eq_dd)
         delivered = list(saved["delivered"]) if saved["delivered"].ndim == 4 else []
         same, perfect, acquired, text = accuracy.against_twins(
             delivered, saved["samples"], channel.generate(config), channel.generate(accuracy.genie_channel(config)),

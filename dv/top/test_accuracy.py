@@ -250,13 +250,13 @@ def results_dir():
 class ResetAccuracyTest(TrafficTest):
     """One point from reset in the product configuration, against the acquiring twin.
 
-    Software commits the frame settings, sets MON_CTRL.N0_FEEDBACK and
-    SEQ_CTRL.ENABLE, and writes nothing else. The channel carries the point's
-    own rotation, sampling phase, carrier offset and symbol-rate offset.
+    Software commits the frame settings, writes MON_CTRL (N0 feedback), EQ_DD
+    (SETTLE 0) and SEQ_CTRL.ENABLE, and nothing else. The channel carries the
+    point's own rotation, sampling phase, carrier offset and symbol-rate offset.
     """
 
     reset_point = accuracy.RESET_POINTS[7]
-    eq_dd = None
+    eq_dd = accuracy.EQ_DD_PRODUCT
     superframes_after_lock = 24
     min_compared = accuracy.MIN_SUPERFRAMES
     compare_output = False
@@ -374,13 +374,7 @@ class ResetAccuracyTest(TrafficTest):
 
     def acquiring_config(self):
         """The twin's settings, with EQ_DD as the test wrote it."""
-        config = accuracy.acquiring_config(self.point, self.lanes, P, M, K)
-        if self.eq_dd is not None:
-            settings = config.settings
-            settings.ref_scale = self.eq_dd & 0x3F
-            settings.track_shift = (self.eq_dd >> 8) & 0x1F
-            settings.settle = (self.eq_dd >> 16) & 0xFF
-        return config
+        return accuracy.acquiring_config(self.point, self.lanes, P, M, K, eq_dd=self.eq_dd)
 
     def log_stages(self, acquired):
         """Loop states of the block at the end of the run beside the twin's."""
@@ -406,7 +400,8 @@ class ResetAccuracyTest(TrafficTest):
             results_dir() / f"{type(self).__name__}.npz", samples=samples,
             delivered=np.stack(delivered) if delivered else np.zeros(0), lock_symbol=lock_symbol,
             lanes=self.lanes, seed=self.seed, symbols=self.channel_symbols, taps=self.final_taps,
-            point=np.array([self.point.fmt, self.point.snr_db, self.point.linewidth]), eq_dd=self.eq_dd or -1,
+            point=np.array([self.point.fmt, self.point.snr_db, self.point.linewidth]),
+            eq_dd=-1 if self.eq_dd is None else self.eq_dd,
             status=np.array([self.final[name] for name in STATUS_READS]))
 
 

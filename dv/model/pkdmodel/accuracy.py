@@ -265,6 +265,8 @@ RESET_GRID = GRID
 RESET_OFFSET_MHZ = 500.0
 RESET_OFFSET_PPM = 100.0
 MON_CTRL_PRODUCT = (1 << 8) | 8
+# REF_SCALE 12 and TRACK_SHIFT 8 as at reset, SETTLE 0
+EQ_DD_PRODUCT = 12 | (8 << 8)
 
 
 @dataclass(frozen=True)
@@ -306,12 +308,20 @@ def genie_channel(config):
     return replace(config, jones=np.eye(2), freq_offset_hz=0.0, ppm=0.0, timing_offset=15.0 / 16.0)
 
 
-def acquiring_config(point, lanes, p=32, m=32, k=2, em_iter=2, em_cand=1, ma_len=7, n0_feedback=True):
-    """Settings of the acquiring twin for a point, with every register at reset but MON_CTRL as given."""
+def acquiring_config(point, lanes, p=32, m=32, k=2, em_iter=2, em_cand=1, ma_len=7, n0_feedback=True,
+                     eq_dd=EQ_DD_PRODUCT):
+    """Settings of the acquiring twin for a point, with every register at reset but MON_CTRL and EQ_DD.
+
+    An eq_dd of None leaves EQ_DD at reset.
+    """
     from . import twin_acq
     config = twin_acq.AcqConfig(lanes=lanes, fmt=point.fmt, p=p, m=m, k=k, em_iter=em_iter, em_cand=em_cand,
                                 ma_len=ma_len, pn_var=pn_var_register(point.linewidth) / 2**32)
     config.settings.n0_feedback = n0_feedback
+    if eq_dd is not None:
+        config.settings.ref_scale = eq_dd & 0x3F
+        config.settings.track_shift = (eq_dd >> 8) & 0x1F
+        config.settings.settle = (eq_dd >> 16) & 0xFF
     return config
 
 

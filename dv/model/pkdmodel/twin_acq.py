@@ -185,6 +185,7 @@ class AcquiringTwin:
         self.tag_gen = np.full(symbols, -1, dtype=np.int64)
         self.tag_position = np.full(symbols, -1, dtype=np.int64)
         self.symbol_count = 0
+        self.passes_done = 0
         self.beat_rows = []
 
     def _push(self, beat, kind, *payload):
@@ -213,6 +214,7 @@ class AcquiringTwin:
         self._clear_adaptation()
         self.gradient_beats = 0
         self.updates = 0
+        self.reloads = 0
         # frame sync
         self.sync_state = HUNT
         self.hypothesis = 0
@@ -252,7 +254,8 @@ class AcquiringTwin:
         self.alias_verdicts = []
         self.alias_fixes = 0
         # sequencer
-        self.state = SETTLE
+        self.state = None
+        self.was_hunt = True
         self.timer = 0
         self.shift_waiting = False
         self.restarts = 0
@@ -285,7 +288,7 @@ class AcquiringTwin:
         self.sing_energy = np.zeros(2)
         self.sing_count = 0
         self.sing_skip = False
-        self.clear_epoch = getattr(self, "clear_epoch", 0) + 1
+        self.clear_epoch += 1
 
     def _restart(self):
         """seq_restart: centre spike, NCO at FREQ_STEP, loops cleared."""
@@ -545,7 +548,7 @@ class AcquiringTwin:
         second[1, inside] = np.conj(first[0, mirror[inside]])
         second[0, inside] = -np.conj(first[1, mirror[inside]])
         self.taps[1] = second
-        self.reloads = getattr(self, "reloads", 0) + 1
+        self.reloads += 1
 
     def _on_shift(self, beat, symbols):
         shifted = np.zeros((2, TAPS), dtype=complex)
@@ -582,7 +585,7 @@ class AcquiringTwin:
                 self._lock_check(row)
 
     def _passes(self, count):
-        done = getattr(self, "passes_done", 0)
+        done = self.passes_done
         if count <= done:
             return
         start = max(done, 1)
@@ -881,7 +884,7 @@ class AcquiringTwin:
         for pol in range(2):
             phase = self.phase[pol, symbol]
             z = self.derotated[pol, symbol] * np.exp(-1j * phase)
-            point = self.known[pol][position] if pilot else twin_eq_hard(z, config.fmt)
+            point = self.known[pol][position] if pilot else hard_decision(z, config.fmt)
             error = (z - scale * point) * np.exp(1j * (phase + self.nco[symbol]))
             if self.hypothesis & 2:
                 error = np.conj(error)
@@ -995,7 +998,7 @@ class AcquiringTwin:
     # Sequencer
     # -------------------------------------------------------------------------
     def _enter(self, state, reason):
-        previous = getattr(self, "state", None)
+        previous = self.state
         self.state = state
         self.timer = 0
         self.state_log.append({"beat": self.now, "symbol": self.symbol_count, "state": STATE_NAMES[state],
@@ -1016,12 +1019,11 @@ class AcquiringTwin:
         self._restart()
 
     def _sequencer(self, beat):
-        settings = self.settings
         lanes_counted = len(self.beat_rows[-1])
         self.timer += lanes_counted
         state = self.state
         found = self.sync_state != HUNT or self.xy_offset != 0
-        if self.sync_state == HUNT and not getattr(self, "was_hunt", True) and state in (FRAME, FINE, LOCKED):
+        if self.sync_state == HUNT and not self.was_hunt and state in (FRAME, FINE, LOCKED):
             self.was_hunt = True
             self._enter(RDE, "loss of frame")
             return
@@ -1090,7 +1092,7 @@ class AcquiringTwin:
         return found
 
 
-def twin_eq_hard(z, fmt):
+def hard_decision(z, fmt):
     levels = twin.dimension_levels(fmt)
     real = levels[np.argmin(np.abs(z.real - levels))]
     imag = levels[np.argmin(np.abs(z.imag - levels))]
