@@ -57,7 +57,7 @@ test-lock:
 
 test-slips:
 	rm -f $(LOCK_RESULTS)
-	cd dv && $(PYTHON) run_tests.py --jobs 1 --slips
+	cd dv && $(PYTHON) run_tests.py --jobs 2 --slips
 
 # =============================================================================
 # Accuracy

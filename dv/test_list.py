@@ -409,14 +409,20 @@ ACCURACY_BENCHES = [
 # Acquisition from reset over the whole offset grid and the slip run, by make
 # test-lock and make test-slips outside CI because of their run time. The
 # names follow the classes that test_lock builds.
-def lock_cases(format_name):
-    def signed(value, unit):
-        if value == 0:
-            return f"Zero{unit}"
-        return f"{'Plus' if value > 0 else 'Minus'}{abs(value)}{unit}"
+def signed_name(value, unit):
+    if value == 0:
+        return f"Zero{unit}"
+    return f"{'Plus' if value > 0 else 'Minus'}{abs(value)}{unit}"
 
-    return [f"Lock{format_name}{signed(freq, 'MHz')}{signed(ppm, 'ppm')}"
+
+def lock_cases(format_name):
+    return [f"Lock{format_name}{signed_name(freq, 'MHz')}{signed_name(ppm, 'ppm')}"
             for freq in (-500, -250, 0, 250, 500) for ppm in (-100, 0, 100)]
+
+
+def corner_cases(format_name):
+    return [f"Lock{format_name}{signed_name(freq, 'MHz')}{signed_name(ppm, 'ppm')}Seed{draw}"
+            for freq in (-500, 500) for ppm in (-100, 100) for draw in (1, 2, 3)]
 
 
 LOCK_BENCHES = [
@@ -433,10 +439,28 @@ LOCK_BENCHES = [
         "testcases": lock_cases("Qpsk"),
     },
     {
-        "name": "lock_lanes16",
+        "name": "lock_lanes16_qam64",
         "model": "top_lanes16",
         "module": "test_lock",
-        "testcases": ["LockQam64Minus500MHzMinus100ppm", "LockQam64ZeroMHzZeroppm", "LockQpskPlus500MHzPlus100ppm"],
+        "testcases": lock_cases("Qam64"),
+    },
+    {
+        "name": "lock_lanes16_qpsk",
+        "model": "top_lanes16",
+        "module": "test_lock",
+        "testcases": lock_cases("Qpsk"),
+    },
+    {
+        "name": "lock_lanes16_qam64_corners",
+        "model": "top_lanes16",
+        "module": "test_lock",
+        "testcases": corner_cases("Qam64"),
+    },
+    {
+        "name": "lock_lanes16_qpsk_corners",
+        "model": "top_lanes16",
+        "module": "test_lock",
+        "testcases": corner_cases("Qpsk"),
     },
 ]
 
@@ -444,6 +468,12 @@ SLIP_BENCHES = [
     {
         "name": "slips_lanes4",
         "model": "top_lanes4",
+        "module": "test_lock",
+        "testcases": ["SlipsQam64Snr10"],
+    },
+    {
+        "name": "slips_lanes16",
+        "model": "top_lanes16",
         "module": "test_lock",
         "testcases": ["SlipsQam64Snr10"],
     },

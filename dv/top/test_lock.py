@@ -19,12 +19,68 @@ POLL_CYCLES = 128
 QUEUE_BEATS = 512
 MATCH_LIMIT = 0.45
 RESULTS_NAME = "lock_results.jsonl"
+# MON_CTRL with AVG_LOG2 at its reset and N0_FEEDBACK set
+MON_CTRL_FEEDBACK = 8 | (1 << 8)
+SWAP = np.array([[0, 1], [1, 0]], dtype=complex)
+# A quarter turn of the pilots moves every one of them out of its quadrant,
+# while noise at the lowest SNR of the grid (QPSK at 8 dB) moves 1 to 2 %.
+PILOT_WRONG_LIMIT = 0.25
+# Pilots that PILOT_SLIP_COUNT may count beyond the rate of the delivered
+# pilots: the rows between the LOCKED read and the first delivered
+# superframe, and a binomial margin of four deviations.
+SLIP_COUNT_SIGMAS = 4.0
+SLIP_COUNT_EXTRA = 8
 
 STATE_NAMES = {0: "SETTLE", 1: "CMA", 2: "RDE", 3: "FRAME", 4: "FINE", 5: "LOCKED", 7: "MANUAL"}
 
 
 def pn_var_at(linewidth):
     return int(round(2.0 * np.pi * linewidth * 2**32))
+
+
+def pilot_turns(beats, fmt, layout, errors):
+    """Quarter turns of the output pilots from their known points, [pol] arrays, from the LLR signs.
+
+    The pilots are the lanes that tuser marks, and each must sit on the
+    pilot grid. A pilot with a zero LLR in a sign slot gets turn 4, which
+    counts as wrong and as no rotation.
+    """
+    per_dim = demap.BITS_PER_DIM[fmt]
+    codes = [layout.known_codes(pol) for pol in range(2)]
+    turns = [[], []]
+    position = accuracy.TRAIN_LEN
+    for entry in beats:
+        item = entry.llr_beat
+        for lane in range(item.llr.shape[1]):
+            marked = bool((item.tuser.pilot >> lane) & 1)
+            if not (item.tuser.lane_valid >> lane) & 1:
+                if marked:
+                    errors.append(f"cycle {entry.cycle}: pilot marker on lane {lane} without lane_valid")
+                continue
+            if position >= layout.length:
+                errors.append(f"cycle {entry.cycle}: superframe longer than {layout.length} symbols")
+                return [np.array(values, dtype=int) for values in turns]
+            if marked != (position % layout.p == 0):
+                errors.append(f"cycle {entry.cycle}: pilot marker {int(marked)} at superframe position {position}")
+            if marked:
+                for pol in range(2):
+                    turns[pol].append(quadrant_turn(item.llr[pol, lane, 0], item.llr[pol, lane, per_dim],
+                                                    int(codes[pol][position])))
+            position += 1
+    return [np.array(values, dtype=int) for values in turns]
+
+
+QUADRANT_OF_SIGNS = {(1, 1): 0, (0, 1): 1, (0, 0): 2, (1, 0): 3}
+
+
+def quadrant_turn(llr_i, llr_q, code):
+    """Quarter turns from the pilot's known point to the quadrant that the LLR signs give."""
+    if llr_i == 0 or llr_q == 0:
+        return 4
+    # a negative LLR decides bit 1, which is the positive level
+    received = QUADRANT_OF_SIGNS[(int(llr_i < 0), int(llr_q < 0))]
+    known = QUADRANT_OF_SIGNS[(code & 1, (code >> 1) & 1)]
+    return (received - known) % 4
 
 
 def results_dir():
@@ -54,10 +110,16 @@ class StatusRead:
 class LockTest(TrafficTest):
     """Acquisition from reset with the sequencer driving every loop.
 
-    Software writes the frame settings, commits them and sets SEQ_CTRL.ENABLE,
-    and nothing else. The taps stay at reset, TIM_STEP and FREQ_STEP keep their
-    reset values, and the channel carries a random polarization rotation, a
-    random sampling phase, a carrier offset and a symbol-rate offset.
+    Software writes the frame settings, commits them, sets MON_CTRL.N0_FEEDBACK
+    and SEQ_CTRL.ENABLE, and nothing else. The taps stay at reset, TIM_STEP and
+    FREQ_STEP keep their reset values, and the channel carries a random
+    polarization rotation, with a swap of the polarizations and a spectral
+    inversion each drawn with even odds, a random sampling phase, a carrier
+    offset and a symbol-rate offset.
+
+    After lock the derotated pilots must sit in the quadrants of their known
+    symbols, by the LLR signs at the lanes that tuser marks as pilots and by
+    PILOT_SLIP_COUNT.
     """
 
     fmt = 2
@@ -76,6 +138,7 @@ class LockTest(TrafficTest):
     backpressure = False
     min_superframes = 0
     drain_cycles = 1500
+    n0_feedback = True
 
     @property
     def frame(self):
@@ -116,6 +179,10 @@ class LockTest(TrafficTest):
         draws = np.random.default_rng([self.seed, 3])
         config.jones = channel.random_jones(draws)
         config.timing_offset = float(draws.random())
+        self.swapped = bool(draws.random() < 0.5)
+        config.conjugate = bool(draws.random() < 0.5)
+        if self.swapped:
+            config.jones = SWAP @ config.jones
         self.drawn_config = replace(config)
         return config
 
@@ -132,16 +199,20 @@ class LockTest(TrafficTest):
         await self.begin()
         # the status polls would otherwise log every access
         self.env.registers.apb.log.setLevel("WARNING")
+        if self.n0_feedback:
+            await self.write("MON_CTRL", MON_CTRL_FEEDBACK)
         await self.write("SEQ_CTRL", 1)
         self.traffic_output = channel.generate(self.channel_config())
         self.reads = []
         self.lock_read = None
+        self.lock_slips = None
         await self.feed()
         await self.env.input.wait_sent()
         await self.cycles(self.drain_cycles)
         self.final = {name: await self.read(name) for name in (
             "SEQ_STATUS", "IRQ_STATUS", "SYNC_STATUS", "ACQ_RESTART_COUNT", "ALIAS_FIX_COUNT", "LOF_COUNT",
-            "DISCARD_COUNT", "SF_SENT_COUNT", "STORE_LOSS_COUNT", "PILOT_SLIP_COUNT")}
+            "DISCARD_COUNT", "SF_SENT_COUNT", "STORE_LOSS_COUNT", "PILOT_SLIP_COUNT", "N0_ESTIMATE", "MON_CTRL")}
+        self.final_beats = len(self.env.input.accepted)
         self.drop_objection()
 
     async def feed(self):
@@ -174,18 +245,32 @@ class LockTest(TrafficTest):
         self.reads.append(read)
         if self.lock_read is None and read.state == regs.SEQ_LOCKED:
             self.lock_read = read
+            self.lock_slips = (len(self.env.input.accepted), await self.read("PILOT_SLIP_COUNT"))
 
     # -------------------------------------------------------------------------
     # Checks
     # -------------------------------------------------------------------------
     def check_phase(self):
         super().check_phase()
-        errors = []
         record = self.lock_record()
-        self.write_record(record)
         if self.lock_read is None:
+            self.write_record(record)
             raise AssertionError(f"LOCKED not reached in {record['symbols_run']:.0f} symbols; states seen "
                                  f"{record['states']}, {self.final['ACQ_RESTART_COUNT']} restarts")
+        errors = []
+        try:
+            errors += self.check_locked(record)
+        finally:
+            if getattr(self, "accuracy", None) is not None:
+                record["ber_ratio"] = round(self.accuracy.fixed_ber / self.accuracy.twin_ber, 4)
+                record["gmi_difference"] = round(self.accuracy.fixed_gmi - self.accuracy.twin_gmi, 4)
+            self.write_record(record)
+        for text in errors:
+            self.logger.error(text)
+        assert not errors, f"{len(errors)} errors: {errors[0]}"
+
+    def check_locked(self, record):
+        errors = []
         lock_symbols = record["lock_symbols"]
         self.logger.info(f"lock time {lock_symbols:.0f} symbols (previous read {record['lock_after']:.0f}), "
                          f"limit {LOCK_LIMIT_SYMBOLS}")
@@ -193,12 +278,74 @@ class LockTest(TrafficTest):
             errors.append(f"LOCKED first read at symbol {lock_symbols:.0f}, limit {LOCK_LIMIT_SYMBOLS}")
         if not self.lock_read.irq_status & regs.IRQ_SEQ_LOCKED:
             errors.append(f"IRQ_STATUS {self.lock_read.irq_status:#05x} without SEQ_LOCKED in LOCKED")
+        if self.n0_feedback and (self.final["MON_CTRL"] != MON_CTRL_FEEDBACK or not self.final["N0_ESTIMATE"] >> 31):
+            errors.append(f"MON_CTRL {self.final['MON_CTRL']:#x} and N0_ESTIMATE {self.final['N0_ESTIMATE']:#010x} "
+                          f"at the end, so the gains do not follow the estimate")
+        index = self.reads.index(self.lock_read)
+        record["held"] = all(read.state == regs.SEQ_LOCKED for read in self.reads[index:]) \
+            and self.final["SEQ_STATUS"] & 0x7 == regs.SEQ_LOCKED
         errors += self.check_held_lock()
         self.delivered = self.delivered_in_order(errors)
-        errors += self.check_after_lock()
-        for text in errors:
-            self.logger.error(text)
-        assert not errors, f"{len(errors)} errors: {errors[0]}"
+        pilots = self.check_pilots(record)
+        record["pilots_ok"] = not pilots
+        errors += pilots
+        try:
+            errors += self.check_after_lock()
+        finally:
+            record["errors"] = errors[:6]
+        return errors
+
+    # -------------------------------------------------------------------------
+    # Pilot quadrants
+    # -------------------------------------------------------------------------
+    def check_pilots(self, record):
+        """No quadrant ambiguity of the derotated pilots after lock.
+
+        In every delivered superframe the quarter turn that puts most pilots of
+        a polarization on their known quadrant must be zero, and over the run
+        fewer than PILOT_WRONG_LIMIT of the pilots may lie elsewhere.
+        PILOT_SLIP_COUNT from the LOCKED read to the end must agree with the
+        rate of wrong pilots in the output.
+        """
+        errors = []
+        layout = frame.FrameLayout(self.frame.p, self.frame.m)
+        counts = np.zeros((2, 5), dtype=int)
+        for item in self.delivered:
+            beats = self.delivered_beats[item["index"]]
+            turns = pilot_turns(beats, self.fmt, layout, errors)
+            for pol in range(2):
+                histogram = np.bincount(turns[pol], minlength=5)
+                counts[pol] += histogram
+                if len(turns[pol]) and int(np.argmax(histogram[:4])) != 0:
+                    errors.append(f"superframe from channel symbol {item['start']}: pilots of polarization "
+                                  f"{'XY'[pol]} turned by {int(np.argmax(histogram[:4]))} quarters, "
+                                  f"turns {histogram.tolist()}")
+        pilots = int(counts.sum())
+        wrong = int(counts[:, 1:].sum())
+        record["pilots"] = pilots
+        record["pilots_wrong"] = wrong
+        if not pilots:
+            return errors + ["no pilot in the delivered superframes"]
+        self.logger.info(f"pilots after lock: {pilots} in {len(self.delivered)} superframes, turns X "
+                         f"{counts[0].tolist()}, Y {counts[1].tolist()} (0 to 3 quarters, 4 undecided)")
+        if wrong > PILOT_WRONG_LIMIT * pilots:
+            errors.append(f"{wrong} of {pilots} pilots out of their quadrant")
+
+        # PILOT_SLIP_COUNT over the rows from the LOCKED read to the end
+        lock_beats, lock_count = self.lock_slips
+        slips = (self.final["PILOT_SLIP_COUNT"] - lock_count) & 0xFFFFFFFF
+        span = self.symbols_in(self.final_beats) - self.symbols_in(lock_beats)
+        counted = 2.0 * span / self.frame.p
+        expected = wrong / pilots * counted
+        limit = expected + SLIP_COUNT_SIGMAS * np.sqrt(expected + 1.0) + SLIP_COUNT_EXTRA
+        record["pilot_slips_after_lock"] = slips
+        record["pilot_slips_expected"] = round(expected, 1)
+        self.logger.info(f"PILOT_SLIP_COUNT {slips} from the LOCKED read to the end, over about {counted:.0f} "
+                         f"pilots; {expected:.1f} at the output's rate, limit {limit:.1f}")
+        if slips > limit:
+            errors.append(f"PILOT_SLIP_COUNT rose by {slips} after lock, {expected:.1f} expected from the "
+                          f"output pilots, limit {limit:.1f}")
+        return errors
 
     def lock_record(self):
         states = []
@@ -215,6 +362,10 @@ class LockTest(TrafficTest):
             "loss_of_frame": self.final["LOF_COUNT"], "discards": self.final["DISCARD_COUNT"],
             "store_losses": self.final["STORE_LOSS_COUNT"], "superframes_sent": self.final["SF_SENT_COUNT"],
             "pilot_slips": self.final["PILOT_SLIP_COUNT"], "sync_status": self.final["SYNC_STATUS"],
+            "swap": self.swapped, "conjugate": bool(self.drawn_config.conjugate),
+            "n0_feedback": self.n0_feedback, "n0_estimate": self.final["N0_ESTIMATE"],
+            "final_state": STATE_NAMES.get(self.final["SEQ_STATUS"] & 0x7),
+            "held": False,
         }
         if self.lock_read is not None:
             index = self.reads.index(self.lock_read)
@@ -284,6 +435,7 @@ class LockTest(TrafficTest):
         width = 2 * demap.BITS_PER_DIM[self.fmt]
         starts = [int(start) for start in np.flatnonzero(self.traffic_output.positions == 0)]
         delivered = []
+        self.delivered_beats = []
         previous = None
         for beats in self.output_superframes():
             if any(entry.llr_beat.tuser.discard for entry in beats):
@@ -307,7 +459,9 @@ class LockTest(TrafficTest):
             if previous is not None and start != previous + self.length:
                 errors.append(f"superframe from cycle {beats[0].cycle} is channel superframe {start}, "
                               f"expected {previous + self.length}")
-            delivered.append({"start": start, "payload": payload, "cycle": beats[0].cycle, "rate": rate})
+            delivered.append({"start": start, "payload": payload, "cycle": beats[0].cycle, "rate": rate,
+                              "index": len(self.delivered_beats)})
+            self.delivered_beats.append(beats)
             previous = start
         return delivered
 
@@ -349,8 +503,14 @@ class LockTest(TrafficTest):
         return twin_chain.TwinConfig(
             lanes=self.lanes, fmt=settings.format, p=settings.p, m=settings.m, k=settings.k,
             em_iter=settings.em_iter, em_cand=settings.em_cand, ma_len=settings.ma_len, eq_taps=settings.eq_taps,
-            pn_var=settings.pn_var / 2**32, n0=float(regs.REGISTERS["N0_DEFAULT"].reset), tim_step=STEP_NOMINAL,
-            freq_step=0)
+            pn_var=settings.pn_var / 2**32, n0=float(self.twin_n0()), tim_step=STEP_NOMINAL, freq_step=0)
+
+    def twin_n0(self):
+        """N0 of the block's Kalman gains at the end: the estimate with N0_FEEDBACK, else N0_DEFAULT."""
+        estimate = self.final["N0_ESTIMATE"]
+        if self.n0_feedback and estimate >> 31:
+            return estimate & 0xFFFFFF
+        return regs.REGISTERS["N0_DEFAULT"].reset
 
     def genie_channel(self):
         """The same data, phase noise and noise without rotation, offsets or symbol-rate error."""
@@ -359,13 +519,14 @@ class LockTest(TrafficTest):
         config.freq_offset_hz = 0.0
         config.ppm = 0.0
         config.timing_offset = 15.0 / 16.0
+        config.conjugate = False
         return channel.generate(config)
 
     def against_twin(self):
         """BER and GMI of the delivered superframes against the twin on the genie channel.
 
-        Software writes no N0 in this test, so the block runs on the reset
-        N0_DEFAULT, and the twin is given the same value.
+        Software writes no N0 in this test. The block follows its N0 estimate,
+        and the twin is given the last estimate read at the end.
         """
         config = self.twin_config()
         genie = self.genie_channel()
@@ -422,13 +583,32 @@ for format_index, (format_name, (format_code, format_snr)) in enumerate(FORMATS.
             globals()[name] = pyuvm.test()(case)
             LOCK_CASES.append(name)
 
+# Three more seeds at each corner of the grid, each with its own rotation
+CORNER_SEEDS = 3
+CORNER_CASES = []
+for format_index, (format_name, (format_code, format_snr)) in enumerate(FORMATS.items()):
+    for corner_index, (freq_mhz, ppm_value) in enumerate(
+            (freq, ppm) for freq in (FREQ_OFFSETS_MHZ[0], FREQ_OFFSETS_MHZ[-1])
+            for ppm in (PPM_OFFSETS[0], PPM_OFFSETS[-1])):
+        for draw in range(1, CORNER_SEEDS + 1):
+            name = f"{lock_case_name(format_name, freq_mhz, ppm_value)}Seed{draw}"
+            case = type(name, (LockTest,), {
+                "__doc__": f"Lock from reset, {format_name} at {format_snr:g} dB, {freq_mhz:+d} MHz, "
+                           f"{ppm_value:+d} ppm, corner seed {draw}.",
+                "__module__": __name__,
+                "fmt": format_code, "snr_db": format_snr, "freq_offset_mhz": float(freq_mhz),
+                "ppm": float(ppm_value), "seed": 2000 + 100 * format_index + 10 * corner_index + draw,
+            })
+            globals()[name] = pyuvm.test()(case)
+            CORNER_CASES.append(name)
+
 
 # =============================================================================
 # Cycle slips
 # =============================================================================
 @pyuvm.test()
 class SlipsQam64Snr10(LockTest):
-    """No cycle slip in 300,000 data symbols per polarization after lock, 64-QAM at 10 dB and 1e-4.
+    """No cycle slip in 300,000 data symbols per polarization after lock, 64-QAM at 10 dB, 1e-4, +500 MHz and +100 ppm.
 
     Slips are found from the transmitted data: the quarter turn that maps the
     delivered hard decisions best onto the sent symbols is taken over windows
@@ -438,8 +618,8 @@ class SlipsQam64Snr10(LockTest):
 
     seed = 1201
     snr_db = 10.0
-    freq_offset_mhz = 150.0
-    ppm = 40.0
+    freq_offset_mhz = 500.0
+    ppm = 100.0
     measure_twin = False
     slip_symbols = 300_000
     slip_window = 64
