@@ -7,6 +7,14 @@ SETTINGS_CASES = [
     "PilotSpacingFall", "FormatFall", "FormatRise", "StoreDrainReduced", "CommitNearSuperframe", "CommitWithoutHold",
 ] + LATENCY_CASES
 
+REGISTER_CASES = [
+    "RegisterResetValues", "RegisterReadWrite", "RegisterErrors", "RegisterApbTiming", "CommitRefusedAndW1C",
+    "CounterClearBits", "CommitCheckRandom", "CommitCapacityEdges", "CommitFlipBeforeLock", "TapWindowAccess",
+    "AcceptedSetAfterDatapathReset", "CommitAcceptedIrq", "SequencerRegisters", "CounterSnapshotRegisters",
+    "RegisterMapAgainstDatasheet",
+]
+RESET_CASES = ["DatapathResetMidTraffic", "RegisterResetMidTraffic"]
+
 SYNC_CASES = [
     "ConfirmFailsOnYPilots", "LockMissOnYTraining", "StaleExpectationAfterOutage", "LockAfterOutageWithoutEarlierLock",
 ]
@@ -59,6 +67,13 @@ BENCHES = [
         "filelists": ["dv/sim_rx.f"],
         "module": "test_regs,test_resets",
         "params": {"LANES": 4},
+        "testcases": REGISTER_CASES + RESET_CASES,
+    },
+    {
+        "name": "top_lanes4_regs_id",
+        "model": "top_lanes4",
+        "module": "test_regs",
+        "testcases": ["RegisterIdentity"],
     },
     {
         "name": "top_lanes4_front",
@@ -216,6 +231,7 @@ BENCHES = [
         "params": {"LANES": 16},
         "testcases": [
             "RegisterResetValues",
+            "RegisterMapAgainstDatasheet",
             "FourteenSymbolBeatsMinus100ppm",
             "SixteenSymbolBeatsPlus100ppm",
             "PilotEdgesLaneZero",
@@ -231,6 +247,12 @@ BENCHES = [
         ],
         "opt": "-O1",
         "coverage": False,
+    },
+    {
+        "name": "top_lanes16_regs_id",
+        "model": "top_lanes16",
+        "module": "test_regs",
+        "testcases": ["RegisterIdentity"],
     },
     {
         "name": "top_lanes16_sync",

@@ -1,6 +1,10 @@
 # =============================================================================
 # test_regs.py : register map, errors, interrupts and the commit check
 # =============================================================================
+import re
+from dataclasses import dataclass, field
+from pathlib import Path
+
 import cocotb
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -664,4 +668,323 @@ class CounterSnapshotRegisters(RegisterTest):
         for name in live:
             await self.expect(name, 0)
         await self.write("SEQ_CTRL", 0)
+        self.drop_objection()
+
+
+# =============================================================================
+# Register table of the Interface Datasheet
+# =============================================================================
+DATASHEET = Path(__file__).resolve().parents[2] / "doc" / "interface.rst"
+BORDER = re.compile(r"=+( +=+)+ *")
+REGISTER_NAME = re.compile(r"\b([A-Z][A-Z0-9]*(?:_[A-Z0-9]+)*)\b(?!\.[A-Za-z])")
+# The ID register is tested on its own, by RegisterIdentity.
+IDENTITY = "ID"
+APB_SPACE = 0x1000
+
+
+@dataclass
+class DocField:
+    name: str
+    low: int
+    width: int
+    reset: object
+    readable: bool
+
+    @property
+    def mask(self):
+        return ((1 << self.width) - 1) << self.low
+
+
+@dataclass
+class DocRegister:
+    name: str
+    offset: int
+    access: str
+    fields: list = field(default_factory=list)
+
+    @property
+    def mask(self):
+        """Bits that the datasheet defines."""
+        total = 0
+        for item in self.fields:
+            total |= item.mask
+        return total
+
+    @property
+    def read_mask(self):
+        """Bits that read back what was written."""
+        total = 0
+        for item in self.fields:
+            if item.readable:
+                total |= item.mask
+        return total
+
+    @property
+    def reset(self):
+        """Reset value, or None when a field's reset is not a number."""
+        value = 0
+        for item in self.fields:
+            if not isinstance(item.reset, int):
+                return None
+            value |= item.reset << item.low
+        return value
+
+
+def simple_tables(lines):
+    """Simple tables as (paragraph before, header cells, rows of cells)."""
+    tables = []
+    index = 0
+    while index < len(lines):
+        if not BORDER.fullmatch(lines[index]):
+            index += 1
+            continue
+        spans = [match.span() for match in re.finditer(r"=+", lines[index])]
+        paragraph = []
+        back = index - 1
+        while back >= 0 and not lines[back].strip():
+            back -= 1
+        while back >= 0 and lines[back].strip() and not BORDER.fullmatch(lines[back]):
+            paragraph.insert(0, lines[back].strip())
+            back -= 1
+        body = []
+        borders = 1
+        index += 1
+        while index < len(lines) and borders < 3:
+            if BORDER.fullmatch(lines[index]):
+                borders += 1
+            else:
+                body.append(lines[index])
+            index += 1
+
+        def cells(line):
+            parts = []
+            for number, (start, _) in enumerate(spans):
+                end = spans[number + 1][0] if number + 1 < len(spans) else len(line)
+                parts.append(line[start:end].strip())
+            return parts
+
+        header = cells(body[0])
+        rows = []
+        for line in body[1:]:
+            parts = cells(line)
+            if rows and not parts[0]:
+                rows[-1] = [(old + " " + new).strip() for old, new in zip(rows[-1], parts)]
+            else:
+                rows.append(parts)
+        tables.append((" ".join(paragraph), header, rows))
+    return tables
+
+
+def bit_range(text):
+    high, _, low = text.partition(":")
+    low = low or high
+    return int(low), int(high) - int(low) + 1
+
+
+def field_reset(text, meaning, lanes):
+    if text == "build":
+        if meaning.startswith("lanes per beat"):
+            return lanes
+        found = dict((int(count), int(value)) for value, count in re.findall(r"(\d+) at (\d+) lanes", meaning))
+        return found.get(lanes)
+    try:
+        return int(text.replace(",", ""), 0)
+    except ValueError:
+        return None
+
+
+def datasheet_registers(lanes, text=None):
+    """Every register of the datasheet's map with the fields of its tables."""
+    lines = (text if text is not None else DATASHEET.read_text()).splitlines()
+    tables = simple_tables(lines)
+    found = {}
+    for _, header, rows in tables:
+        if header[:3] == ["Offset", "Name", "Type"]:
+            for row in rows:
+                found[row[1]] = DocRegister(row[1], int(row[0], 16), row[2])
+    if not found:
+        raise AssertionError("no register map in the datasheet")
+
+    def add(name, bits, field_name, reset, meaning, field_type=None):
+        register = found[name]
+        low, width = bit_range(bits)
+        readable = field_type != "WO" and "reads 0" not in meaning and register.access != "WO"
+        register.fields.append(DocField(field_name, low, width, field_reset(reset, meaning, lanes), readable))
+
+    for paragraph, header, rows in tables:
+        column = {name: number for number, name in enumerate(header)}
+        if "Register" in column and "Bits" in column:
+            for row in rows:
+                add(row[column["Register"]], row[column["Bits"]], row[column["Field"]],
+                    row[column["Reset"]], row[column["Meaning"]])
+        elif header[:2] == ["Counter", "Clear bit"]:
+            for row in rows:
+                add(row[0], "31:0", "COUNT", "0", row[2])
+                add("COUNTER_CLEAR", row[1], row[0], "0", "")
+        elif header[:2] in (["Bits", "Field"], ["Bit", "Name"]):
+            names = [name for name in REGISTER_NAME.findall(paragraph) if name in found]
+            if not names:
+                continue
+            if header[:3] == ["Bit", "Name", "Refused when"]:
+                names = ["COMMIT_ERROR"]
+            for name in dict.fromkeys(names):
+                for row in rows:
+                    reset = row[column["Reset"]] if "Reset" in column else None
+                    add(name, row[0], row[1], reset or "", row[-1], row[column["Type"]] if "Type" in column else None)
+
+    # registers whose fields the text gives instead of a table
+    prose = " ".join(line.strip() for line in lines)
+    for name, bit in re.findall(r"A write of 1 to ([A-Z_]+) bit (\d+)", prose):
+        if not found[name].fields:
+            add(name, bit, "REQUEST", "0", "")
+    layouts = re.search(r"((?:[A-Z_]+, )*[A-Z_]+ and [A-Z_]+) show the bank selected by [A-Z_]+ in the layouts "
+                        r"of the programmed registers", prose)
+    if layouts:
+        for name in re.findall(r"[A-Z_]+", layouts.group(1)):
+            source = found[name.replace("ACTIVE_", "CFG_")]
+            found[name].fields = [DocField(item.name, item.low, item.width, item.reset, True)
+                                  for item in source.fields]
+    recip = re.search(r"([A-Z_]+) holds its [A-Z_]+ in bits (\d+:\d+) \(([\d,]+) after reset", prose)
+    if recip:
+        add(recip.group(1), recip.group(2), "RECIP_P", recip.group(3), "")
+    return found
+
+
+# =============================================================================
+# Map against the datasheet
+# =============================================================================
+@pyuvm.test()
+class RegisterMapAgainstDatasheet(RegisterTest):
+    """Reset values, write masks, access types and address decode of every register in the datasheet's table.
+
+    The expectations come from the tables of the Interface Datasheet, section
+    Registers, and not from the model. RO registers take a write of the
+    inverted value with PSLVERR and keep their value, RW registers read back
+    a written pattern through the mask of their fields, WO registers and WO
+    fields read as zero, the W1C status clears only the bits written as 1, and
+    every word offset of the 4 KB window outside the map gives PSLVERR on a
+    read and on a write and changes no register.
+    """
+
+    max_cycles = 200_000
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        self.env.registers.apb.log.setLevel("WARNING")
+        table = datasheet_registers(self.lanes)
+        errors = []
+        checked = {name: register for name, register in table.items() if name != IDENTITY}
+        self.logger.info(f"{len(table)} registers in the datasheet map, {len(checked)} checked here")
+
+        async def check(name, expected, mask=0xFFFFFFFF, what=""):
+            got = await self.read(table[name].offset)
+            if got & mask != expected & mask:
+                errors.append(f"{name}{what}: read {got:#010x}, expected {expected & mask:#010x} under {mask:#010x}")
+            return got
+
+        # reset values, and no bit outside the fields
+        for register in checked.values():
+            if register.name == "TAP_DATA":
+                continue
+            if register.reset is not None:
+                await check(register.name, register.reset, what=" after reset")
+            else:
+                await check(register.name, 0, ~register.mask & 0xFFFFFFFF, what=" outside its fields after reset")
+
+        # RO: a write fails and changes nothing
+        for register in checked.values():
+            if register.access != "RO":
+                continue
+            before = await self.read(register.offset)
+            await self.write(register.offset, before ^ 0xFFFFFFFF, error=True)
+            await check(register.name, before, what=" after a refused write")
+
+        # unmapped offsets fail both ways and change no register
+        mapped = {register.offset for register in table.values()}
+        readable = [register for register in checked.values() if register.access in ("RO", "RW")
+                    and register.name != "TAP_DATA"]
+        snapshot = {register.name: await self.read(register.offset) for register in readable}
+        unmapped = [offset for offset in range(0, APB_SPACE, 4) if offset not in mapped]
+        for offset in unmapped:
+            await self.read(offset, error=True)
+            await self.write(offset, 0xFFFFFFFF, error=True)
+        for register in readable:
+            await check(register.name, snapshot[register.name], what=" after the unmapped writes")
+        self.logger.info(f"{len(unmapped)} unmapped offsets refused both ways")
+
+        # WO: reads return zero before and after a write of every field
+        for register in checked.values():
+            if register.access != "WO":
+                continue
+            await check(register.name, 0, what=" before a write")
+            await self.write(register.offset, register.mask)
+            await self.cycles(16)
+            await check(register.name, 0, what=" after a write")
+
+        # RW: patterns through the field mask, then the reset value again
+        for register in checked.values():
+            if register.access != "RW" or register.name == "TAP_DATA":
+                continue
+            for pattern in (0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A):
+                value = pattern
+                if register.name == "TAP_INDEX" and value & 0xF == 0xF:
+                    # TAP = 15 is refused, which RegisterErrors checks
+                    value &= ~1
+                await self.write(register.offset, value)
+                await check(register.name, value, register.read_mask, what=f" after writing {value:#010x}")
+                await check(register.name, 0, ~register.read_mask & 0xFFFFFFFF, what=f" outside after {value:#010x}")
+            if register.reset is not None:
+                await self.write(register.offset, register.reset)
+        await self.write(table["TAP_INDEX"].offset, 0)
+        await self.write(table["TAP_DATA"].offset, 0x2AAA5555)
+        await check("TAP_DATA", 0x2AAA5555, what=" through the tap window")
+        await self.write(table["TAP_DATA"].offset, 0)
+
+        # W1C: set bits by a refused and an accepted commit, then clear one at a time
+        status = table["IRQ_STATUS"]
+        both = regs.IRQ_COMMIT_REFUSED | regs.IRQ_COMMIT_ACCEPTED
+        await self.write(status.offset, status.mask)
+        await check("IRQ_STATUS", 0, both, what=" after clearing")
+        active = beat.Settings().with_recip()
+        await self.program(active.replace(p=8))
+        await self.write("COMMIT", 1)
+        await self.wait_commit_done()
+        await self.program(active)
+        await self.write("COMMIT", 1)
+        await self.cycles(ENGINE_CYCLES)
+        await check("IRQ_STATUS", both, both, what=" after a refused and an accepted commit")
+        await self.write(status.offset, 0)
+        await check("IRQ_STATUS", both, both, what=" after writing 0")
+        await self.write(status.offset, regs.IRQ_COMMIT_ACCEPTED)
+        await check("IRQ_STATUS", regs.IRQ_COMMIT_REFUSED, both, what=" after clearing COMMIT_ACCEPTED")
+        await self.write(status.offset, regs.IRQ_COMMIT_REFUSED)
+        await check("IRQ_STATUS", 0, both, what=" after clearing COMMIT_REFUSED")
+
+        for text in errors[:24]:
+            self.logger.error(text)
+        assert not errors, f"{len(errors)} register checks fail: {errors[0]}"
+        self.drop_objection()
+
+
+@pyuvm.test()
+class RegisterIdentity(RegisterTest):
+    """ID at 0x004 reads the block identifier and release of the datasheet and refuses a write."""
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        table = datasheet_registers(self.lanes)
+        identity = table[IDENTITY]
+        assert identity.offset == 0x004 and identity.access == "RO", f"datasheet ID entry {identity}"
+        assert identity.reset == (0x504B << 16) | (0x01 << 8), f"datasheet ID reset {identity.reset}"
+        # in the first cycles after the resets and after the gain engine has run
+        for _ in range(2):
+            got = await self.read(identity.offset)
+            assert got == identity.reset, f"ID read {got:#010x}, expected {identity.reset:#010x}"
+            await self.write(identity.offset, 0, error=True)
+            got = await self.read(identity.offset)
+            assert got == identity.reset, f"ID {got:#010x} after a refused write"
+            await self.settle()
         self.drop_objection()
