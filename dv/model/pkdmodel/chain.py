@@ -360,6 +360,7 @@ KALMAN_RECORD_DELAY = 24
 ROW_FROM_BEAT = 8
 ROW_FROM_RECORD = 5
 ALIAS_VALID_DELAY = 16
+ROW_SHIFT_PULSE_DELAY = 1
 OUTPUT_DECISION_DELAY = 48 + 19 + 9
 # Frame sync state changes after the beat that completes the deciding row
 CONFIRM_FROM_ROW = 7
@@ -685,8 +686,10 @@ class SequencedChain(Chain):
             self.freq.schedule(shown, "alias", (out.alias_step_down, self.banks))
             self.alias_restarts.append(shown + 1)
         if out.row_shift:
-            self.adapt.row_shift(shown, out.row_shift_symbols)
-            self.row_shifts.append((shown, out.row_shift_symbols))
+            # pkd_ctrl passes the request in the cycle that shows it and pulses
+            # row_shift from a register, one cycle later
+            self.adapt.row_shift(shown + ROW_SHIFT_PULSE_DELAY, out.row_shift_symbols)
+            self.row_shifts.append((shown + ROW_SHIFT_PULSE_DELAY, out.row_shift_symbols))
         self.status_level.set(shown, sequencer.status())
 
     def entries(self):
