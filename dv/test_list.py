@@ -13,7 +13,7 @@ REGISTER_CASES = [
     "AcceptedSetAfterDatapathReset", "CommitAcceptedIrq", "SequencerRegisters", "CounterSnapshotRegisters",
     "RegisterMapAgainstDatasheet",
 ]
-RESET_CASES = ["DatapathResetMidTraffic", "RegisterResetMidTraffic"]
+RESET_CASES = ["DatapathResetMidTraffic", "RegisterResetMidTraffic", "MonitorsAfterDatapathReset"]
 
 SYNC_CASES = [
     "ConfirmFailsOnYPilots", "LockMissOnYTraining", "StaleExpectationAfterOutage", "LockAfterOutageWithoutEarlierLock",
@@ -51,7 +51,7 @@ BENCHES = [
         "name": "kalman",
         "top": "pkd_kalman",
         "filelists": ["dv/bench/kalman/kalman.f"],
-        "module": "test_kalman",
+        "module": "test_kalman,test_kalman_runs",
     },
     {
         "name": "em",
@@ -67,7 +67,8 @@ BENCHES = [
         "filelists": ["dv/sim_rx.f"],
         "module": "test_regs,test_resets",
         "params": {"LANES": 4},
-        "testcases": REGISTER_CASES + RESET_CASES,
+        # the reset cases first, so that a mutant run reaches them early
+        "testcases": RESET_CASES + REGISTER_CASES,
     },
     {
         "name": "top_lanes4_regs_id",
@@ -239,6 +240,7 @@ BENCHES = [
             "EndToEnd64Qam",
             "FecReadyDropMidSuperframe",
             "DatapathResetMidTraffic",
+            "MonitorsAfterDatapathReset",
             "MonitorSnr10Db",
             "MonitorSnr15Db",
             "N0FeedbackSnrStep",

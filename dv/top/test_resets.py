@@ -2,11 +2,15 @@
 # test_resets.py : each reset alone in mid-traffic
 # =============================================================================
 import cocotb
+import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from top.rx_env import RESET_CYCLES, TrafficTest, default_controls
+from top.test_carrier import pn_var_at
+from top.test_monitors import MonitorTest
 from pkdmodel import channel, regs
+from pkdmodel.beat import Settings
 
 
 class ResetTest(TrafficTest):
@@ -138,3 +142,64 @@ class RegisterResetMidTraffic(ResetTest):
         await self.cycles(self.drain_cycles)
         assert not errors, errors[:4]
         self.drop_objection()
+
+
+# =============================================================================
+# Traffic right after a datapath reset
+# =============================================================================
+@pyuvm.test()
+class MonitorsAfterDatapathReset(MonitorTest):
+    """aresetn in mid-traffic before lock, with beats from the first cycle after its release.
+
+    aresetn falls in the cycle after an accepted beat, while earlier beats are
+    still in the datapath. K = 1, so the Kalman smoother writes a record for
+    the first block of the generation. Every LLR and tuser field, every set of monitor readings and
+    the pilot_slip and sf_sent pulses after the release must equal the model,
+    which restarts with the reset.
+    """
+
+    seed = 203
+    frame = Settings(format=2, p=32, m=32, k=1, pn_var=pn_var_at(1e-4))
+    avg_log2 = 6
+    symbols = 26_000
+    max_cycles = 200_000
+    min_superframes = 8
+    reset_symbols = 600
+
+    def channel_config(self):
+        # aresetn returns the taps to the centre spike, so the channel keeps the polarizations apart
+        config = super().channel_config()
+        config.jones = np.eye(2)
+        return config
+
+    async def load_rotation(self):
+        pass
+
+    async def traffic(self):
+        self.samples = []
+        beats = self.traffic_output.beats
+        reset_beats = int(self.reset_symbols / (15.0 * self.lanes / 16.0))
+        # The source drops the beat it holds when aresetn falls, which would
+        # move the sampling phase, so aresetn falls in the cycle after the
+        # last beat before it and the next beats wait in the source.
+        self.send(beats[:reset_beats])
+        await self.env.input.wait_sent()
+        self.env.scoreboard.mark("aresetn")
+        self.dut.aresetn.value = 0
+        self.send(beats[reset_beats:])
+        await self.cycles(RESET_CYCLES)
+        self.dut.aresetn.value = 1
+        await ReadOnly()
+        release = self.env.counter.count
+        cocotb.start_soon(self.count_pulses())
+        sampler = cocotb.start_soon(self.sample_readings())
+        await self.env.input.wait_sent()
+        await self.cycles(self.drain_cycles)
+        sampler.cancel()
+        after = [cycle for cycle, _ in self.env.input.accepted if cycle >= release]
+        assert after and after[0] == release + 1, f"first beat at {after[:1]}, release at {release}"
+        self.final = None
+        for _ in range(4):
+            self.final = await self.read_set()
+            if self.final is not None:
+                break
