@@ -674,7 +674,19 @@ class CounterSnapshotRegisters(RegisterTest):
 # =============================================================================
 # Register table of the Interface Datasheet
 # =============================================================================
-DATASHEET = Path(__file__).resolve().parents[2] / "doc" / "interface.rst"
+def datasheet_path():
+    """The Interface Datasheet of the nearest tree above the testbench.
+
+    A mutant run copies only the RTL and the testbench, so its copy finds the
+    datasheet of the tree it was made from.
+    """
+    for folder in Path(__file__).resolve().parents:
+        candidate = folder / "doc" / "interface.rst"
+        if candidate.exists():
+            return candidate
+    raise FileNotFoundError("no doc/interface.rst in any folder above the testbench")
+
+
 BORDER = re.compile(r"=+( +=+)+ *")
 REGISTER_NAME = re.compile(r"\b([A-Z][A-Z0-9]*(?:_[A-Z0-9]+)*)\b(?!\.[A-Za-z])")
 # The ID register is tested on its own, by RegisterIdentity.
@@ -795,7 +807,7 @@ def field_reset(text, meaning, lanes):
 
 def datasheet_registers(lanes, text=None):
     """Every register of the datasheet's map with the fields of its tables."""
-    lines = (text if text is not None else DATASHEET.read_text()).splitlines()
+    lines = (text if text is not None else datasheet_path().read_text()).splitlines()
     tables = simple_tables(lines)
     found = {}
     for _, header, rows in tables:
