@@ -7,6 +7,14 @@ SETTINGS_CASES = [
     "PilotSpacingFall", "FormatFall", "FormatRise", "StoreDrainReduced", "CommitNearSuperframe", "CommitWithoutHold",
 ] + LATENCY_CASES
 
+REGISTER_CASES = [
+    "RegisterResetValues", "RegisterReadWrite", "RegisterErrors", "RegisterApbTiming", "CommitRefusedAndW1C",
+    "CounterClearBits", "CommitCheckRandom", "CommitCapacityEdges", "CommitFlipBeforeLock", "TapWindowAccess",
+    "AcceptedSetAfterDatapathReset", "CommitAcceptedIrq", "SequencerRegisters", "CounterSnapshotRegisters",
+    "RegisterMapAgainstDatasheet",
+]
+RESET_CASES = ["DatapathResetMidTraffic", "RegisterResetMidTraffic", "MonitorsAfterDatapathReset"]
+
 SYNC_CASES = [
     "ConfirmFailsOnYPilots", "LockMissOnYTraining", "StaleExpectationAfterOutage", "LockAfterOutageWithoutEarlierLock",
 ]
@@ -43,7 +51,7 @@ BENCHES = [
         "name": "kalman",
         "top": "pkd_kalman",
         "filelists": ["dv/bench/kalman/kalman.f"],
-        "module": "test_kalman",
+        "module": "test_kalman,test_kalman_runs",
     },
     {
         "name": "em",
@@ -59,6 +67,14 @@ BENCHES = [
         "filelists": ["dv/sim_rx.f"],
         "module": "test_regs,test_resets",
         "params": {"LANES": 4},
+        # the reset cases first, so that a mutant run reaches them early
+        "testcases": RESET_CASES + REGISTER_CASES,
+    },
+    {
+        "name": "top_lanes4_regs_id",
+        "model": "top_lanes4",
+        "module": "test_regs",
+        "testcases": ["RegisterIdentity"],
     },
     {
         "name": "top_lanes4_front",
@@ -216,6 +232,7 @@ BENCHES = [
         "params": {"LANES": 16},
         "testcases": [
             "RegisterResetValues",
+            "RegisterMapAgainstDatasheet",
             "FourteenSymbolBeatsMinus100ppm",
             "SixteenSymbolBeatsPlus100ppm",
             "PilotEdgesLaneZero",
@@ -223,6 +240,7 @@ BENCHES = [
             "EndToEnd64Qam",
             "FecReadyDropMidSuperframe",
             "DatapathResetMidTraffic",
+            "MonitorsAfterDatapathReset",
             "MonitorSnr10Db",
             "MonitorSnr15Db",
             "N0FeedbackSnrStep",
@@ -231,6 +249,12 @@ BENCHES = [
         ],
         "opt": "-O1",
         "coverage": False,
+    },
+    {
+        "name": "top_lanes16_regs_id",
+        "model": "top_lanes16",
+        "module": "test_regs",
+        "testcases": ["RegisterIdentity"],
     },
     {
         "name": "top_lanes16_sync",
@@ -435,14 +459,20 @@ ACCURACY_BENCHES = [
 # Acquisition from reset over the whole offset grid and the slip run, by make
 # test-lock and make test-slips outside CI because of their run time. The
 # names follow the classes that test_lock builds.
-def lock_cases(format_name):
-    def signed(value, unit):
-        if value == 0:
-            return f"Zero{unit}"
-        return f"{'Plus' if value > 0 else 'Minus'}{abs(value)}{unit}"
+def signed_name(value, unit):
+    if value == 0:
+        return f"Zero{unit}"
+    return f"{'Plus' if value > 0 else 'Minus'}{abs(value)}{unit}"
 
-    return [f"Lock{format_name}{signed(freq, 'MHz')}{signed(ppm, 'ppm')}"
+
+def lock_cases(format_name):
+    return [f"Lock{format_name}{signed_name(freq, 'MHz')}{signed_name(ppm, 'ppm')}"
             for freq in (-500, -250, 0, 250, 500) for ppm in (-100, 0, 100)]
+
+
+def corner_cases(format_name):
+    return [f"Lock{format_name}{signed_name(freq, 'MHz')}{signed_name(ppm, 'ppm')}Seed{draw}"
+            for freq in (-500, 500) for ppm in (-100, 100) for draw in (1, 2, 3)]
 
 
 LOCK_BENCHES = [
@@ -459,10 +489,28 @@ LOCK_BENCHES = [
         "testcases": lock_cases("Qpsk"),
     },
     {
-        "name": "lock_lanes16",
+        "name": "lock_lanes16_qam64",
         "model": "top_lanes16",
         "module": "test_lock",
-        "testcases": ["LockQam64Minus500MHzMinus100ppm", "LockQam64ZeroMHzZeroppm", "LockQpskPlus500MHzPlus100ppm"],
+        "testcases": lock_cases("Qam64"),
+    },
+    {
+        "name": "lock_lanes16_qpsk",
+        "model": "top_lanes16",
+        "module": "test_lock",
+        "testcases": lock_cases("Qpsk"),
+    },
+    {
+        "name": "lock_lanes16_qam64_corners",
+        "model": "top_lanes16",
+        "module": "test_lock",
+        "testcases": corner_cases("Qam64"),
+    },
+    {
+        "name": "lock_lanes16_qpsk_corners",
+        "model": "top_lanes16",
+        "module": "test_lock",
+        "testcases": corner_cases("Qpsk"),
     },
 ]
 
@@ -470,6 +518,12 @@ SLIP_BENCHES = [
     {
         "name": "slips_lanes4",
         "model": "top_lanes4",
+        "module": "test_lock",
+        "testcases": ["SlipsQam64Snr10"],
+    },
+    {
+        "name": "slips_lanes16",
+        "model": "top_lanes16",
         "module": "test_lock",
         "testcases": ["SlipsQam64Snr10"],
     },
