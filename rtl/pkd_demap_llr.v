@@ -41,6 +41,9 @@ module pkd_demap_llr (
   // Constellation tables
   // --------------------------------------------------------------------------
   // Positive levels, smallest first
+  // These functions only build constant tables at elaboration, so
+  // their bodies are left out of line and branch coverage.
+  /* verilator coverage_off */
   function [LEVEL_W-1:0] level;
     input [1:0] fmt;
     input [INDEX_W-1:0] index;
@@ -68,6 +71,7 @@ module pkd_demap_llr (
       endcase
     end
   endfunction
+  /* verilator coverage_on */
 
   // Number of positive levels
   function [INDEX_W:0] level_count;
@@ -79,6 +83,9 @@ module pkd_demap_llr (
 
   // Nearest level with bit b (1 to 3) flipped, from below and from above,
   // given as x_n - x_c and x_n + x_c, with the midpoint sum that picks one.
+  // These functions only build constant tables at elaboration, so
+  // their bodies are left out of line and branch coverage.
+  /* verilator coverage_off */
   function [ENTRY_W-1:0] lower_entry;
     input [1:0] fmt;
     input [1:0] bit_index;
@@ -151,6 +158,7 @@ module pkd_demap_llr (
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   // Tables per format, format 0 in the low bits
   localparam [4*LEVEL_N*LEVEL_W-1:0] LEVEL_TABLE = {

@@ -50,6 +50,9 @@ module pkd_frame_sync #(
   localparam BEAT_W = `PKD_POLS * LANES * `PKD_SYM_CPX_W;
   localparam CODES_W = 2 * `PKD_TRAIN_LEN;
 
+  // These functions only build constant tables at elaboration, so
+  // their bodies are left out of line and branch coverage.
+  /* verilator coverage_off */
   function [1:0] quadrant;
     input [1:0] code;
     begin
@@ -73,6 +76,7 @@ module pkd_frame_sync #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam [CODES_W-1:0] CODES_X = `PKD_TRAIN_CODES_X;
   localparam [CODES_W-1:0] CODES_Y = `PKD_TRAIN_CODES_Y;

@@ -69,6 +69,9 @@ module pkd_phase_out #(
   // Entry Lm is round(2^16/Lm). The divide acts on the loop constant only,
   // so this is a table. Lm = 1 always gives R = 0, so that entry only has to
   // fit.
+  // These functions only build constant tables at elaboration, so
+  // their bodies are left out of line and branch coverage.
+  /* verilator coverage_off */
   function [15:0] window_recip;
     input [4:0] length;
     integer index;
@@ -85,6 +88,7 @@ module pkd_phase_out #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   wire [32*16-1:0] recip_table;
 

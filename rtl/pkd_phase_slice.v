@@ -78,6 +78,9 @@ module pkd_phase_slice (
   // Decision compares
   // ==========================================================================
   // Sums of adjacent levels of one format
+  // These functions only build constant tables at elaboration, so
+  // their bodies are left out of line and branch coverage.
+  /* verilator coverage_off */
   function [MIDS*SUM_W-1:0] level_sum_row;
     input [1:0] fmt;
     reg signed [LEVEL_W-1:0] low_level;
@@ -102,6 +105,7 @@ module pkd_phase_slice (
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   // Tables per format, format 0 in the low bits
   localparam [4*LEVEL_N*LEVEL_W-1:0] LEVEL_TABLE = {

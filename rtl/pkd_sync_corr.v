@@ -78,6 +78,9 @@ module pkd_sync_corr #(
     end
   endfunction
 
+  // These functions only build constant tables at elaboration, so
+  // their bodies are left out of line and branch coverage.
+  /* verilator coverage_off */
   function integer odd_steps;
     input [2*`PKD_TRAIN_LEN-1:0] steps;
     integer k;
@@ -88,6 +91,7 @@ module pkd_sync_corr #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   genvar lane;
   genvar out;
