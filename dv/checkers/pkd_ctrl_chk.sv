@@ -367,14 +367,40 @@ module pkd_ctrl_chk (
   cover property (disable iff (!presetn || !aresetn) checked && seq_restart && seq_false_verdict &&
       seq_fixes_spent);
 
-  // Interrupt sources
-  genvar source;
-  generate
-    for (source = 0; source < 11; source = source + 1) begin : g_irq_source
-      c_irq_event :
-      cover property (disable iff (!presetn) irq_events[source]);
-    end
-  endgenerate
+  // Interrupt sources, one named point each, because the coverage counters
+  // merge the instances of a generate loop
+  c_irq_commit_refused :
+  cover property (disable iff (!presetn) irq_events[0]);
+
+  c_irq_epoch_flip :
+  cover property (disable iff (!presetn) irq_events[1]);
+
+  c_irq_loss_of_frame :
+  cover property (disable iff (!presetn) irq_events[2]);
+
+  c_irq_sf_discard :
+  cover property (disable iff (!presetn) irq_events[3]);
+
+  c_irq_singularity :
+  cover property (disable iff (!presetn) irq_events[4]);
+
+  c_irq_seq_locked :
+  cover property (disable iff (!presetn) irq_events[5]);
+
+  c_irq_seq_timeout :
+  cover property (disable iff (!presetn) irq_events[6]);
+
+  c_irq_store_loss :
+  cover property (disable iff (!presetn) irq_events[7]);
+
+  c_irq_lock_loss :
+  cover property (disable iff (!presetn) irq_events[8]);
+
+  c_irq_commit_accepted :
+  cover property (disable iff (!presetn) irq_events[9]);
+
+  c_irq_alias_fix :
+  cover property (disable iff (!presetn) irq_events[10]);
 
 endmodule
 

@@ -191,25 +191,6 @@ module pkd_em_chk #(
   assert property (disable iff (!aresetn || !reset_seen)
     m_valid |-> ({m_tag, m_data, m_llr_scale} == rows_in[read_ptr]));
 
-  // ==========================================================================
-  // Coverage of format, candidate set and iteration count
-  // ==========================================================================
-  genvar format_index;
-  genvar cand_index;
-  genvar iter_index;
-  generate
-    for (format_index = 0; format_index < 4; format_index = format_index + 1) begin : g_format
-      for (cand_index = 0; cand_index < 3; cand_index = cand_index + 1) begin : g_cand
-        for (iter_index = 0; iter_index < 4; iter_index = iter_index + 1) begin : g_iter
-          c_em_mode :
-          cover property (@(posedge clk) disable iff (!aresetn)
-              s_valid && cfg[`PKD_CFG_FORMAT] == format_index && cfg[`PKD_CFG_EM_CAND] == cand_index &&
-              cfg[`PKD_CFG_EM_ITER] == iter_index);
-        end
-      end
-    end
-  endgenerate
-
 endmodule
 
 bind pkd_em pkd_em_chk #(

@@ -23,6 +23,19 @@ PORT_BINS = {
     "pilot_of_old_format_after_format_commit": (4, 16),
 }
 
+# A superframe leaves whole with this format while this candidate set size
+# and EM iteration count are the committed ones.
+FORMATS = ("qpsk", "qam16", "qam64", "qam256")
+CANDIDATES = (1, 4, 9)
+for format_index, format_name in enumerate(FORMATS):
+    for cand_index, cand_count in enumerate(CANDIDATES):
+        for iterations in range(4):
+            PORT_BINS[f"em_mode_{format_name}_cand{cand_count}_iter{iterations}"] = (4, 16)
+
+
+def em_mode_bin(settings):
+    return f"em_mode_{FORMATS[settings.format]}_cand{CANDIDATES[settings.em_cand]}_iter{settings.em_iter}"
+
 
 class FunctionalCoverage:
     """Counts the port bins of one simulation and writes them to its test folder."""
@@ -33,9 +46,12 @@ class FunctionalCoverage:
         self.inside_superframe = False
         self.old_format = None
         self.old_spacing_pending = False
+        self.settings = None
+        self.superframe_clean = False
 
-    def start(self, lanes):
+    def start(self, lanes, settings):
         self.lanes = lanes
+        self.settings = settings
         for name, builds in PORT_BINS.items():
             if lanes in builds:
                 self.counts.setdefault(name, 0)
@@ -55,6 +71,9 @@ class FunctionalCoverage:
         if tuser.sf_start:
             self.inside_superframe = True
             self.old_spacing_pending = False
+            self.superframe_clean = True
+        if tuser.discard or tuser.format != self.settings.format:
+            self.superframe_clean = False
         if tuser.discard:
             self.hit("superframe_discarded")
         if tuser.pilot:
@@ -70,7 +89,10 @@ class FunctionalCoverage:
         if tuser.format != self.old_format:
             self.old_format = None
         if tlast:
+            if self.inside_superframe and self.superframe_clean:
+                self.hit(em_mode_bin(self.settings))
             self.inside_superframe = False
+            self.superframe_clean = False
 
     def sample_commit(self, old_settings, new_settings):
         """A commit written: pilots that still leave under the old setting count."""
@@ -78,9 +100,12 @@ class FunctionalCoverage:
             self.old_spacing_pending = True
         if new_settings.format != old_settings.format:
             self.old_format = old_settings.format
+        self.settings = new_settings
+        self.superframe_clean = False
 
     def sample_reset(self):
         self.inside_superframe = False
+        self.superframe_clean = False
         self.old_spacing_pending = False
         self.old_format = None
 

@@ -210,7 +210,7 @@ class OutputAgent(uvm_component):
                                   reset_active_level=False)
         self.sink.log.setLevel("WARNING")
         self.sink.set_pause_generator(pattern or always_ready())
-        COVERAGE.start(self.lanes)
+        COVERAGE.start(self.lanes, ConfigDB().get(self, "", "TEST").initial_settings)
         cocotb.start_soon(self._drain())
 
     def set_pattern(self, pattern):
