@@ -155,6 +155,7 @@ module pkd_ctrl_regs #(
   // ==========================================================================
   localparam ADDR_W = `PKD_APB_ADDR_W - 2;
   localparam [ADDR_W-1:0] ADDR_BUILD = 10'h000;
+  localparam [ADDR_W-1:0] ADDR_ID = 10'h001;
   localparam [ADDR_W-1:0] ADDR_CFG_FRAME = 10'h004;
   localparam [ADDR_W-1:0] ADDR_CFG_MODE = 10'h005;
   localparam [ADDR_W-1:0] ADDR_CFG_PN_VAR = 10'h006;
@@ -203,6 +204,7 @@ module pkd_ctrl_regs #(
   localparam [4:0] BUILD_LANES = LANES[4:0];
   localparam [4:0] BUILD_MIN_SYMBOLS = (LANES == 16) ? 5'd14 : 5'd3;
   localparam [7:0] BUILD_STORE_BEATS = `PKD_STORE_BEATS;
+  localparam [31:0] ID_VALUE = {`PKD_ID_BLOCK, `PKD_ID_MAJOR, `PKD_ID_MINOR};
 
   // ==========================================================================
   // Registers
@@ -309,6 +311,10 @@ module pkd_ctrl_regs #(
       ADDR_BUILD: begin
         read_only  = 1'b1;
         read_value = {8'd0, BUILD_STORE_BEATS, 3'd0, BUILD_MIN_SYMBOLS, 3'd0, BUILD_LANES};
+      end
+      ADDR_ID: begin
+        read_only  = 1'b1;
+        read_value = ID_VALUE;
       end
       ADDR_CFG_FRAME:      read_value = cfg_frame_reg;
       ADDR_CFG_MODE:       read_value = cfg_mode_reg;

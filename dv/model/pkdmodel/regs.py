@@ -29,6 +29,11 @@ def build_value(lanes):
     return lanes | (min_symbols << 8) | (STORE_BEATS << 16)
 
 
+ID_BLOCK = 0x504B
+ID_MAJOR = 0x01
+ID_MINOR = 0x00
+ID_VALUE = (ID_BLOCK << 16) | (ID_MAJOR << 8) | ID_MINOR
+
 CFG_FRAME_RESET = 32 | (64 << 16)
 CFG_MODE_RESET = 2 | (2 << 4) | (2 << 8) | (1 << 12) | (7 << 16) | (15 << 24)
 PN_VAR_RESET = 2698608
@@ -66,6 +71,7 @@ EQ_CONV_RESET = 7 | (84 << 8) | (4 << 16)
 def register_map(lanes=16):
     table = [
         Register("BUILD", 0x000, RO, 0x00FF1F1F, build_value(lanes)),
+        Register("ID", 0x004, RO, 0xFFFFFFFF, ID_VALUE),
         Register("CFG_FRAME", 0x010, RW, 0x0FFF01FF, CFG_FRAME_RESET),
         Register("CFG_MODE", 0x014, RW, 0x0F1F3373, CFG_MODE_RESET),
         Register("CFG_PN_VAR", 0x018, RW, 0x00FFFFFF, PN_VAR_RESET),
