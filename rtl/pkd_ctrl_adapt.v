@@ -12,9 +12,9 @@ module pkd_ctrl_adapt (
     input  wire [`PKD_APB_ADDR_W-3:0] word,
     input  wire                       write,
     input  wire [`PKD_APB_DATA_W-1:0] pwdata,
-    output reg                        hit,
-    output reg                        read_only,
-    output reg  [`PKD_APB_DATA_W-1:0] read_value,
+    output wire                       hit,
+    output wire                       read_only,
+    output wire [`PKD_APB_DATA_W-1:0] read_value,
 
     // Equalizer adaptation
     output wire [ `PKD_EQ_CTRL_W-1:0] eq_ctrl,
@@ -30,17 +30,13 @@ module pkd_ctrl_adapt (
 );
 
   // ==========================================================================
-  // Register offsets, reset values and masks
+  // Register words
   // ==========================================================================
-  localparam ADDR_W = `PKD_APB_ADDR_W - 2;
-  localparam [ADDR_W-1:0] ADDR_EQ_CTRL = 10'h040;
-  localparam [ADDR_W-1:0] ADDR_EQ_STEP = 10'h041;
-  localparam [ADDR_W-1:0] ADDR_EQ_BLOCK = 10'h042;
-  localparam [ADDR_W-1:0] ADDR_EQ_SING = 10'h043;
-  localparam [ADDR_W-1:0] ADDR_EQ_STATUS = 10'h044;
-  localparam [ADDR_W-1:0] ADDR_EQ_CONV = 10'h045;
-  localparam [ADDR_W-1:0] ADDR_EQ_CONV_STATUS = 10'h046;
-  localparam [ADDR_W-1:0] ADDR_EQ_DD = 10'h047;
+  // EQ_CTRL, EQ_STEP, EQ_BLOCK, EQ_SING, EQ_STATUS, EQ_CONV, EQ_CONV_STATUS
+  // and EQ_DD from 0x040
+  localparam WORDS = 8;
+  localparam [`PKD_APB_ADDR_W-3:0] BASE = 10'h040;
+  localparam [WORDS-1:0] READ_ONLY = 8'b0101_0000;
 
   localparam [31:0] RESET_EQ_CTRL = 32'h0000_0000;
   localparam [31:0] RESET_EQ_STEP = 32'h0209_0504;
@@ -56,78 +52,73 @@ module pkd_ctrl_adapt (
   localparam [31:0] MASK_EQ_CONV = 32'h000F_FF0F;
   localparam [31:0] MASK_EQ_DD = 32'h00FF_1F3F;
 
-  // ==========================================================================
-  // Registers
-  // ==========================================================================
-  reg  [31:0] eq_ctrl_reg;
-  reg  [31:0] eq_step_reg;
-  reg  [31:0] eq_block_reg;
-  reg  [31:0] eq_sing_reg;
-  reg  [31:0] eq_conv_reg;
-  reg  [31:0] eq_dd_reg;
+  localparam [WORDS*32-1:0] MASKS = {
+    MASK_EQ_DD, 32'd0, MASK_EQ_CONV, 32'd0, MASK_EQ_SING, MASK_EQ_BLOCK, MASK_EQ_STEP, MASK_EQ_CTRL
+  };
+  localparam [WORDS*32-1:0] RESETS = {
+    RESET_EQ_DD,
+    32'd0,
+    RESET_EQ_CONV,
+    32'd0,
+    RESET_EQ_SING,
+    RESET_EQ_BLOCK,
+    RESET_EQ_STEP,
+    RESET_EQ_CTRL
+  };
 
-  always @(posedge clk) begin
-    if (!presetn) begin
-      eq_ctrl_reg  <= RESET_EQ_CTRL;
-      eq_step_reg  <= RESET_EQ_STEP;
-      eq_block_reg <= RESET_EQ_BLOCK;
-      eq_sing_reg  <= RESET_EQ_SING;
-      eq_conv_reg  <= RESET_EQ_CONV;
-      eq_dd_reg    <= RESET_EQ_DD;
-    end else if (write) begin
-      case (word)
-        ADDR_EQ_CTRL:  eq_ctrl_reg <= pwdata & MASK_EQ_CTRL;
-        ADDR_EQ_STEP:  eq_step_reg <= pwdata & MASK_EQ_STEP;
-        ADDR_EQ_BLOCK: eq_block_reg <= pwdata & MASK_EQ_BLOCK;
-        ADDR_EQ_SING:  eq_sing_reg <= pwdata & MASK_EQ_SING;
-        ADDR_EQ_CONV:  eq_conv_reg <= pwdata & MASK_EQ_CONV;
-        ADDR_EQ_DD:    eq_dd_reg <= pwdata & MASK_EQ_DD;
-        default:       ;
-      endcase
-    end
-  end
-
-  // ==========================================================================
-  // Read decode
-  // ==========================================================================
   // Datapath status reads as zero while the datapath is in reset
-  wire [31:0] status_eq = aresetn ? eq_status : 32'd0;
-  wire [31:0] status_conv = aresetn ? eq_conv_status : 32'd0;
+  wire [        31:0] status_eq = aresetn ? eq_status : 32'd0;
+  wire [        31:0] status_conv = aresetn ? eq_conv_status : 32'd0;
 
-  always @* begin
-    hit        = 1'b1;
-    read_only  = 1'b0;
-    read_value = 32'd0;
-    case (word)
-      ADDR_EQ_CTRL:  read_value = eq_ctrl_reg;
-      ADDR_EQ_STEP:  read_value = eq_step_reg;
-      ADDR_EQ_BLOCK: read_value = eq_block_reg;
-      ADDR_EQ_SING:  read_value = eq_sing_reg;
-      ADDR_EQ_CONV:  read_value = eq_conv_reg;
-      ADDR_EQ_DD:    read_value = eq_dd_reg;
-      ADDR_EQ_STATUS: begin
-        read_only  = 1'b1;
-        read_value = status_eq;
-      end
-      ADDR_EQ_CONV_STATUS: begin
-        read_only  = 1'b1;
-        read_value = status_conv;
-      end
-      default:       hit = 1'b0;
-    endcase
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORDS*32-1:0] value;
+  wire [   WORDS-1:0] written;
+  wire [        31:0] eq_ctrl_word;
+  wire [        31:0] eq_step_word;
+  wire [        31:0] eq_block_word;
+  wire [        31:0] eq_sing_word;
+  wire [        31:0] eq_conv_word;
+  wire [        31:0] eq_dd_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pkd_ctrl_block #(
+      .WORDS    (WORDS),
+      .BASE     (BASE),
+      .READ_ONLY(READ_ONLY),
+      .MASKS    (MASKS),
+      .RESETS   (RESETS)
+  ) u_block (
+      .clk       (clk),
+      .presetn   (presetn),
+      .word      (word),
+      .write     (write),
+      .pwdata    (pwdata),
+      .hit       (hit),
+      .read_only (read_only),
+      .read_value(read_value),
+      .status    ({32'd0, status_conv, 32'd0, status_eq, 128'd0}),
+      .value     (value),
+      .written   (written)
+  );
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign eq_ctrl  = eq_ctrl_reg[`PKD_EQ_CTRL_W-1:0];
-  assign eq_step  = eq_step_reg[`PKD_EQ_STEP_W-1:0];
-  assign eq_block = eq_block_reg[`PKD_EQ_BLOCK_W-1:0];
-  assign eq_sing  = eq_sing_reg[`PKD_EQ_SING_W-1:0];
-  assign eq_conv  = eq_conv_reg[`PKD_EQ_CONV_W-1:0];
+  assign eq_ctrl_word    = value[0*32+:32];
+  assign eq_step_word    = value[1*32+:32];
+  assign eq_block_word   = value[2*32+:32];
+  assign eq_sing_word    = value[3*32+:32];
+  assign eq_conv_word    = value[5*32+:32];
+  assign eq_dd_word      = value[7*32+:32];
 
-  assign eq_dd_track     = eq_dd_reg[12:8];
-  assign eq_dd_ref_scale = eq_dd_reg[5:0];
-  assign eq_dd_settle    = eq_dd_reg[23:16];
+  assign eq_ctrl         = eq_ctrl_word[`PKD_EQ_CTRL_W-1:0];
+  assign eq_step         = eq_step_word[`PKD_EQ_STEP_W-1:0];
+  assign eq_block        = eq_block_word[`PKD_EQ_BLOCK_W-1:0];
+  assign eq_sing         = eq_sing_word[`PKD_EQ_SING_W-1:0];
+  assign eq_conv         = eq_conv_word[`PKD_EQ_CONV_W-1:0];
+
+  assign eq_dd_track     = eq_dd_word[12:8];
+  assign eq_dd_ref_scale = eq_dd_word[5:0];
+  assign eq_dd_settle    = eq_dd_word[23:16];
 
 endmodule

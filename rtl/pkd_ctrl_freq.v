@@ -12,9 +12,9 @@ module pkd_ctrl_freq (
     input  wire [`PKD_APB_ADDR_W-3:0] word,
     input  wire                       write,
     input  wire [`PKD_APB_DATA_W-1:0] pwdata,
-    output reg                        hit,
-    output reg                        read_only,
-    output reg  [`PKD_APB_DATA_W-1:0] read_value,
+    output wire                       hit,
+    output wire                       read_only,
+    output wire [`PKD_APB_DATA_W-1:0] read_value,
 
     // Controls
     output wire       freq_acquire,
@@ -39,13 +39,12 @@ module pkd_ctrl_freq (
 );
 
   // ==========================================================================
-  // Register offsets, reset values and masks
+  // Register words
   // ==========================================================================
-  localparam ADDR_W = `PKD_APB_ADDR_W - 2;
-  localparam [ADDR_W-1:0] ADDR_FREQ_CTRL = 10'h03C;
-  localparam [ADDR_W-1:0] ADDR_FREQ_LOOP = 10'h03D;
-  localparam [ADDR_W-1:0] ADDR_FREQ_STATUS = 10'h03E;
-  localparam [ADDR_W-1:0] ADDR_ALIAS_STATUS = 10'h03F;
+  // FREQ_CTRL, FREQ_LOOP, FREQ_STATUS and ALIAS_STATUS from 0x03C
+  localparam WORDS = 4;
+  localparam [`PKD_APB_ADDR_W-3:0] BASE = 10'h03C;
+  localparam [WORDS-1:0] READ_ONLY = 4'b1100;
 
   localparam [31:0] RESET_FREQ_CTRL = 32'h0000_2A00;
   localparam [31:0] RESET_FREQ_LOOP = 32'h0000_0600;
@@ -54,40 +53,14 @@ module pkd_ctrl_freq (
   localparam FREQ_STEP_ALIAS = 4;
 
   // ==========================================================================
-  // Control registers
-  // ==========================================================================
-  reg  [31:0] freq_ctrl_reg;
-  reg  [31:0] freq_loop_reg;
-  reg         alias_step_reg;
-
-  wire        ctrl_write = write && (word == ADDR_FREQ_CTRL);
-  wire        loop_write = write && (word == ADDR_FREQ_LOOP);
-
-  always @(posedge clk) begin
-    if (!presetn) begin
-      freq_ctrl_reg  <= RESET_FREQ_CTRL;
-      freq_loop_reg  <= RESET_FREQ_LOOP;
-      alias_step_reg <= 1'b0;
-    end else begin
-      if (ctrl_write) begin
-        freq_ctrl_reg <= pwdata & MASK_FREQ_CTRL;
-      end
-      if (loop_write) begin
-        freq_loop_reg <= pwdata & MASK_FREQ_LOOP;
-      end
-      alias_step_reg <= ctrl_write && pwdata[FREQ_STEP_ALIAS];
-    end
-  end
-
-  // ==========================================================================
   // Status
   // ==========================================================================
   // Counts and the last verdict follow the datapath reset.
-  reg  [ 3:0] acq_count_reg;
-  reg  [ 7:0] alias_verdicts_reg;
-  reg         alias_false_reg;
-  reg         alias_down_reg;
-  reg  [15:0] alias_metric_reg;
+  reg [ 3:0] acq_count_reg;
+  reg [ 7:0] alias_verdicts_reg;
+  reg        alias_false_reg;
+  reg        alias_down_reg;
+  reg [15:0] alias_metric_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -115,38 +88,60 @@ module pkd_ctrl_freq (
       {alias_metric_reg, alias_verdicts_reg, 6'd0, alias_down_reg, alias_false_reg} : 32'd0;
 
   // ==========================================================================
-  // Read decode
+  // Control registers
   // ==========================================================================
-  always @* begin
-    hit        = 1'b1;
-    read_only  = 1'b0;
-    read_value = 32'd0;
-    case (word)
-      ADDR_FREQ_CTRL: read_value = freq_ctrl_reg;
-      ADDR_FREQ_LOOP: read_value = freq_loop_reg;
-      ADDR_FREQ_STATUS: begin
-        read_only  = 1'b1;
-        read_value = status_freq;
-      end
-      ADDR_ALIAS_STATUS: begin
-        read_only  = 1'b1;
-        read_value = status_alias;
-      end
-      default:        hit = 1'b0;
-    endcase
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORDS*32-1:0] value;
+  wire [WORDS-1:0] written;
+  wire [31:0] freq_ctrl_word;
+  wire [31:0] freq_loop_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pkd_ctrl_block #(
+      .WORDS    (WORDS),
+      .BASE     (BASE),
+      .READ_ONLY(READ_ONLY),
+      .MASKS    ({64'd0, MASK_FREQ_LOOP, MASK_FREQ_CTRL}),
+      .RESETS   ({64'd0, RESET_FREQ_LOOP, RESET_FREQ_CTRL})
+  ) u_block (
+      .clk       (clk),
+      .presetn   (presetn),
+      .word      (word),
+      .write     (write),
+      .pwdata    (pwdata),
+      .hit       (hit),
+      .read_only (read_only),
+      .read_value(read_value),
+      .status    ({status_alias, status_freq, 64'd0}),
+      .value     (value),
+      .written   (written)
+  );
+
+  // A FREQ_CTRL write with STEP_ALIAS set gives one alias step
+  reg alias_step_reg;
+
+  always @(posedge clk) begin
+    if (!presetn) begin
+      alias_step_reg <= 1'b0;
+    end else begin
+      alias_step_reg <= written[0] && pwdata[FREQ_STEP_ALIAS];
+    end
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign freq_acquire    = freq_ctrl_reg[0];
-  assign freq_loop       = freq_ctrl_reg[1];
-  assign freq_alias      = freq_ctrl_reg[2];
+  assign freq_ctrl_word  = value[0*32+:32];
+  assign freq_loop_word  = value[1*32+:32];
+
+  assign freq_acquire    = freq_ctrl_word[0];
+  assign freq_loop       = freq_ctrl_word[1];
+  assign freq_alias      = freq_ctrl_word[2];
   assign alias_step      = alias_step_reg;
-  assign alias_step_down = freq_ctrl_reg[5];
-  assign alias_length    = freq_ctrl_reg[11:8];
-  assign alias_threshold = freq_ctrl_reg[15:12];
-  assign freq_kp         = freq_loop_reg[3:0];
-  assign freq_ki         = freq_loop_reg[11:8];
+  assign alias_step_down = freq_ctrl_word[5];
+  assign alias_length    = freq_ctrl_word[11:8];
+  assign alias_threshold = freq_ctrl_word[15:12];
+  assign freq_kp         = freq_loop_word[3:0];
+  assign freq_ki         = freq_loop_word[11:8];
 
 endmodule

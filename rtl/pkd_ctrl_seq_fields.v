@@ -11,9 +11,9 @@ module pkd_ctrl_seq_fields (
     input  wire [`PKD_APB_ADDR_W-3:0] word,
     input  wire                       write,
     input  wire [`PKD_APB_DATA_W-1:0] pwdata,
-    output reg                        hit,
-    output reg                        read_only,
-    output reg  [`PKD_APB_DATA_W-1:0] read_value,
+    output wire                       hit,
+    output wire                       read_only,
+    output wire [`PKD_APB_DATA_W-1:0] read_value,
 
     // Controls
     output wire        seq_enable,
@@ -34,101 +34,99 @@ module pkd_ctrl_seq_fields (
 );
 
   // ==========================================================================
-  // Register offsets and reset values
+  // Register words
   // ==========================================================================
-  localparam ADDR_W = `PKD_APB_ADDR_W - 2;
-  localparam [ADDR_W-1:0] ADDR_SEQ_CTRL = 10'h030;
-  localparam [ADDR_W-1:0] ADDR_SEQ_STATUS = 10'h031;
-  localparam [ADDR_W-1:0] ADDR_SEQ_SETTLE = 10'h032;
-  localparam [ADDR_W-1:0] ADDR_SEQ_CMA = 10'h033;
-  localparam [ADDR_W-1:0] ADDR_SEQ_RDE = 10'h034;
-  localparam [ADDR_W-1:0] ADDR_SEQ_FINE = 10'h035;
-  localparam [ADDR_W-1:0] ADDR_SEQ_FRAME = 10'h036;
-  localparam [ADDR_W-1:0] ADDR_SEQ_ALIAS = 10'h037;
+  // SEQ_CTRL, SEQ_STATUS, the four timeouts, SEQ_TIMEOUT_FRAME and SEQ_ALIAS
+  // from 0x030
+  localparam WORDS = 8;
+  localparam [`PKD_APB_ADDR_W-3:0] BASE = 10'h030;
+  localparam [WORDS-1:0] READ_ONLY = 8'b0100_0010;
 
-  localparam TIMEOUT_W = 16;
-  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_SETTLE = 16'd40;
-  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_CMA = 16'd192;
-  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_RDE = 16'd160;
-  localparam [TIMEOUT_W-1:0] RESET_TIMEOUT_FINE = 16'd96;
-  localparam [3:0] RESET_ALIAS_LIMIT = 4'd4;
+  localparam [31:0] RESET_TIMEOUT_SETTLE = 32'd40;
+  localparam [31:0] RESET_TIMEOUT_CMA = 32'd192;
+  localparam [31:0] RESET_TIMEOUT_RDE = 32'd160;
+  localparam [31:0] RESET_TIMEOUT_FINE = 32'd96;
+  localparam [31:0] RESET_ALIAS_LIMIT = 32'd4;
 
-  // ==========================================================================
-  // Registers
-  // ==========================================================================
-  reg                 seq_enable_reg;
-  reg                 restart_write_reg;
-  reg [TIMEOUT_W-1:0] timeout_settle_reg;
-  reg [TIMEOUT_W-1:0] timeout_cma_reg;
-  reg [TIMEOUT_W-1:0] timeout_rde_reg;
-  reg [TIMEOUT_W-1:0] timeout_fine_reg;
-  reg [          3:0] alias_limit_reg;
+  localparam [31:0] MASK_SEQ_CTRL = 32'h0000_0001;
+  localparam [31:0] MASK_TIMEOUT = 32'h0000_FFFF;
+  localparam [31:0] MASK_ALIAS_LIMIT = 32'h0000_000F;
 
-  wire ctrl_write = write && (word == ADDR_SEQ_CTRL);
-  wire unused_pwdata = ^pwdata[`PKD_APB_DATA_W-1:TIMEOUT_W];
+  localparam [WORDS*32-1:0] MASKS = {
+    MASK_ALIAS_LIMIT,
+    32'd0,
+    MASK_TIMEOUT,
+    MASK_TIMEOUT,
+    MASK_TIMEOUT,
+    MASK_TIMEOUT,
+    32'd0,
+    MASK_SEQ_CTRL
+  };
+  localparam [WORDS*32-1:0] RESETS = {
+    RESET_ALIAS_LIMIT,
+    32'd0,
+    RESET_TIMEOUT_FINE,
+    RESET_TIMEOUT_RDE,
+    RESET_TIMEOUT_CMA,
+    RESET_TIMEOUT_SETTLE,
+    32'd0,
+    32'd0
+  };
+
+  wire [31:0] status_seq = {
+    seq_timer, 4'd0, seq_alias_fixes, 2'd0, seq_shift_request, seq_freq_done, 1'b0, seq_state
+  };
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORDS*32-1:0] value;
+  wire [WORDS-1:0] written;
+  wire [31:0] seq_ctrl_word;
+  wire [31:0] alias_limit_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  pkd_ctrl_block #(
+      .WORDS    (WORDS),
+      .BASE     (BASE),
+      .READ_ONLY(READ_ONLY),
+      .MASKS    (MASKS),
+      .RESETS   (RESETS)
+  ) u_block (
+      .clk       (clk),
+      .presetn   (presetn),
+      .word      (word),
+      .write     (write),
+      .pwdata    (pwdata),
+      .hit       (hit),
+      .read_only (read_only),
+      .read_value(read_value),
+      .status    ({32'd0, 22'd0, seq_frame_timeout, 128'd0, status_seq, 32'd0}),
+      .value     (value),
+      .written   (written)
+  );
+
+  // A SEQ_CTRL write with ENABLE and RESTART restarts the sequencer
+  reg restart_write_reg;
 
   always @(posedge clk) begin
     if (!presetn) begin
-      seq_enable_reg     <= 1'b0;
-      restart_write_reg  <= 1'b0;
-      timeout_settle_reg <= RESET_TIMEOUT_SETTLE;
-      timeout_cma_reg    <= RESET_TIMEOUT_CMA;
-      timeout_rde_reg    <= RESET_TIMEOUT_RDE;
-      timeout_fine_reg   <= RESET_TIMEOUT_FINE;
-      alias_limit_reg    <= RESET_ALIAS_LIMIT;
+      restart_write_reg <= 1'b0;
     end else begin
-      restart_write_reg <= ctrl_write && pwdata[0] && pwdata[1];
-      if (write) begin
-        case (word)
-          ADDR_SEQ_CTRL:   seq_enable_reg <= pwdata[0];
-          ADDR_SEQ_SETTLE: timeout_settle_reg <= pwdata[TIMEOUT_W-1:0];
-          ADDR_SEQ_CMA:    timeout_cma_reg <= pwdata[TIMEOUT_W-1:0];
-          ADDR_SEQ_RDE:    timeout_rde_reg <= pwdata[TIMEOUT_W-1:0];
-          ADDR_SEQ_FINE:   timeout_fine_reg <= pwdata[TIMEOUT_W-1:0];
-          ADDR_SEQ_ALIAS:  alias_limit_reg <= pwdata[3:0];
-          default:         ;
-        endcase
-      end
+      restart_write_reg <= written[0] && pwdata[0] && pwdata[1];
     end
-  end
-
-  // ==========================================================================
-  // Read decode
-  // ==========================================================================
-  always @* begin
-    hit        = 1'b1;
-    read_only  = 1'b0;
-    read_value = 32'd0;
-    case (word)
-      ADDR_SEQ_CTRL: read_value = {31'd0, seq_enable_reg};
-      ADDR_SEQ_STATUS: begin
-        read_only = 1'b1;
-        read_value = {
-          seq_timer, 4'd0, seq_alias_fixes, 2'd0, seq_shift_request, seq_freq_done, 1'b0, seq_state
-        };
-      end
-      ADDR_SEQ_SETTLE: read_value = {16'd0, timeout_settle_reg};
-      ADDR_SEQ_CMA:    read_value = {16'd0, timeout_cma_reg};
-      ADDR_SEQ_RDE:    read_value = {16'd0, timeout_rde_reg};
-      ADDR_SEQ_FINE:   read_value = {16'd0, timeout_fine_reg};
-      ADDR_SEQ_FRAME: begin
-        read_only  = 1'b1;
-        read_value = {22'd0, seq_frame_timeout};
-      end
-      ADDR_SEQ_ALIAS:  read_value = {28'd0, alias_limit_reg};
-      default:         hit = 1'b0;
-    endcase
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign seq_enable        = seq_enable_reg;
+  assign seq_ctrl_word     = value[0*32+:32];
+  assign alias_limit_word  = value[7*32+:32];
+
+  assign seq_enable        = seq_ctrl_word[0];
   assign seq_restart_write = restart_write_reg;
-  assign timeout_settle    = timeout_settle_reg;
-  assign timeout_cma       = timeout_cma_reg;
-  assign timeout_rde       = timeout_rde_reg;
-  assign timeout_fine      = timeout_fine_reg;
-  assign seq_alias_limit   = alias_limit_reg;
+  assign timeout_settle    = value[2*32+:16];
+  assign timeout_cma       = value[3*32+:16];
+  assign timeout_rde       = value[4*32+:16];
+  assign timeout_fine      = value[5*32+:16];
+  assign seq_alias_limit   = alias_limit_word[3:0];
 
 endmodule

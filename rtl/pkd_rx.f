@@ -4,6 +4,7 @@ pkd_cmul.v
 pkd_cordic.v
 pkd_ctrl.v
 pkd_ctrl_adapt.v
+pkd_ctrl_block.v
 pkd_ctrl_commit.v
 pkd_ctrl_counters.v
 pkd_ctrl_freq.v

@@ -18,3 +18,31 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	  > $(BUILD)/formal/$*.log 2>&1 || { tail -n 20 $(BUILD)/formal/$*.log; exit 1; }
 	@grep -q "DONE (PASS" $(BUILD)/formal/$*.log || { tail -n 20 $(BUILD)/formal/$*.log; exit 1; }
 	@grep "summary: Elapsed clock" $(BUILD)/formal/$*.log
+
+# =============================================================================
+# Register blocks against the register file before the shared block module
+# =============================================================================
+# The reference sources are read from git at EQUIV_REF, so the target needs
+# the repository history.
+EQUIV_REF    := 34af742b20ba0843b89948dbf551e12d1f44e884
+EQUIV_BLOCKS := adapt freq monitor seq_fields timing
+EQUIV_TASKS  := $(EQUIV_BLOCKS) regs_lanes16 regs_lanes4
+EQUIV_FILES  := $(addprefix rtl/pkd_ctrl_,$(addsuffix .v,regs $(EQUIV_BLOCKS) counters irq))
+
+.PHONY: formal-equiv formal-equiv-sources $(addprefix formal-equiv-,$(EQUIV_TASKS))
+
+formal-equiv: $(addprefix formal-equiv-,$(EQUIV_TASKS))
+
+formal-equiv-sources:
+	@mkdir -p $(BUILD)/equiv
+	@for top in regs $(EQUIV_BLOCKS); do \
+	  $(PYTHON) $(FORMAL_DIR)/equiv_harness.py --top pkd_ctrl_$$top --commit $(EQUIV_REF) \
+	    --out $(BUILD)/equiv $(EQUIV_FILES) || exit 1; \
+	done
+
+$(addprefix formal-equiv-,$(EQUIV_TASKS)): formal-equiv-%: formal-equiv-sources
+	@echo "equivalence: $*"
+	@( cd $(FORMAL_DIR) && $(SBY) -f -d $(abspath $(BUILD))/equiv/$* pkd_ctrl_regs_equiv.sby $* ) \
+	  > $(BUILD)/equiv/$*.log 2>&1 || { tail -n 20 $(BUILD)/equiv/$*.log; exit 1; }
+	@grep -q "DONE (PASS" $(BUILD)/equiv/$*.log || { tail -n 20 $(BUILD)/equiv/$*.log; exit 1; }
+	@grep "summary: Elapsed clock" $(BUILD)/equiv/$*.log
