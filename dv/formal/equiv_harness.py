@@ -7,12 +7,28 @@
 The reference sources are taken from a git commit and their module names get
 the prefix ref_. The harness drives both copies from the same inputs, holds
 both resets low in the first cycle and asserts every output equal from the
-second cycle on.
+second cycle on. It also asserts every register of the reference equal to its
+counterpart in the new design, which the proof must show as well.
 """
 import argparse
 import re
 import subprocess
 from pathlib import Path
+
+REGISTER = re.compile(r"^  reg\s*(?:\[[^\]]*\])?\s*(\w+_reg)\s*;", re.MULTILINE)
+
+# Registers of the unit blocks before the shared block module, and the word of
+# the block that holds each now
+BLOCK_WORDS = {
+    "pkd_ctrl_adapt": {"eq_ctrl_reg": 0, "eq_step_reg": 1, "eq_block_reg": 2, "eq_sing_reg": 3,
+                       "eq_conv_reg": 5, "eq_dd_reg": 7},
+    "pkd_ctrl_freq": {"freq_ctrl_reg": 0, "freq_loop_reg": 1},
+    "pkd_ctrl_monitor": {"mon_ctrl_reg": 0},
+    "pkd_ctrl_seq_fields": {"seq_enable_reg": 0, "timeout_settle_reg": 2, "timeout_cma_reg": 3,
+                            "timeout_rde_reg": 4, "timeout_fine_reg": 5, "alias_limit_reg": 7},
+    "pkd_ctrl_timing": {"tim_loop_reg": 0},
+}
+INSTANCE = re.compile(r"^\s*(pkd_\w+)\s*(?:#\s*\([^;]*?\))?\s*(u_\w+)\s*\(", re.MULTILINE | re.DOTALL)
 
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire|reg)\s*(\[[^\]]*\])?\s*(\w+)\s*,?\s*$")
 PARAMETER = re.compile(r"^\s*parameter\s+(\w+)\s*=\s*([^,\s]+)")
@@ -33,18 +49,49 @@ def parameters(text):
     return [match.groups() for match in map(PARAMETER.match, header.splitlines()) if match]
 
 
-def reference(root, commit, path):
-    text = subprocess.run(["git", "-C", str(root), "show", f"{commit}:{path}"],
+def git_text(root, commit, path):
+    return subprocess.run(["git", "-C", str(root), "show", f"{commit}:{path}"],
                           check=True, capture_output=True, text=True).stdout
-    return re.sub(r"\bpkd_(ctrl\w*)", r"ref_pkd_\1", text)
 
 
-def harness(top, text):
+def reference(text, modules):
+    """The reference text with every module of the reference sources renamed."""
+    for name in modules:
+        text = re.sub(rf"\b{name}\b", f"ref_{name}", text)
+    return text
+
+
+def correspondence(root, commit, top):
+    """Assertions that pair every register of the reference with its new place.
+
+    They hold in every reachable state and make the miter inductive.
+    """
+    pairs = []
+
+    def walk(module, path):
+        old = git_text(root, commit, f"rtl/{module}.v")
+        new = (root / "rtl" / f"{module}.v").read_text()
+        moved = BLOCK_WORDS.get(module, {})
+        kept = set(REGISTER.findall(new))
+        for name in REGISTER.findall(old):
+            if name in moved:
+                word = f"u_block.g_word[{moved[name]}].g_register.word_reg"
+                pairs.append((f"{path}{name}", f"{path}{word}"))
+            else:
+                assert name in kept, f"{module}: register {name} has no counterpart"
+                pairs.append((f"{path}{name}", f"{path}{name}"))
+        for child, instance in INSTANCE.findall(old):
+            walk(child, f"{path}{instance}.")
+
+    walk(top, "")
+    return [f"      assert (u_new.{new} == u_ref.{old});" for old, new in pairs]
+
+
+def harness(top, text, helpers):
     port_list = ports(text)
     names = {name for _, _, name in port_list}
-    for reset in ("clk", "presetn"):
-        assert reset in names, f"{top} has no port {reset}"
     resets = [name for name in ("presetn", "aresetn") if name in names]
+    assert "clk" in names and resets, f"{top} has no clk or no reset"
     settings = parameters(text)
     lines = ['`include "pkd_defines.vh"', "", f"module {top}_equiv #("]
     lines += [f"    parameter {name} = {value}{',' if index < len(settings) - 1 else ''}"
@@ -71,6 +118,7 @@ def harness(top, text):
         lines.append("  );")
     lines += ["", "  always @* begin", "    if (started) begin"]
     lines += [f"      assert (ref_{name} == new_{name});" for _, name in outputs]
+    lines += helpers
     lines += ["    end", "  end", "", "endmodule", ""]
     return "\n".join(lines)
 
@@ -85,10 +133,13 @@ def main():
     root = Path(__file__).resolve().parents[2]
     out = Path(options.out)
     out.mkdir(parents=True, exist_ok=True)
-    for path in options.sources:
-        (out / ("ref_" + Path(path).name)).write_text(reference(root, options.commit, path))
+    texts = {path: git_text(root, options.commit, path) for path in options.sources}
+    modules = [name for text in texts.values() for name in re.findall(r"^module\s+(\w+)", text, re.MULTILINE)]
+    for path, text in texts.items():
+        (out / ("ref_" + Path(path).name)).write_text(reference(text, modules))
     text = (root / "rtl" / f"{options.top}.v").read_text()
-    (out / f"{options.top}_equiv.sv").write_text(harness(options.top, text))
+    helpers = correspondence(root, options.commit, options.top)
+    (out / f"{options.top}_equiv.sv").write_text(harness(options.top, text, helpers))
 
 
 if __name__ == "__main__":

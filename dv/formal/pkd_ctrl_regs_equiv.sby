@@ -9,10 +9,11 @@ regs_lanes4
 
 [options]
 mode prove
+depth 2
 timeout 1200
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 adapt: read_slang --top pkd_ctrl_adapt_equiv pkd_defines.vh ref_pkd_ctrl_adapt.v pkd_ctrl_block.v pkd_ctrl_adapt.v pkd_ctrl_adapt_equiv.sv
