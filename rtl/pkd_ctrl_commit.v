@@ -301,7 +301,10 @@ module pkd_ctrl_commit #(
       end
 
       STATE_APPLY: begin
-        if (!aresetn) begin
+        // Either reset drops the check here. The banks and commit_start sit
+        // in the aresetn domain, so presetn alone would otherwise start a
+        // commit that has no pending flag and no accepted set behind it.
+        if (!aresetn || !presetn) begin
           state_next = STATE_IDLE;
         end else if (check_error != 8'd0) begin
           request_next       = renewed_reg;

@@ -1,8 +1,8 @@
 # =============================================================================
-# formal.mk : formal proofs of the FIFOs and the gearbox
+# formal.mk : formal proofs of the FIFOs, the gearbox and the commit
 # =============================================================================
 FORMAL_DIR    := dv/formal
-FORMAL_PROOFS := pkd_pair_fifo pkd_out_fifo pkd_gearbox
+FORMAL_PROOFS := pkd_pair_fifo pkd_out_fifo pkd_gearbox pkd_ctrl_commit
 SBY           ?= sby
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
