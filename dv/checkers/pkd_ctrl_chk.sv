@@ -3,7 +3,9 @@
 // ============================================================================
 `include "pkd_defines.vh"
 
-module pkd_ctrl_chk (
+module pkd_ctrl_chk #(
+    parameter LANES = 16
+) (
     input wire                       clk,
     input wire                       aresetn,
     input wire                       presetn,
@@ -22,6 +24,8 @@ module pkd_ctrl_chk (
     input wire                       commit_start,
     input wire                       commit_bank,
     input wire                       epoch_flip,
+    input wire                       commit_accepted,
+    input wire [                7:0] commit_error,
 
     // Interrupts and counters
     input wire [ 10:0] irq_events,
@@ -154,6 +158,65 @@ module pkd_ctrl_chk (
   start_targets_free_bank :
   assert property (disable iff (!aresetn)
       commit_start |-> commit_pending && (commit_bank != active_epoch));
+
+  // ==========================================================================
+  // Commit rule
+  // ==========================================================================
+  // The active bank changes only at an epoch flip, the free bank only by an
+  // accepted check, and a flip follows an accepted check. Both banks always
+  // hold a set that passes the range and capacity rules.
+  localparam MIN_SYMBOLS = (LANES == 16) ? 14 : 3;
+  localparam STORE_LIMIT = (`PKD_STORE_BEATS - 44) * MIN_SYMBOLS - 31;
+
+  function automatic set_passes(input [`PKD_CFG_W-1:0] set);
+    reg [ 8:0] p;
+    reg [11:0] m;
+    reg [ 2:0] k;
+    reg [ 3:0] taps;
+    reg [20:0] length;
+    reg [11:0] load;
+    begin
+      p          = set[`PKD_CFG_P];
+      m          = set[`PKD_CFG_M];
+      k          = set[`PKD_CFG_K];
+      taps       = set[`PKD_CFG_EQ_TAPS];
+      length     = m * p;
+      load       = k * p;
+      set_passes = (p >= `PKD_P_MIN) && (p <= `PKD_P_MAX) && (k >= 3'd1) && (k <= 3'd4) &&
+          (set[`PKD_CFG_EM_CAND] != 2'd3) && (set[`PKD_CFG_MA_LEN] != 5'd0) &&
+          (taps >= 4'd3) && taps[0] && (length >= 21'd1024) && (length <= `PKD_L_MAX) &&
+          (length >= 21'd64 + p) && (load <= STORE_LIMIT);
+    end
+  endfunction
+
+  wire [`PKD_CFG_W-1:0] active_bank = active_epoch ? cfg_bank1 : cfg_bank0;
+  wire [`PKD_CFG_W-1:0] free_bank = active_epoch ? cfg_bank0 : cfg_bank1;
+  reg                   checked_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      checked_reg <= 1'b0;
+    end else if (commit_start) begin
+      checked_reg <= 1'b1;
+    end else if (epoch_flip) begin
+      checked_reg <= 1'b0;
+    end
+  end
+
+  active_bank_changes_only_at_flip :
+  assert property (disable iff (!aresetn)
+      $past(aresetn) && (active_epoch == $past(active_epoch)) |-> active_bank == $past(active_bank));
+
+  epoch_flip_after_checked_commit :
+  assert property (disable iff (!aresetn) epoch_flip |-> checked_reg || commit_start);
+
+  free_bank_from_accepted_check :
+  assert property (disable iff (!aresetn)
+      $past(aresetn) && (active_epoch == $past(active_epoch)) && (free_bank != $past(free_bank))
+      |-> commit_start && commit_accepted && (commit_error == 8'd0));
+
+  banks_pass_check :
+  assert property (disable iff (!aresetn) set_passes(cfg_bank0) && set_passes(cfg_bank1));
 
   // ==========================================================================
   // Interrupts and counters
@@ -303,7 +366,9 @@ module pkd_ctrl_chk (
 
 endmodule
 
-bind pkd_ctrl pkd_ctrl_chk u_pkd_ctrl_chk (
+bind pkd_ctrl pkd_ctrl_chk #(
+    .LANES(LANES)
+) u_pkd_ctrl_chk (
     .clk(clk),
     .aresetn(aresetn),
     .presetn(presetn),
@@ -322,6 +387,8 @@ bind pkd_ctrl pkd_ctrl_chk u_pkd_ctrl_chk (
     .commit_start(commit_start),
     .commit_bank(commit_bank),
     .epoch_flip(epoch_flip),
+    .commit_accepted(commit_accepted),
+    .commit_error(commit_error),
     .irq_events(u_regs.u_irq.irq_events),
     .irq_status(u_regs.u_irq.irq_status_reg),
     .counts(u_regs.u_counters.live_counts),
