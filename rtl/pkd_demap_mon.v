@@ -94,9 +94,6 @@ module pkd_demap_mon #(
   reg [       2*CPX_W-1:0] r1_pilot_sym_reg;
   reg [             1:0] r1_code_x_reg;
   reg [             1:0] r1_code_y_reg;
-  reg [       COUNT_W-1:0] r1_data_count_reg;
-  reg [        BSEQ_W-1:0] r1_block_reg;
-  reg [         GEN_W-1:0] r1_gen_reg;
 
   reg [2*LANES*2*ERR_W-1:0] data_err;
   reg [COUNT_W-1:0] data_count;
@@ -145,24 +142,43 @@ module pkd_demap_mon #(
     r1_pilot_sym_reg  <= {pilot_sym_y, pilot_sym_x};
     r1_code_x_reg     <= s_tag[`PKD_TAG_GRID_SYM_X];
     r1_code_y_reg     <= s_tag[`PKD_TAG_GRID_SYM_Y];
-    r1_data_count_reg <= data_count;
-    r1_block_reg      <= pilot_block;
-    r1_gen_reg        <= s_tag[`PKD_TAG_GEN];
   end
+
+  // Row fields that the window needs only at stage 5
+  wire [COUNT_W-1:0] r5_data_count;
+  wire [ BSEQ_W-1:0] r5_block;
+  wire [  GEN_W-1:0] r5_gen;
+  wire               r5_pilot;
+
+  pkd_delay #(
+      .WIDTH(COUNT_W + BSEQ_W + GEN_W),
+      .DEPTH(5)
+  ) u_row_delay (
+      .clk     (clk),
+      .aresetn (aresetn),
+      .in_data ({data_count, pilot_block, s_tag[`PKD_TAG_GEN]}),
+      .out_data({r5_data_count, r5_block, r5_gen})
+  );
+
+  pkd_delay #(
+      .WIDTH(1),
+      .DEPTH(4)
+  ) u_pilot_delay (
+      .clk     (clk),
+      .aresetn (aresetn),
+      .in_data (r1_pilot_reg),
+      .out_data(r5_pilot)
+  );
 
   // ==========================================================================
   // Stage 2: data squares, pilot errors and slips
   // ==========================================================================
   reg                      r2_valid_reg;
-  reg                      r2_pilot_reg;
   reg [2*LANES*2*SQ_W-1:0] r2_data_sq_reg;
   reg [       4*ERR_W-1:0] r2_pilot_err_reg;
   reg [               1:0] r2_code_x_reg;
   reg [               1:0] r2_code_y_reg;
   reg [               1:0] r2_slip_reg;
-  reg [       COUNT_W-1:0] r2_data_count_reg;
-  reg [        BSEQ_W-1:0] r2_block_reg;
-  reg [         GEN_W-1:0] r2_gen_reg;
 
   reg [2*LANES*2*SQ_W-1:0] data_sq;
   reg [4*ERR_W-1:0] pilot_err;
@@ -214,29 +230,21 @@ module pkd_demap_mon #(
   end
 
   always @(posedge clk) begin
-    r2_pilot_reg      <= r1_pilot_reg;
     r2_data_sq_reg    <= data_sq;
     r2_pilot_err_reg  <= pilot_err;
     r2_code_x_reg     <= r1_code_x_reg;
     r2_code_y_reg     <= r1_code_y_reg;
     r2_slip_reg       <= slip & {2{r1_valid_reg && r1_pilot_reg}};
-    r2_data_count_reg <= r1_data_count_reg;
-    r2_block_reg      <= r1_block_reg;
-    r2_gen_reg        <= r1_gen_reg;
   end
 
   // ==========================================================================
   // Stage 3: symbol sums and pilot squares
   // ==========================================================================
   reg                              r3_valid_reg;
-  reg                              r3_pilot_reg;
   reg [2*LANES*SYMBOL_SUM_W-1:0] r3_symbol_sum_reg;
   reg [               4*SQ_W-1:0] r3_pilot_sq_reg;
   reg [            2*ALONG_W-1:0] r3_along_reg;
   reg [                      1:0] r3_slip_reg;
-  reg [              COUNT_W-1:0] r3_data_count_reg;
-  reg [               BSEQ_W-1:0] r3_block_reg;
-  reg [                GEN_W-1:0] r3_gen_reg;
 
   reg [2*LANES*SYMBOL_SUM_W-1:0] symbol_sum;
   reg [4*SQ_W-1:0] pilot_sq;
@@ -284,29 +292,21 @@ module pkd_demap_mon #(
   end
 
   always @(posedge clk) begin
-    r3_pilot_reg      <= r2_pilot_reg;
     r3_symbol_sum_reg <= symbol_sum;
     r3_pilot_sq_reg   <= pilot_sq;
     r3_along_reg      <= along;
     r3_slip_reg       <= r2_slip_reg;
-    r3_data_count_reg <= r2_data_count_reg;
-    r3_block_reg      <= r2_block_reg;
-    r3_gen_reg        <= r2_gen_reg;
   end
 
   // ==========================================================================
   // Stage 4: sums of four symbols and the pilot error powers
   // ==========================================================================
   reg                            r4_valid_reg;
-  reg                            r4_pilot_reg;
   reg [2*QUADS*QUAD_SUM_W-1:0] r4_quad_sum_reg;
   reg [     2*SYMBOL_SUM_W-1:0] r4_pilot_power_reg;
   reg [         2*ALONG_SQ_W-1:0] r4_along_sq_reg;
   reg [            2*ALONG_W-1:0] r4_along_reg;
   reg [                    1:0] r4_slip_reg;
-  reg [            COUNT_W-1:0] r4_data_count_reg;
-  reg [             BSEQ_W-1:0] r4_block_reg;
-  reg [              GEN_W-1:0] r4_gen_reg;
 
   reg [2*QUADS*QUAD_SUM_W-1:0] quad_sum;
   reg [QUAD_SUM_W-1:0] quad_acc;
@@ -351,30 +351,22 @@ module pkd_demap_mon #(
   end
 
   always @(posedge clk) begin
-    r4_pilot_reg       <= r3_pilot_reg;
     r4_quad_sum_reg    <= quad_sum;
     r4_pilot_power_reg <= {pilot_power_y, pilot_power_x};
     r4_along_sq_reg    <= {along_square_y[ALONG_SQ_W-1:0], along_square_x[ALONG_SQ_W-1:0]};
     r4_along_reg       <= r3_along_reg;
     r4_slip_reg        <= r3_slip_reg;
-    r4_data_count_reg  <= r3_data_count_reg;
-    r4_block_reg       <= r3_block_reg;
-    r4_gen_reg         <= r3_gen_reg;
   end
 
   // ==========================================================================
   // Stage 5: row sums and slip pulses
   // ==========================================================================
   reg                      r5_valid_reg;
-  reg                      r5_pilot_reg;
   reg [   2*ROW_SUM_W-1:0] r5_row_sum_reg;
   reg [2*SYMBOL_SUM_W-1:0] r5_pilot_power_reg;
   reg [  2*ALONG_SQ_W-1:0] r5_along_sq_reg;
   reg [     2*ALONG_W-1:0] r5_along_reg;
   reg [               1:0] r5_slip_reg;
-  reg [       COUNT_W-1:0] r5_data_count_reg;
-  reg [        BSEQ_W-1:0] r5_block_reg;
-  reg [         GEN_W-1:0] r5_gen_reg;
 
   reg [2*ROW_SUM_W-1:0] row_sum;
   reg [ROW_SUM_W-1:0] row_acc;
@@ -401,14 +393,10 @@ module pkd_demap_mon #(
   end
 
   always @(posedge clk) begin
-    r5_pilot_reg       <= r4_pilot_reg;
     r5_row_sum_reg     <= row_sum;
     r5_pilot_power_reg <= r4_pilot_power_reg;
     r5_along_sq_reg    <= r4_along_sq_reg;
     r5_along_reg       <= r4_along_reg;
-    r5_data_count_reg  <= r4_data_count_reg;
-    r5_block_reg       <= r4_block_reg;
-    r5_gen_reg         <= r4_gen_reg;
   end
 
   // ==========================================================================
@@ -445,39 +433,39 @@ module pkd_demap_mon #(
       (avg_log2 > AVG_MAX) ? AVG_MAX : avg_log2;
 
   wire gen_change = (lock_gen != gen_seen_reg);
-  wire row_add = r5_valid_reg && (r5_gen_reg == lock_gen) && !gen_change;
+  wire row_add = r5_valid_reg && (r5_gen == lock_gen) && !gen_change;
   wire window_first = (pilot_count_reg == {WINDOW_W{1'b0}});
   wire [3:0] window_log2 = window_first ? avg_clamped : window_log2_reg;
   wire [WINDOW_W-1:0] pilot_count_next = pilot_count_reg + 1'b1;
-  wire window_full = r5_pilot_reg && (pilot_count_next == ({{(WINDOW_W - 1) {1'b0}}, 1'b1} << window_log2));
+  wire window_full = r5_pilot && (pilot_count_next == ({{(WINDOW_W - 1) {1'b0}}, 1'b1} << window_log2));
   wire window_done = row_add && window_full;
 
   // The sums take the row unconditionally and the accumulators choose at
   // their inputs, because lock_gen arrives late from frame sync.
   wire [PILOT_ACC_W-1:0] pilot_sum_x = pilot_acc_x_reg +
-      (r5_pilot_reg ? {{(PILOT_ACC_W - SYMBOL_SUM_W) {1'b0}}, r5_pilot_power_reg[0+:SYMBOL_SUM_W]} :
+      (r5_pilot ? {{(PILOT_ACC_W - SYMBOL_SUM_W) {1'b0}}, r5_pilot_power_reg[0+:SYMBOL_SUM_W]} :
        {PILOT_ACC_W{1'b0}});
   wire [PILOT_ACC_W-1:0] pilot_sum_y = pilot_acc_y_reg +
-      (r5_pilot_reg ? {{(PILOT_ACC_W - SYMBOL_SUM_W) {1'b0}}, r5_pilot_power_reg[SYMBOL_SUM_W+:SYMBOL_SUM_W]} :
+      (r5_pilot ? {{(PILOT_ACC_W - SYMBOL_SUM_W) {1'b0}}, r5_pilot_power_reg[SYMBOL_SUM_W+:SYMBOL_SUM_W]} :
        {PILOT_ACC_W{1'b0}});
   wire [SQUARE_ACC_W-1:0] square_sum_x = square_acc_x_reg +
-      (r5_pilot_reg ? {{(SQUARE_ACC_W - ALONG_SQ_W) {1'b0}}, r5_along_sq_reg[0+:ALONG_SQ_W]} :
+      (r5_pilot ? {{(SQUARE_ACC_W - ALONG_SQ_W) {1'b0}}, r5_along_sq_reg[0+:ALONG_SQ_W]} :
        {SQUARE_ACC_W{1'b0}});
   wire [SQUARE_ACC_W-1:0] square_sum_y = square_acc_y_reg +
-      (r5_pilot_reg ? {{(SQUARE_ACC_W - ALONG_SQ_W) {1'b0}}, r5_along_sq_reg[ALONG_SQ_W+:ALONG_SQ_W]} :
+      (r5_pilot ? {{(SQUARE_ACC_W - ALONG_SQ_W) {1'b0}}, r5_along_sq_reg[ALONG_SQ_W+:ALONG_SQ_W]} :
        {SQUARE_ACC_W{1'b0}});
   wire [ALONG_ACC_W-1:0] along_sum_x = along_acc_x_reg +
-      (r5_pilot_reg ? {{(ALONG_ACC_W - ALONG_W) {r5_along_reg[ALONG_W-1]}}, r5_along_reg[0+:ALONG_W]} :
+      (r5_pilot ? {{(ALONG_ACC_W - ALONG_W) {r5_along_reg[ALONG_W-1]}}, r5_along_reg[0+:ALONG_W]} :
        {ALONG_ACC_W{1'b0}});
   wire [ALONG_ACC_W-1:0] along_sum_y = along_acc_y_reg +
-      (r5_pilot_reg ? {{(ALONG_ACC_W - ALONG_W) {r5_along_reg[2*ALONG_W-1]}}, r5_along_reg[ALONG_W+:ALONG_W]} :
+      (r5_pilot ? {{(ALONG_ACC_W - ALONG_W) {r5_along_reg[2*ALONG_W-1]}}, r5_along_reg[ALONG_W+:ALONG_W]} :
        {ALONG_ACC_W{1'b0}});
   wire [DATA_ACC_W-1:0] data_sum_x = data_acc_x_reg +
       {{(DATA_ACC_W - ROW_SUM_W) {1'b0}}, r5_row_sum_reg[0+:ROW_SUM_W]};
   wire [DATA_ACC_W-1:0] data_sum_y = data_acc_y_reg +
       {{(DATA_ACC_W - ROW_SUM_W) {1'b0}}, r5_row_sum_reg[ROW_SUM_W+:ROW_SUM_W]};
   wire [DATA_COUNT_W-1:0] count_sum = data_count_reg +
-      {{(DATA_COUNT_W - COUNT_W) {1'b0}}, r5_data_count_reg};
+      {{(DATA_COUNT_W - COUNT_W) {1'b0}}, r5_data_count};
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -518,7 +506,7 @@ module pkd_demap_mon #(
         data_acc_x_reg  <= data_sum_x;
         data_acc_y_reg  <= data_sum_y;
         data_count_reg  <= count_sum;
-        if (r5_pilot_reg) begin
+        if (r5_pilot) begin
           pilot_count_reg <= pilot_count_next;
           if (window_first) begin
             window_log2_reg <= avg_clamped;
@@ -540,8 +528,8 @@ module pkd_demap_mon #(
       final_data_y_reg  <= data_sum_y;
       final_count_reg   <= count_sum;
       final_log2_reg    <= window_log2;
-      final_block_reg   <= r5_block_reg;
-      final_gen_reg     <= r5_gen_reg;
+      final_block_reg   <= r5_block;
+      final_gen_reg     <= r5_gen;
     end
   end
 

@@ -16,6 +16,7 @@ pkd_ctrl_seq_fields.v
 pkd_ctrl_timing.v
 pkd_demap.v
 pkd_demap_llr.v
+pkd_delay.v
 pkd_demap_mon.v
 pkd_em.v
 pkd_em_exp_rom.v

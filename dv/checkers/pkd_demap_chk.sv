@@ -173,5 +173,5 @@ bind pkd_demap pkd_demap_chk #(
     .n0_estimate_valid(n0_estimate_valid),
     .divider_start    (u_mon.start_reg),
     .divider_busy     (u_mon.div_busy),
-    .monitor_pilot    (u_mon.r5_pilot_reg)
+    .monitor_pilot    (u_mon.r5_pilot)
 );
