@@ -234,6 +234,10 @@ holds, and COMMIT_STATUS.HELD is set meanwhile:
 * the gain engine is busy,
 * aresetn is low or was released less than eight cycles before.
 
+The second condition also holds after frame sync locks, until the first row of
+the lock reaches the output stage. The specification gives the timing and the
+bound of this hold in its section Commit and epochs.
+
 The check then runs on the copy. It refuses the set if any rule of the table
 below fails, and every failed rule sets its bit in COMMIT_ERROR. Here P_old and
 K_old are the fields of the active bank, S is BUILD.MIN_SYMBOLS and

@@ -295,6 +295,53 @@ still in the datapath, is held. It is checked and applied once the output stage
 reports a beat of the newer epoch (out_epoch), which shows that every beat of
 the older epoch has left, and status shows it as pending meanwhile.
 
+The same wait applies after frame sync locks, because out_epoch keeps the epoch
+of the last row that the output stage received before the lock, or 0 after
+aresetn. A commit made in lock with no commit pending and the gain engine idle
+can therefore be held until the first row of the active epoch reaches the
+output stage. The check starts in the cycle after out_epoch changes, so HELD
+falls 2 cycles after that row enters the output stage. The hold ends at most
+(K + 1)·P/15 + 189 cycles after the input beat that carries the row's first
+symbol, with K and P of the active bank. This is the latency limit of
+(K + 1)·P/15 + 200 cycles less the 13 cycles of the output stage, plus the 2
+cycles to the start of the check. At P = 256 and K = 4 the bound is 274 cycles.
+
+After a flip, that row is the first row of the superframe that starts the new
+epoch, and with the output FIFO empty and m_axis_tready high HELD falls 11
+cycles before the beat with its superframe start is taken on m_axis. After a
+lock, the row is the first that the store releases in the lock. The output
+stage sends only from a superframe start, so it can drop that row and the rows
+after it, and the first beat on m_axis can follow the end of the hold by up to
+one superframe. Software that commits at once after it reads the lock in
+SYNC_STATUS sees this hold. A commit made after the first output beat of the
+lock sees none.
+
+Store backlog after a change
+----------------------------
+
+When a flip lowers K·P, the rows of the old epoch that wait in the store for
+their look-ahead pilots are released once the pilots of the transition have
+arrived. Rows leave the store in order, none may be dropped, and the output
+stage takes one row per cycle. The rows of the new epoch therefore queue behind
+that backlog, and only the output's headroom over the input can remove it.
+Rows arrive at 15.015/16 of a row per cycle at the nominal symbol rate, so the
+output can take 6.7 % more rows than arrive and the queue shrinks by 0.0616 rows
+a cycle (0.0615 at +100 ppm).
+
+Let B be the rows of the old epoch held in the store at the flip, at most
+ceil((K_old·P_old + 31) / S). The last of them need pilots of the new epoch up
+to (K_old − 1)·P symbols after the superframe start, so they can leave up to
+(K_old − 1)·P/15 cycles after a row of the new epoch would otherwise be ready.
+The first rows of the new epoch therefore leave at most
+E = B + (K_old − 1)·P/15 cycles later than the latency limit of the new
+settings allows, and this excess falls by 0.0615 cycles per cycle. A
+superframe whose first payload symbol enters t cycles after the flip has a
+latency of at most (K + 1)·P/15 + 200 + max(0, E − 0.0615·t) cycles, with K
+and P of the new settings, and the latency is within its limit again after at
+most 16.3·E cycles. For K·P falling from 1,024 (P = 256, K = 4) to 16 (P = 16,
+K = 1) at LANES = 16, B is at most 76 rows, E at most 80 cycles and the
+transient at most 1,300 cycles.
+
 Last accepted settings
 ----------------------
 
