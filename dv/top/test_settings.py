@@ -23,6 +23,12 @@ STATUS_PENDING = 1 << 0
 STATUS_HELD = 1 << 1
 STATUS_FLIP_WAIT = 1 << 2
 STATUS_GAINS_BUSY = 1 << 5
+SYNC_STATE_MASK = 0x3
+SYNC_LOCK = 2
+# HELD falls this many cycles before the beat of the row that changed out_epoch
+# is taken on m_axis (specification, section Commit and epochs)
+HELD_BEFORE_BEAT = 11
+READ_CYCLES = 3
 
 # Store occupancy by epoch after every beat, in step with TAPE
 HELD = []
@@ -154,6 +160,7 @@ class SettingsTest(CarrierTest):
         await watcher
         self.commit_cycle = box[0]
         self.held_cycles = 0
+        self.held_end = None
         rise = None
         previous = self.env.counter.count
         while rise is None:
@@ -161,6 +168,8 @@ class SettingsTest(CarrierTest):
             now = self.env.counter.count
             if status & STATUS_HELD:
                 self.held_cycles += now - previous
+            elif self.held_cycles and self.held_end is None:
+                self.held_end = now
             if status & STATUS_FLIP_WAIT:
                 rise = now - 2
             assert status & STATUS_PENDING, f"COMMIT_STATUS {status:#x}, the commit is not pending"
@@ -477,6 +486,58 @@ class CommitWithoutHold(SettingsTest):
         assert self.held_cycles == 0, f"COMMIT_STATUS.HELD seen for {self.held_cycles} cycles with no hold condition"
         assert self.pending_delay <= COMMIT_CHECK_CYCLES + 3, (
             f"commit_pending {self.pending_delay} cycles after the access, {COMMIT_CHECK_CYCLES} expected")
+
+
+@pyuvm.test()
+class CommitHeldAfterFlip(SettingsTest):
+    """A commit made just after an epoch flip is held until the output stage has a row of the new epoch.
+
+    The first commit changes the format, and the second follows as soon as
+    FLIP_WAIT falls. The first row of the new epoch carries the superframe
+    start, so its beat is the first beat with sf_start after the second
+    commit, and HELD falls HELD_BEFORE_BEAT cycles before that beat is taken
+    on m_axis with the FIFO empty and m_axis_tready high. COMMIT_STATUS is
+    read back to back, so the fall is seen within one read.
+    """
+
+    seed = 309
+    symbols = 30_000
+    compare_output = False
+    min_superframes = 0
+    frame = Settings(format=2, p=64, m=16, k=3)
+
+    async def traffic(self):
+        self.send(self.traffic_output.beats)
+        sync_status = 0
+        while sync_status & SYNC_STATE_MASK != SYNC_LOCK:
+            sync_status = await self.read("SYNC_STATUS")
+            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "frame sync did not lock"
+        self.changed = replace(self.frame, format=1).with_recip()
+        await self.observed_commit(self.changed, 0)
+        status = STATUS_FLIP_WAIT
+        while status & STATUS_FLIP_WAIT:
+            status = await self.read("COMMIT_STATUS")
+            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "the epoch did not flip"
+        self.flip_seen = self.env.counter.count
+        await self.observed_commit(replace(self.changed, k=1).with_recip(), 0)
+        await self.env.input.wait_sent()
+
+    def check_phase(self):
+        super().check_phase()
+        starts = [item for item in self.env.output.received
+                  if item is not None and item.cycle > self.commit_cycle and item.llr_beat.tuser.sf_start]
+        assert starts, "no superframe start on m_axis after the second commit"
+        first = starts[0]
+        expected = first.cycle - HELD_BEFORE_BEAT
+        self.logger.info(f"FLIP_WAIT clear at cycle {self.flip_seen}, COMMIT access at {self.commit_cycle}, "
+                         f"HELD for {self.held_cycles} cycles and clear at {self.held_end}, first superframe "
+                         f"start of the new epoch on m_axis at {first.cycle}, expected HELD to fall at {expected}")
+        assert first.llr_beat.tuser.format == self.changed.format, (
+            f"superframe start in format {first.llr_beat.tuser.format}, the new epoch has {self.changed.format}")
+        assert self.held_cycles > 0, "the commit was not held"
+        assert self.held_end is not None, "HELD was never seen to fall"
+        assert expected <= self.held_end <= expected + READ_CYCLES, (
+            f"HELD clear at cycle {self.held_end}, expected from {expected} to {expected + READ_CYCLES}")
 
 
 # =============================================================================
