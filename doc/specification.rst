@@ -1042,10 +1042,13 @@ X/Y alignment
 
 When FRAME is entered on an offset event, the sequencer requests a shift of
 the second equalizer row by sync_xy_offset symbols, as taken in the cycle of
-the event. The request is passed to the tap bank as row_shift, with
-row_shift_symbols set to the offset, in the first cycle in which no earlier
-tap bank request is within its 12-cycle busy time and no access to TAP_DATA
-or TAP_CTRL is performed, so the register window keeps its own wait states.
+the event. pkd_ctrl accepts the request in the first cycle in which no
+earlier tap bank request is within its 12-cycle busy time and no access to
+TAP_DATA or TAP_CTRL is performed, so the register window keeps its own wait
+states. row_shift is registered, so it is high for one cycle in the cycle
+after the acceptance, with row_shift_symbols set to the offset. When FRAME is
+entered with the tap bank idle, the request is accepted in the first cycle of
+FRAME and row_shift is high in the second.
 SEQ_STATUS.SHIFT_WAIT is high while the request waits, and FRAME is not left
 for FINE until the shift has been passed. A waiting shift is dropped when
 the state changes. FRAME sends at most one shift, and frame sync then finds
