@@ -306,9 +306,12 @@ symbol, with K and P of the active bank. This is the latency limit of
 (K + 1)·P/15 + 200 cycles less the 13 cycles of the output stage, plus the 2
 cycles to the start of the check. At P = 256 and K = 4 the bound is 274 cycles.
 
-After a flip, that row is the first row of the superframe that starts the new
-epoch, and with the output FIFO empty and m_axis_tready high HELD falls 11
-cycles before the beat with its superframe start is taken on m_axis. After a
+After a flip, that row holds the first training symbol of the superframe that
+starts the new epoch. With the output FIFO empty and m_axis_tready high, HELD
+falls 11 cycles before that row's beat would be taken on m_axis. The training
+rows are not sent, so the beat with sf_start follows 64/LANES rows later,
+which pass the output stage in 64/LANES cycles at the fastest and in the
+ceil(64·16 / (15·LANES)) cycles of their arrival at the slowest. After a
 lock, the row is the first that the store releases in the lock. The output
 stage sends only from a superframe start, so it can drop that row and the rows
 after it, and the first beat on m_axis can follow the end of the hold by up to

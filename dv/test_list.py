@@ -5,6 +5,7 @@ TOP_MODULES = "test_regs,test_resets,test_front,test_carrier"
 LATENCY_CASES = [f"LatencyP{p}K{k}" for p in (16, 64, 256) for k in (1, 2, 4)]
 SETTINGS_CASES = [
     "PilotSpacingFall", "FormatFall", "FormatRise", "StoreDrainReduced", "CommitNearSuperframe", "CommitWithoutHold",
+    "CommitHeldAfterFlip",
 ] + LATENCY_CASES
 
 SYNC_CASES = [

@@ -26,8 +26,8 @@ STATUS_GAINS_BUSY = 1 << 5
 SYNC_STATE_MASK = 0x3
 SYNC_LOCK = 2
 # HELD falls this many cycles before the beat of the row that changed out_epoch
-# is taken on m_axis (specification, section Commit and epochs)
-HELD_BEFORE_BEAT = 11
+# would be taken on m_axis (specification, section Commit and epochs)
+HELD_BEFORE_ROW = 11
 READ_CYCLES = 3
 
 # Store occupancy by epoch after every beat, in step with TAPE
@@ -493,11 +493,13 @@ class CommitHeldAfterFlip(SettingsTest):
     """A commit made just after an epoch flip is held until the output stage has a row of the new epoch.
 
     The first commit changes the format, and the second follows as soon as
-    FLIP_WAIT falls. The first row of the new epoch carries the superframe
-    start, so its beat is the first beat with sf_start after the second
-    commit, and HELD falls HELD_BEFORE_BEAT cycles before that beat is taken
-    on m_axis with the FIFO empty and m_axis_tready high. COMMIT_STATUS is
-    read back to back, so the fall is seen within one read.
+    FLIP_WAIT falls. The first row of the new epoch holds the first training
+    symbol of the first superframe in the new format. HELD falls HELD_BEFORE_ROW cycles before that row's
+    beat would be taken on m_axis, and the training rows that follow it are not
+    sent, so the beat with sf_start comes after them. They pass in 64/LANES
+    cycles at the fastest and in the time of their arrival at the input at
+    the slowest. COMMIT_STATUS is read back to back, so the fall is seen
+    within one read.
     """
 
     seed = 309
@@ -524,20 +526,24 @@ class CommitHeldAfterFlip(SettingsTest):
 
     def check_phase(self):
         super().check_phase()
+        # superframes of the old epoch can still be in flight after the flip
         starts = [item for item in self.env.output.received
-                  if item is not None and item.cycle > self.commit_cycle and item.llr_beat.tuser.sf_start]
-        assert starts, "no superframe start on m_axis after the second commit"
+                  if item is not None and item.cycle > self.commit_cycle and item.llr_beat.tuser.sf_start
+                  and item.llr_beat.tuser.format == self.changed.format]
+        assert starts, "no superframe start of the new format on m_axis after the second commit"
         first = starts[0]
-        expected = first.cycle - HELD_BEFORE_BEAT
+        fastest = TRAIN_LEN // self.lanes
+        slowest = -(-TRAIN_LEN * 16 // (15 * self.lanes))
+        earliest = first.cycle - HELD_BEFORE_ROW - slowest
+        latest = first.cycle - HELD_BEFORE_ROW - fastest + READ_CYCLES
         self.logger.info(f"FLIP_WAIT clear at cycle {self.flip_seen}, COMMIT access at {self.commit_cycle}, "
                          f"HELD for {self.held_cycles} cycles and clear at {self.held_end}, first superframe "
-                         f"start of the new epoch on m_axis at {first.cycle}, expected HELD to fall at {expected}")
-        assert first.llr_beat.tuser.format == self.changed.format, (
-            f"superframe start in format {first.llr_beat.tuser.format}, the new epoch has {self.changed.format}")
+                         f"start of the new epoch on m_axis at {first.cycle}, HELD expected to be seen clear "
+                         f"from {earliest} to {latest}")
         assert self.held_cycles > 0, "the commit was not held"
         assert self.held_end is not None, "HELD was never seen to fall"
-        assert expected <= self.held_end <= expected + READ_CYCLES, (
-            f"HELD clear at cycle {self.held_end}, expected from {expected} to {expected + READ_CYCLES}")
+        assert earliest <= self.held_end <= latest, (
+            f"HELD clear at cycle {self.held_end}, expected from {earliest} to {latest}")
 
 
 # =============================================================================
