@@ -4,6 +4,7 @@ pkd_cmul.v
 pkd_cordic.v
 pkd_ctrl.v
 pkd_ctrl_adapt.v
+pkd_ctrl_block.v
 pkd_ctrl_commit.v
 pkd_ctrl_counters.v
 pkd_ctrl_freq.v
@@ -15,6 +16,7 @@ pkd_ctrl_seq_fields.v
 pkd_ctrl_timing.v
 pkd_demap.v
 pkd_demap_llr.v
+pkd_delay.v
 pkd_demap_mon.v
 pkd_em.v
 pkd_em_exp_rom.v

@@ -23,6 +23,12 @@ STATUS_PENDING = 1 << 0
 STATUS_HELD = 1 << 1
 STATUS_FLIP_WAIT = 1 << 2
 STATUS_GAINS_BUSY = 1 << 5
+SYNC_STATE_MASK = 0x3
+SYNC_LOCK = 2
+# HELD falls this many cycles before the beat of the row that changed out_epoch
+# would be taken on m_axis (specification, section Commit and epochs)
+HELD_BEFORE_ROW = 11
+READ_CYCLES = 3
 
 # Store occupancy by epoch after every beat, in step with TAPE
 HELD = []
@@ -154,6 +160,7 @@ class SettingsTest(CarrierTest):
         await watcher
         self.commit_cycle = box[0]
         self.held_cycles = 0
+        self.held_end = None
         rise = None
         previous = self.env.counter.count
         while rise is None:
@@ -161,6 +168,8 @@ class SettingsTest(CarrierTest):
             now = self.env.counter.count
             if status & STATUS_HELD:
                 self.held_cycles += now - previous
+            elif self.held_cycles and self.held_end is None:
+                self.held_end = now
             if status & STATUS_FLIP_WAIT:
                 rise = now - 2
             assert status & STATUS_PENDING, f"COMMIT_STATUS {status:#x}, the commit is not pending"
@@ -477,6 +486,64 @@ class CommitWithoutHold(SettingsTest):
         assert self.held_cycles == 0, f"COMMIT_STATUS.HELD seen for {self.held_cycles} cycles with no hold condition"
         assert self.pending_delay <= COMMIT_CHECK_CYCLES + 3, (
             f"commit_pending {self.pending_delay} cycles after the access, {COMMIT_CHECK_CYCLES} expected")
+
+
+@pyuvm.test()
+class CommitHeldAfterFlip(SettingsTest):
+    """A commit made just after an epoch flip is held until the output stage has a row of the new epoch.
+
+    The first commit changes the format, and the second follows as soon as
+    FLIP_WAIT falls. The first row of the new epoch holds the first training
+    symbol of the first superframe in the new format. HELD falls HELD_BEFORE_ROW cycles before that row's
+    beat would be taken on m_axis, and the training rows that follow it are not
+    sent, so the beat with sf_start comes after them. They pass in 64/LANES
+    cycles at the fastest and in the time of their arrival at the input at
+    the slowest. COMMIT_STATUS is read back to back, so the fall is seen
+    within one read.
+    """
+
+    seed = 309
+    symbols = 30_000
+    compare_output = False
+    min_superframes = 0
+    frame = Settings(format=2, p=64, m=16, k=3)
+
+    async def traffic(self):
+        self.send(self.traffic_output.beats)
+        sync_status = 0
+        while sync_status & SYNC_STATE_MASK != SYNC_LOCK:
+            sync_status = await self.read("SYNC_STATUS")
+            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "frame sync did not lock"
+        self.changed = replace(self.frame, format=1).with_recip()
+        await self.observed_commit(self.changed, 0)
+        status = STATUS_FLIP_WAIT
+        while status & STATUS_FLIP_WAIT:
+            status = await self.read("COMMIT_STATUS")
+            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "the epoch did not flip"
+        self.flip_seen = self.env.counter.count
+        await self.observed_commit(replace(self.changed, k=1).with_recip(), 0)
+        await self.env.input.wait_sent()
+
+    def check_phase(self):
+        super().check_phase()
+        # superframes of the old epoch can still be in flight after the flip
+        starts = [item for item in self.env.output.received
+                  if item is not None and item.cycle > self.commit_cycle and item.llr_beat.tuser.sf_start
+                  and item.llr_beat.tuser.format == self.changed.format]
+        assert starts, "no superframe start of the new format on m_axis after the second commit"
+        first = starts[0]
+        fastest = TRAIN_LEN // self.lanes
+        slowest = -(-TRAIN_LEN * 16 // (15 * self.lanes))
+        earliest = first.cycle - HELD_BEFORE_ROW - slowest
+        latest = first.cycle - HELD_BEFORE_ROW - fastest + READ_CYCLES
+        self.logger.info(f"FLIP_WAIT clear at cycle {self.flip_seen}, COMMIT access at {self.commit_cycle}, "
+                         f"HELD for {self.held_cycles} cycles and clear at {self.held_end}, first superframe "
+                         f"start of the new epoch on m_axis at {first.cycle}, HELD expected to be seen clear "
+                         f"from {earliest} to {latest}")
+        assert self.held_cycles > 0, "the commit was not held"
+        assert self.held_end is not None, "HELD was never seen to fall"
+        assert earliest <= self.held_end <= latest, (
+            f"HELD clear at cycle {self.held_end}, expected from {earliest} to {latest}")
 
 
 # =============================================================================
