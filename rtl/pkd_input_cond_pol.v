@@ -28,7 +28,9 @@ module pkd_input_cond_pol #(
   // Widths and constants
   // ==========================================================================
   localparam LOG2_SAMPLES = $clog2(SAMPLES);
-  localparam COPY_SAMPLES = 8;
+  localparam GROUP_SAMPLES = 8;
+  localparam GROUPS = (SAMPLES + GROUP_SAMPLES - 1) / GROUP_SAMPLES;
+  localparam COPY_SAMPLES = 2;
   localparam COPIES = (SAMPLES + COPY_SAMPLES - 1) / COPY_SAMPLES;
 
   localparam IN_W = `PKD_IN_W;
@@ -102,26 +104,31 @@ module pkd_input_cond_pol #(
   // Estimate snapshots travelling with the beat
   // ==========================================================================
   // The copies that feed the multipliers are kept apart, one for every
-  // COPY_SAMPLES samples, so that no snapshot bit drives the whole beat.
+  // COPY_SAMPLES samples, so that a snapshot bit drives only a few partial
+  // product rows. The gains fan out in two stages, first to one copy per
+  // GROUP_SAMPLES samples and then to the multiplier copies.
   (* keep *) reg signed [COEF_APP_W-1:0] coef_1_reg[0:COPIES-1];
   reg [GAIN_APP_W-1:0] gain_i_1_reg;
   reg [GAIN_APP_W-1:0] gain_q_1_reg;
-  reg [GAIN_APP_W-1:0] gain_i_2_reg;
-  reg [GAIN_APP_W-1:0] gain_q_2_reg;
+  (* keep *) reg [GAIN_APP_W-1:0] gain_i_2_reg[0:GROUPS-1];
+  (* keep *) reg [GAIN_APP_W-1:0] gain_q_2_reg[0:GROUPS-1];
   (* keep *) reg [GAIN_APP_W-1:0] gain_i_3_reg[0:COPIES-1];
   (* keep *) reg [GAIN_APP_W-1:0] gain_q_3_reg[0:COPIES-1];
 
+  integer group;
   integer copy;
 
   always @(posedge clk) begin
     gain_i_1_reg <= gain_i_app;
     gain_q_1_reg <= gain_q_app;
-    gain_i_2_reg <= gain_i_1_reg;
-    gain_q_2_reg <= gain_q_1_reg;
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      gain_i_2_reg[group] <= gain_i_1_reg;
+      gain_q_2_reg[group] <= gain_q_1_reg;
+    end
     for (copy = 0; copy < COPIES; copy = copy + 1) begin
       coef_1_reg[copy]   <= coef_app;
-      gain_i_3_reg[copy] <= gain_i_2_reg;
-      gain_q_3_reg[copy] <= gain_q_2_reg;
+      gain_i_3_reg[copy] <= gain_i_2_reg[copy*COPY_SAMPLES/GROUP_SAMPLES];
+      gain_q_3_reg[copy] <= gain_q_2_reg[copy*COPY_SAMPLES/GROUP_SAMPLES];
     end
   end
 
