@@ -293,9 +293,9 @@ banked. Their fields are listed below.
 Register         Bits    Field           Reset     Meaning
 ===============  ======  ==============  ========  =====================================
 COND_CTRL        2:0     ENABLE          7         DC, I/Q and AGC loop enables (bit 0 DC)
-COND_CTRL        7:4     DC_SHIFT        8         DC loop gain shift
-COND_CTRL        11:8    IQ_SHIFT        8         I/Q loop gain shift
-COND_CTRL        15:12   AGC_SHIFT       6         AGC loop gain shift
+COND_CTRL        7:4     DC_SHIFT        8         DC loop gain shift at gear 0
+COND_CTRL        11:8    IQ_SHIFT        8         I/Q loop gain shift at gear 0
+COND_CTRL        15:12   AGC_SHIFT       6         AGC loop gain shift at gear 0
 COND_CTRL        25:16   AGC_TARGET      91        target RMS per component
 TIM_STEP         23:0    STEP            0x444444  nominal timing NCO step, U2.22, 16/15
 SYNC_CTRL        0       ENABLE          1         frame sync enable
@@ -608,7 +608,9 @@ SEQ_CTRL             1       RESTART       0         write 1 to restart acquisit
 SEQ_STATUS           2:0     STATE         7         0 SETTLE, 1 CMA, 2 RDE, 3 FRAME, 4 FINE, 5 LOCKED, 7 MANUAL
 SEQ_STATUS           4       FREQ_DONE     0         frequency acquired since frame sync left hunt
 SEQ_STATUS           5       SHIFT_WAIT    0         an X/Y row shift waits for the tap bank
+SEQ_STATUS           6       AGC_SETTLED   0         AGC settled, needed with the timing lock to leave SETTLE
 SEQ_STATUS           11:8    ALIAS_FIXES   0         alias corrections since FINE was entered from FRAME
+SEQ_STATUS           14:12   COND_GEAR     0         conditioning loop gear, 0 settle, 1 to 5 track
 SEQ_STATUS           31:16   TIMER         0         units of 256 symbols counted in the current state
 SEQ_TIMEOUT_SETTLE   15:0    TIMEOUT       40        SETTLE timeout (10,240 symbols)
 SEQ_TIMEOUT_CMA      15:0    TIMEOUT       192       CMA timeout (49,152 symbols)
@@ -622,7 +624,9 @@ ENABLE resets to 0 in this release, so the sequencer is in MANUAL after
 presetn and the output is enabled by frame lock alone. RESTART acts only when
 ENABLE is 1 after the write. A timeout in CMA or RDE returns the taps to the
 centre spike and repeats CMA, and one in another state restarts acquisition
-from SETTLE. The RDE timeout includes the wait for a training, so it must
+from SETTLE. AGC_SETTLED and COND_GEAR come from input conditioning and
+are shown in MANUAL too. Each gear above 0 halves the gains of the DC, I/Q
+and AGC loops that COND_CTRL sets. The RDE timeout includes the wait for a training, so it must
 cover one superframe L beyond the adaptation time, and its reset value does
 so for every legal L. The FINE timeout must cover one alias average, which
 is 1,280 rows with the reset FREQ_CTRL and so 20,480 symbols at LANES = 16.

@@ -395,6 +395,8 @@ cond_agc_shift      in   4               live control
 cond_agc_target     in   10              live control
 m_valid             out  1               conditioned beat valid
 m_data              out  80·LANES        conditioned beat
+agc_settled         out  1               AGC settled, to the sequencer
+cond_gear           out  3               loop gear, 0 while settling
 ==================  ===  ==============  ========================================
 
 Timing recovery
@@ -758,6 +760,8 @@ Port                Dir  Width           Meaning
 eq_valid            in   1               symbol beat valid at the pkd_mimo_eq output
 eq_lane_valid       in   16              lanes holding a symbol in that beat
 tim_lock            in   1               timing loop lock indicator, level
+agc_settled         in   1               AGC settled, level, from pkd_input_cond
+cond_gear           in   3               conditioning loop gear, shown in SEQ_STATUS
 eq_converged        in   1               CMA has converged, level
 sing_restart        in   1               singularity restart, one-cycle pulse
 freq_acq_done       in   1               coarse and refined frequency applied, pulse
@@ -876,6 +880,14 @@ Conditions
 The transitions use the conditions below. Each is evaluated in every cycle
 from the inputs of that cycle.
 
+* The front end has settled when tim_lock and agc_settled are both high.
+  agc_settled says that the AGC error of every component has stayed within
+  a quarter of the target power for 128 updates (chapter Input
+  conditioning, section AGC settling and loop gears). It reaches the
+  sequencer when the beat of that update reaches the equalizer input, so
+  CMA adapts only on beats conditioned at a settled gain. Without it, a
+  timing lock gained while the AGC still overdrives the input would start
+  CMA on clipped samples, from which it does not converge.
 * A training is found when sync_state is not 0, or when sync_state is 0 and
   sync_xy_offset is not 0. The second case is an offset event of frame sync,
   which stays in hunt until the second row is shifted.
@@ -903,7 +915,7 @@ next cycle, together with seq_restart and the sequencer's interrupt events.
 From                        Condition                                           To        Actions
 ==========================  ==================================================  ========  =====================================
 MANUAL                      ENABLE = 1                                          SETTLE
-SETTLE                      tim_lock = 1                                        CMA
+SETTLE                      tim_lock = 1 and agc_settled = 1                    CMA
 CMA                         eq_converged = 1, or a training is found            RDE
 RDE                         a training is found                                 FRAME     row shift on an offset event
 FRAME                       sync_state = 2, FREQ_DONE = 1, no shift waiting     FINE      alias fixes set to 0

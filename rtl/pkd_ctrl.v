@@ -55,6 +55,10 @@ module pkd_ctrl #(
     input  wire        tim_lock,
     input  wire [15:0] tim_integral,
 
+    // Input conditioning status
+    input  wire        agc_settled,
+    input  wire [ 2:0] cond_gear,
+
     // Tap window and row requests
     output wire [ 7:0] tap_addr,
     output wire [31:0] tap_wdata,
@@ -297,6 +301,8 @@ module pkd_ctrl #(
       .seq_alias_fixes  (seq_alias_fixes),
       .seq_timer        (seq_timer),
       .seq_frame_timeout(seq_frame_timeout),
+      .agc_settled      (agc_settled),
+      .cond_gear        (cond_gear),
       .seq_restart      (seq_restart || seq_eq_restart),
       .seq_locked       (seq_locked),
       .seq_timeout      (seq_timeout),
@@ -367,6 +373,7 @@ module pkd_ctrl #(
       .eq_valid       (eq_valid),
       .eq_lane_valid  (eq_lane_valid),
       .tim_lock       (tim_lock),
+      .agc_settled    (agc_settled),
       .eq_converged   (eq_converged),
       .sync_state     (sync_state),
       .sync_xy_offset (sync_xy_offset),

@@ -134,6 +134,8 @@ module pkd_ctrl_regs #(
     input  wire [ 3:0] seq_alias_fixes,
     input  wire [15:0] seq_timer,
     input  wire [ 9:0] seq_frame_timeout,
+    input  wire        agc_settled,
+    input  wire [ 2:0] cond_gear,
     input  wire        seq_restart,
     input  wire        seq_locked,
     input  wire        seq_timeout,
@@ -672,7 +674,9 @@ module pkd_ctrl_regs #(
       .seq_freq_done    (seq_freq_done),
       .seq_alias_fixes  (seq_alias_fixes),
       .seq_timer        (seq_timer),
-      .seq_frame_timeout(seq_frame_timeout)
+      .seq_frame_timeout(seq_frame_timeout),
+      .agc_settled      (agc_settled),
+      .cond_gear        (cond_gear)
   );
 
   // ==========================================================================

@@ -23,6 +23,7 @@ module pkd_ctrl_seq (
     input wire                      eq_valid,
     input wire [`PKD_MAX_LANES-1:0] eq_lane_valid,
     input wire                      tim_lock,
+    input wire                      agc_settled,
     input wire                      eq_converged,
     input wire [               1:0] sync_state,
     input wire [               3:0] sync_xy_offset,
@@ -217,7 +218,7 @@ module pkd_ctrl_seq (
       case (state_reg)
         STATE_MANUAL: state_next = STATE_SETTLE;
         STATE_SETTLE: begin
-          if (tim_lock) begin
+          if (tim_lock && agc_settled) begin
             state_next = STATE_CMA;
           end
         end

@@ -30,7 +30,9 @@ module pkd_ctrl_seq_fields (
     input wire        seq_freq_done,
     input wire [ 3:0] seq_alias_fixes,
     input wire [15:0] seq_timer,
-    input wire [ 9:0] seq_frame_timeout
+    input wire [ 9:0] seq_frame_timeout,
+    input wire        agc_settled,
+    input wire [ 2:0] cond_gear
 );
 
   // ==========================================================================
@@ -104,7 +106,16 @@ module pkd_ctrl_seq_fields (
       ADDR_SEQ_STATUS: begin
         read_only = 1'b1;
         read_value = {
-          seq_timer, 4'd0, seq_alias_fixes, 2'd0, seq_shift_request, seq_freq_done, 1'b0, seq_state
+          seq_timer,
+          1'b0,
+          cond_gear,
+          seq_alias_fixes,
+          1'b0,
+          agc_settled,
+          seq_shift_request,
+          seq_freq_done,
+          1'b0,
+          seq_state
         };
       end
       ADDR_SEQ_SETTLE: read_value = {16'd0, timeout_settle_reg};

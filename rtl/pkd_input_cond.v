@@ -16,7 +16,9 @@ module pkd_input_cond #(
     input  wire [         3:0] cond_agc_shift,
     input  wire [         9:0] cond_agc_target,
     output wire                m_valid,
-    output wire [80*LANES-1:0] m_data
+    output wire [80*LANES-1:0] m_data,
+    output wire                agc_settled,
+    output wire [         2:0] cond_gear
 );
 
   // ==========================================================================
@@ -40,6 +42,14 @@ module pkd_input_cond #(
   localparam ENABLE_DC = 0;
   localparam ENABLE_IQ = 1;
   localparam ENABLE_AGC = 2;
+
+  localparam SETTLE_COUNT_W = 8;
+  localparam [SETTLE_COUNT_W-1:0] SETTLED_UPDATES = 128;
+  localparam GEAR_W = 3;
+  localparam [GEAR_W-1:0] GEAR_TOP = 5;
+  localparam GEAR_COUNT_W = 20;
+  localparam GEAR_INDEX_W = 5;
+  localparam STATUS_DELAY = 14;
 
   // ==========================================================================
   // Valid pipeline
@@ -110,6 +120,99 @@ module pkd_input_cond #(
   end
 
   // ==========================================================================
+  // AGC settling and loop gears
+  // ==========================================================================
+  // The AGC counts as settled after SETTLED_UPDATES updates in a row with
+  // every error average in range, and stays so until an average is lost.
+  // From then on each gear lasts 2^(s_dc + gear) updates, one time constant
+  // of the DC loop at that gear, and every loop steps 2^gear times finer.
+  wire [     `PKD_POLS-1:0] pol_in_range;
+  wire [     `PKD_POLS-1:0] pol_lost;
+  wire                      in_range = &pol_in_range;
+  wire                      lost = |pol_lost;
+
+  reg  [SETTLE_COUNT_W-1:0] settle_count_reg;
+  reg  [SETTLE_COUNT_W-1:0] settle_count_next;
+  reg  [        GEAR_W-1:0] gear_reg;
+  reg  [        GEAR_W-1:0] gear_next;
+  reg  [  GEAR_COUNT_W-1:0] gear_count_reg;
+  reg  [  GEAR_COUNT_W-1:0] gear_count_next;
+  reg  [               3:0] gear_shift_reg;
+
+  wire                      settled = (settle_count_reg == SETTLED_UPDATES);
+  wire [  GEAR_INDEX_W-1:0] gear_index = {1'b0, gear_shift_reg} + {2'b00, gear_reg};
+  wire [  GEAR_COUNT_W-1:0] gear_count_step = gear_count_reg + 1'b1;
+  wire [  GEAR_COUNT_W-1:0] gear_length = {{(GEAR_COUNT_W - 1) {1'b0}}, 1'b1} << gear_index;
+  wire                      gear_done = (gear_count_step >= gear_length);
+
+  always @* begin
+    settle_count_next = settle_count_reg;
+    gear_next         = gear_reg;
+    gear_count_next   = gear_count_reg;
+
+    if (update) begin
+      if (lost) begin
+        settle_count_next = {SETTLE_COUNT_W{1'b0}};
+      end else if (in_range) begin
+        if (!settled) begin
+          settle_count_next = settle_count_reg + 1'b1;
+        end
+      end else if (!settled) begin
+        settle_count_next = {SETTLE_COUNT_W{1'b0}};
+      end
+
+      if (lost) begin
+        gear_next       = {GEAR_W{1'b0}};
+        gear_count_next = {GEAR_COUNT_W{1'b0}};
+      end else if (settled && (gear_reg != GEAR_TOP)) begin
+        if (gear_done) begin
+          gear_next       = gear_reg + 1'b1;
+          gear_count_next = {GEAR_COUNT_W{1'b0}};
+        end else begin
+          gear_count_next = gear_count_step;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      settle_count_reg <= {SETTLE_COUNT_W{1'b0}};
+      gear_reg         <= {GEAR_W{1'b0}};
+      gear_count_reg   <= {GEAR_COUNT_W{1'b0}};
+      gear_shift_reg   <= 4'd0;
+    end else begin
+      settle_count_reg <= settle_count_next;
+      gear_reg         <= gear_next;
+      gear_count_reg   <= gear_count_next;
+      gear_shift_reg   <= cond_dc_shift;
+    end
+  end
+
+  // Status delayed by the latency from here to the equalizer input, so the
+  // sequencer leaves SETTLE as the first beat conditioned after the AGC
+  // settled reaches the equalizer.
+  reg [GEAR_W:0] status_delay_reg[0:STATUS_DELAY-1];
+
+  integer stage;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      for (stage = 0; stage < STATUS_DELAY; stage = stage + 1) begin
+        status_delay_reg[stage] <= {(GEAR_W + 1) {1'b0}};
+      end
+    end else begin
+      status_delay_reg[0] <= {gear_reg, settled};
+      for (stage = 1; stage < STATUS_DELAY; stage = stage + 1) begin
+        status_delay_reg[stage] <= status_delay_reg[stage-1];
+      end
+    end
+  end
+
+  assign agc_settled = status_delay_reg[STATUS_DELAY-1][0];
+  assign cond_gear   = status_delay_reg[STATUS_DELAY-1][GEAR_W:1];
+
+  // ==========================================================================
   // Polarizations
   // ==========================================================================
   genvar pol;
@@ -121,20 +224,23 @@ module pkd_input_cond #(
           .QUEUE_DEPTH(QUEUE_DEPTH),
           .INDEX_W    (INDEX_W)
       ) u_pol (
-          .clk          (clk),
-          .aresetn      (aresetn),
-          .s_data       (s_data[pol*IN_POL_W+:IN_POL_W]),
-          .enable_dc    (cond_enable[ENABLE_DC]),
-          .enable_iq    (cond_enable[ENABLE_IQ]),
-          .enable_agc   (cond_enable[ENABLE_AGC]),
-          .dc_shift     (cond_dc_shift),
-          .iq_shift     (cond_iq_shift),
-          .agc_shift    (cond_agc_shift),
-          .target_square(target_square_reg),
-          .stat_push    (stat_push),
-          .stat_index   (stat_index),
-          .update       (update),
-          .m_data       (m_data[pol*OUT_POL_W+:OUT_POL_W])
+          .clk           (clk),
+          .aresetn       (aresetn),
+          .s_data        (s_data[pol*IN_POL_W+:IN_POL_W]),
+          .enable_dc     (cond_enable[ENABLE_DC]),
+          .enable_iq     (cond_enable[ENABLE_IQ]),
+          .enable_agc    (cond_enable[ENABLE_AGC]),
+          .dc_shift      (cond_dc_shift),
+          .iq_shift      (cond_iq_shift),
+          .agc_shift     (cond_agc_shift),
+          .target_square (target_square_reg),
+          .gear_next     (gear_next),
+          .stat_push     (stat_push),
+          .stat_index    (stat_index),
+          .update        (update),
+          .error_in_range(pol_in_range[pol]),
+          .error_lost    (pol_lost[pol]),
+          .m_data        (m_data[pol*OUT_POL_W+:OUT_POL_W])
       );
     end
   endgenerate

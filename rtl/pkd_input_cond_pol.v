@@ -18,9 +18,12 @@ module pkd_input_cond_pol #(
     input  wire [                       3:0] iq_shift,
     input  wire [                       3:0] agc_shift,
     input  wire [                      19:0] target_square,
+    input  wire [                       2:0] gear_next,
     input  wire                              stat_push,
     input  wire [               INDEX_W-1:0] stat_index,
     input  wire                              update,
+    output wire                              error_in_range,
+    output wire                              error_lost,
     output wire [SAMPLES*`PKD_SMP_CPX_W-1:0] m_data
 );
 
@@ -52,12 +55,17 @@ module pkd_input_cond_pol #(
   localparam RAW_SUM_W = IN_W + LOG2_SAMPLES;
   localparam MOMENT_W = SQUARE_W + LOG2_SAMPLES;
   localparam ERROR_W = 21 + LOG2_SAMPLES;
-  localparam STAT_W = 2 * RAW_SUM_W + 2 * ERROR_W + MOMENT_W;
+  localparam STAT_W = 2 * RAW_SUM_W + 2 * ERROR_W + MOMENT_W + 2;
 
   localparam COEF_STEP_W = MOMENT_W + 9 - LOG2_SAMPLES;
   localparam COEF_SUM_W = COEF_STEP_W + 1;
   localparam GAIN_STEP_W = ERROR_W + 10 - LOG2_SAMPLES;
   localparam GAIN_SUM_W = GAIN_STEP_W + 1;
+  localparam SHIFT_W = 5;
+  localparam AVERAGE_W = ERROR_W + 7;
+  localparam AVERAGE_SHIFT = 6;
+  localparam RANGE_SHIFT = 4;
+  localparam LOSS_SHIFT = 5;
 
   localparam signed [SCALED_W-1:0] OUT_MAX = 511;
   localparam signed [SCALED_W-1:0] OUT_MIN = -511;
@@ -73,6 +81,8 @@ module pkd_input_cond_pol #(
   localparam ERROR_I_LSB = RAW_Q_LSB + RAW_SUM_W;
   localparam ERROR_Q_LSB = ERROR_I_LSB + ERROR_W;
   localparam CROSS_LSB = ERROR_Q_LSB + ERROR_W;
+  localparam OVER_I_BIT = CROSS_LSB + MOMENT_W;
+  localparam OVER_Q_BIT = OVER_I_BIT + 1;
 
   // ==========================================================================
   // Estimates
@@ -137,35 +147,41 @@ module pkd_input_cond_pol #(
   // ==========================================================================
   // Each shifter of the estimate updates has its own kept copy, so that the
   // shift bits reach the adders without a wide fan-out. The copies make the
-  // shifts take effect one cycle after the ports change.
+  // shifts take effect one cycle after the ports change. Each copy holds the
+  // port value plus the gear after this cycle's update, so the next update
+  // steps at the new gear whatever the gap between beats.
   localparam SHIFT_DC_I_LOSS = 0;
   localparam SHIFT_DC_I_GAIN = 1;
   localparam SHIFT_DC_Q_LOSS = 2;
   localparam SHIFT_DC_Q_GAIN = 3;
   localparam DC_SHIFTS = 4;
 
-  (* keep *) reg [3:0] dc_shift_reg[0:DC_SHIFTS-1];
-  (* keep *) reg [3:0] iq_shift_reg;
-  (* keep *) reg [3:0] agc_i_shift_reg;
-  (* keep *) reg [3:0] agc_q_shift_reg;
+  wire [SHIFT_W-1:0] dc_geared = {1'b0, dc_shift} + {2'b00, gear_next};
+  wire [SHIFT_W-1:0] iq_geared = {1'b0, iq_shift} + {2'b00, gear_next};
+  wire [SHIFT_W-1:0] agc_geared = {1'b0, agc_shift} + {2'b00, gear_next};
+
+  (* keep *) reg [SHIFT_W-1:0] dc_shift_reg[0:DC_SHIFTS-1];
+  (* keep *) reg [SHIFT_W-1:0] iq_shift_reg;
+  (* keep *) reg [SHIFT_W-1:0] agc_i_shift_reg;
+  (* keep *) reg [SHIFT_W-1:0] agc_q_shift_reg;
 
   integer shift_copy;
 
   always @(posedge clk) begin
     if (!aresetn) begin
       for (shift_copy = 0; shift_copy < DC_SHIFTS; shift_copy = shift_copy + 1) begin
-        dc_shift_reg[shift_copy] <= 4'd0;
+        dc_shift_reg[shift_copy] <= {SHIFT_W{1'b0}};
       end
-      iq_shift_reg    <= 4'd0;
-      agc_i_shift_reg <= 4'd0;
-      agc_q_shift_reg <= 4'd0;
+      iq_shift_reg    <= {SHIFT_W{1'b0}};
+      agc_i_shift_reg <= {SHIFT_W{1'b0}};
+      agc_q_shift_reg <= {SHIFT_W{1'b0}};
     end else begin
       for (shift_copy = 0; shift_copy < DC_SHIFTS; shift_copy = shift_copy + 1) begin
-        dc_shift_reg[shift_copy] <= dc_shift;
+        dc_shift_reg[shift_copy] <= dc_geared;
       end
-      iq_shift_reg    <= iq_shift;
-      agc_i_shift_reg <= agc_shift;
-      agc_q_shift_reg <= agc_shift;
+      iq_shift_reg    <= iq_geared;
+      agc_i_shift_reg <= agc_geared;
+      agc_q_shift_reg <= agc_geared;
     end
   end
 
@@ -374,8 +390,13 @@ module pkd_input_cond_pol #(
   wire signed [ERROR_W-1:0] power_i_error = target_power - power_i_wide;
   wire signed [ERROR_W-1:0] power_q_error = target_power - power_q_wide;
 
+  // Powers above twice the target, where the error average takes -N*T^2
+  wire [ERROR_W:0] target_double = {target_power, 1'b0};
+  wire power_i_over = ({1'b0, power_i_wide} > target_double);
+  wire power_q_over = ({1'b0, power_q_wide} > target_double);
+
   wire [STAT_W-1:0] stat_word = {
-    cross_sum, power_q_error, power_i_error, raw_delay_reg[RAW_DELAY-1]
+    power_q_over, power_i_over, cross_sum, power_q_error, power_i_error, raw_delay_reg[RAW_DELAY-1]
   };
 
   // ==========================================================================
@@ -411,6 +432,8 @@ module pkd_input_cond_pol #(
   wire signed [ERROR_W-1:0] gain_i_error = head[ERROR_I_LSB+:ERROR_W];
   wire signed [ERROR_W-1:0] gain_q_error = head[ERROR_Q_LSB+:ERROR_W];
   wire signed [MOMENT_W-1:0] head_cross = head[CROSS_LSB+:MOMENT_W];
+  wire head_over_i = head[OVER_I_BIT];
+  wire head_over_q = head[OVER_Q_BIT];
 
   // ==========================================================================
   // Estimate updates
@@ -460,6 +483,52 @@ module pkd_input_cond_pol #(
                                      (gain_q_sum > GAIN_SUM_MAX) ? GAIN_MAX :
                                      gain_q_sum[GAIN_W-1:0];
 
+  // AGC error averages
+  // The errors are limited below at -N*T^2, so an overdriven input leaves
+  // the averages as fast as a missing one. The comparison is made on the
+  // power before queueing, to keep it off the update path.
+  reg signed [AVERAGE_W-1:0] average_i_reg;
+  reg signed [AVERAGE_W-1:0] average_q_reg;
+  reg signed [AVERAGE_W-1:0] average_i_next;
+  reg signed [AVERAGE_W-1:0] average_q_next;
+
+  // The limits are registered from the target, so they follow
+  // cond_agc_target one cycle after the error term does.
+  wire signed [AVERAGE_W-1:0] target_wide = {{(AVERAGE_W - ERROR_W) {1'b0}}, target_power};
+  reg signed  [AVERAGE_W-1:0] error_floor_reg;
+  reg signed  [AVERAGE_W-1:0] range_high_reg;
+  reg signed  [AVERAGE_W-1:0] range_low_reg;
+  reg signed  [AVERAGE_W-1:0] loss_high_reg;
+  reg signed  [AVERAGE_W-1:0] loss_low_reg;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      error_floor_reg <= {AVERAGE_W{1'b0}};
+      range_high_reg  <= {AVERAGE_W{1'b0}};
+      range_low_reg   <= {AVERAGE_W{1'b0}};
+      loss_high_reg   <= {AVERAGE_W{1'b0}};
+      loss_low_reg    <= {AVERAGE_W{1'b0}};
+    end else begin
+      error_floor_reg <= -target_wide;
+      range_high_reg  <= target_wide <<< RANGE_SHIFT;
+      range_low_reg   <= -(target_wide <<< RANGE_SHIFT);
+      loss_high_reg   <= target_wide <<< LOSS_SHIFT;
+      loss_low_reg    <= -(target_wide <<< LOSS_SHIFT);
+    end
+  end
+
+  wire signed [AVERAGE_W-1:0] error_i_wide = {{(AVERAGE_W - ERROR_W) {gain_i_error[ERROR_W-1]}}, gain_i_error};
+  wire signed [AVERAGE_W-1:0] error_q_wide = {{(AVERAGE_W - ERROR_W) {gain_q_error[ERROR_W-1]}}, gain_q_error};
+  wire signed [AVERAGE_W-1:0] error_i_limited = head_over_i ? error_floor_reg : error_i_wide;
+  wire signed [AVERAGE_W-1:0] error_q_limited = head_over_q ? error_floor_reg : error_q_wide;
+  wire signed [AVERAGE_W-1:0] average_i_sum = average_i_reg - (average_i_reg >>> AVERAGE_SHIFT) + error_i_limited;
+  wire signed [AVERAGE_W-1:0] average_q_sum = average_q_reg - (average_q_reg >>> AVERAGE_SHIFT) + error_q_limited;
+
+  assign error_in_range = (average_i_reg <= range_high_reg) && (average_i_reg >= range_low_reg) &&
+      (average_q_reg <= range_high_reg) && (average_q_reg >= range_low_reg);
+  assign error_lost = (average_i_reg > loss_high_reg) || (average_i_reg < loss_low_reg) ||
+      (average_q_reg > loss_high_reg) || (average_q_reg < loss_low_reg);
+
   always @* begin
     dc_i_next   = dc_i_reg;
     dc_q_next   = dc_q_reg;
@@ -467,7 +536,12 @@ module pkd_input_cond_pol #(
     gain_i_next = gain_i_reg;
     gain_q_next = gain_q_reg;
 
+    average_i_next = average_i_reg;
+    average_q_next = average_q_reg;
+
     if (update) begin
+      average_i_next = average_i_sum;
+      average_q_next = average_q_sum;
       dc_i_next   = dc_i_sum;
       dc_q_next   = dc_q_sum;
       coef_next   = coef_clamped;
@@ -483,8 +557,10 @@ module pkd_input_cond_pol #(
       coef_next = {COEF_W{1'b0}};
     end
     if (!enable_agc) begin
-      gain_i_next = GAIN_ONE;
-      gain_q_next = GAIN_ONE;
+      gain_i_next    = GAIN_ONE;
+      gain_q_next    = GAIN_ONE;
+      average_i_next = {AVERAGE_W{1'b0}};
+      average_q_next = {AVERAGE_W{1'b0}};
     end
   end
 
@@ -495,12 +571,16 @@ module pkd_input_cond_pol #(
       coef_reg   <= {COEF_W{1'b0}};
       gain_i_reg <= GAIN_ONE;
       gain_q_reg <= GAIN_ONE;
+      average_i_reg <= {AVERAGE_W{1'b0}};
+      average_q_reg <= {AVERAGE_W{1'b0}};
     end else begin
       dc_i_reg   <= dc_i_next;
       dc_q_reg   <= dc_q_next;
       coef_reg   <= coef_next;
       gain_i_reg <= gain_i_next;
       gain_q_reg <= gain_q_next;
+      average_i_reg <= average_i_next;
+      average_q_reg <= average_q_next;
     end
   end
 

@@ -100,6 +100,10 @@ module pkd_rx #(
   wire                   tim_lock;
   wire [15:0]            tim_integral;
 
+  // Input conditioning status
+  wire                   agc_settled;
+  wire [2:0]             cond_gear;
+
   wire [7:0]             tap_addr;
   wire [31:0]            tap_wdata;
   wire                   tap_write;
@@ -220,6 +224,8 @@ module pkd_rx #(
       .tim_ki_shift     (tim_ki_shift),
       .tim_lock         (tim_lock),
       .tim_integral     (tim_integral),
+      .agc_settled      (agc_settled),
+      .cond_gear        (cond_gear),
       .tap_addr         (tap_addr),
       .tap_wdata        (tap_wdata),
       .tap_write        (tap_write),
@@ -301,7 +307,9 @@ module pkd_rx #(
       .cond_agc_shift (cond_agc_shift),
       .cond_agc_target(cond_agc_target),
       .m_valid        (cond_valid),
-      .m_data         (cond_data)
+      .m_data         (cond_data),
+      .agc_settled    (agc_settled),
+      .cond_gear      (cond_gear)
   );
 
   // ==========================================================================

@@ -12,7 +12,9 @@ part of Q that is correlated with I, which is Gram-Schmidt orthogonalization.
 The gains G_I and G_Q then bring each component to the target RMS on its own,
 which also corrects the I/Q gain imbalance. The estimates are updated once
 per beat from the statistics of an earlier beat, as described in section
-Estimate updates.
+Estimate updates. The loops settle at the programmed gains and then shift
+down in five gears to track with gains 32 times smaller, so that their own
+noise stays well below that of the timing interpolator.
 
 In the text, a >> s is an arithmetic shift right by s bits, which rounds
 toward minus infinity, and sat(a) limits a to the range −511 to +511.
@@ -72,8 +74,9 @@ statistics of beats 0 to m − D − 1. The first D beats make no update. Becaus
 the rule counts beats and not cycles, the result does not depend on gaps in
 s_valid.
 
-With T = cond_agc_target, s_dc = cond_dc_shift, s_iq = cond_iq_shift and
-s_agc = cond_agc_shift, the updates are the following.
+With T = cond_agc_target and the gear g of section AGC settling and loop
+gears, the shifts are s_dc = cond_dc_shift + g, s_iq = cond_iq_shift + g and
+s_agc = cond_agc_shift + g, and the updates are the following.
 
 * DC_I ← DC_I − (DC_I >> s_dc) + ((A_I << (16 − n)) >> s_dc), and likewise
   for Q. Each of the two terms is shifted on its own before the sum. Shifting
@@ -86,9 +89,57 @@ s_agc = cond_agc_shift, the updates are the following.
   and likewise for Q.
 
 The steps are normalized by 2^13, which is close to T² at the default target
-of 91. The shift controls are read one cycle before the update. The term
-N·T² − P is formed when the statistics of beat k are complete, from the value
-that cond_agc_target had D − 2 cycles after beat k entered.
+of 91. The shift controls are read one cycle before the update, and the gear
+is the one left by the previous update. The term N·T² − P is formed when the
+statistics of beat k are complete, from the value that cond_agc_target had
+D − 2 cycles after beat k entered.
+
+AGC settling and loop gears
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every update also averages the AGC error of each of the four components
+(I and Q of X and Y). With E = N·T² − P and the limit e = max(E, −N·T²), the
+average is W ← W − (W >> 6) + e, a signed register of n + 28 bits that holds
+64 times the mean error. The limit lets an overdriven input leave the range
+as fast as a missing one. While the AGC enable bit is low, every W is held
+at 0. The limit applies where P > 2·N·T², which is decided with the error
+term when the statistics are complete, and the limit value and the range
+bounds below follow cond_agc_target two cycles before the update.
+
+Each update then takes the steps below, in order, with the W values and the
+counts held before it.
+
+#. W is in range when |W| ≤ 16·N·T² (a power error within ±1/4) and lost
+   when |W| > 32·N·T² (a power error beyond ±1/2).
+#. The settle count S (0 to 128) is cleared when any W is lost. Otherwise it
+   counts up to 128 while all four W are in range, and an update with a W
+   out of range clears it only while S is below 128.
+#. The AGC is settled while S = 128. AGC_SETTLED is cleared only when a W is
+   lost, so the settled state has hysteresis between ±1/4 and ±1/2.
+#. The gear g (0 to 5) and the gear count R are cleared when any W is lost.
+   While the AGC is settled and g < 5, R counts the updates, and when
+   R + 1 reaches 2^(cond_dc_shift + g), g rises by one and R is cleared.
+
+Gear 0 is the settle phase and gears 1 to 5 the track phase. Each gear lasts
+one time constant of the DC loop at that gear, so a DC error left by the
+previous gear decays as the loop narrows, and every loop steps 2^g times
+finer than its register says. At the reset shifts and an input level near
+the target the AGC is settled 128 updates after the first, gear 1 starts 256
+updates later, and gear 5 is reached 7,936 updates after the AGC settled
+(about 29,800 symbols at LANES = 4 and 119,000 at LANES = 16). A power step of
+more than about 1.8 dB up or 3 dB down loses the range and starts again from
+gear 0.
+
+The table below lists the status outputs. Both are delayed by 14 cycles
+after the update, so they change when the beat whose update changed them
+reaches the equalizer input (chapter Acquisition sequencer, SETTLE).
+
+================  =====  ==================================================
+Output            Bits   Meaning
+================  =====  ==================================================
+agc_settled       1      S = 128, the AGC is settled
+cond_gear         3      gear g, 0 in the settle phase and 1 to 5 in track
+================  =====  ==================================================
 
 Loop gain and delay
 ~~~~~~~~~~~~~~~~~~~
@@ -111,7 +162,7 @@ A first-order loop e(k) = e(k−1) − κ·e(k−1−D) is stable for
 default target and shifts the I/Q gain is close to 2^−8 and the AGC gain is
 below 0.045 for every input that an 8-bit converter can deliver (g ≥ 0.71), so
 both loops are stable with a wide margin. Shifts below 4 can make them
-unstable.
+unstable. Every gear above 0 halves the gains.
 
 Live controls
 ~~~~~~~~~~~~~
@@ -136,6 +187,7 @@ every cycle, so a change is seen by the next beat that arrives.
 Reset and latency
 ~~~~~~~~~~~~~~~~~
 
-aresetn clears the estimates to the values above, the beat count and the
-statistics queue. m_valid follows s_valid after exactly 5 cycles, and every
-input beat gives one output beat.
+aresetn clears the estimates to the values above, the beat count, the
+statistics queue, the error averages, S, g, R and the status delay. m_valid
+follows s_valid after exactly 5 cycles, and every input beat gives one output
+beat.

@@ -22,7 +22,11 @@ module pkd_input_cond_chk #(
     input logic [        23:0] coef_x,
     input logic [        23:0] coef_y,
     input logic [        26:0] gain_i_x,
-    input logic [        26:0] gain_q_y
+    input logic [        26:0] gain_q_y,
+    input logic [         7:0] settle_count,
+    input logic [         2:0] gear,
+    input logic                average_x_zero,
+    input logic                average_y_zero
 );
 
   // ==========================================================================
@@ -32,6 +36,8 @@ module pkd_input_cond_chk #(
   localparam int VALUES = 4 * LANES * 2;
   localparam logic [9:0] MOST_NEGATIVE = 10'h200;
   localparam logic [26:0] GAIN_ONE = 27'h0800000;
+  localparam logic [7:0] SETTLED_UPDATES = 8'd128;
+  localparam logic [2:0] GEAR_TOP = 3'd5;
 
   // ==========================================================================
   // Output range
@@ -84,6 +90,28 @@ module pkd_input_cond_chk #(
   assert property (@(posedge clk) disable iff (!aresetn)
       !cond_enable[2] |=> gain_i_x == GAIN_ONE && gain_q_y == GAIN_ONE);
 
+  a_average_neutral :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      !cond_enable[2] |=> average_x_zero && average_y_zero);
+
+  // Settling and gears
+  a_settle_bound :
+  assert property (@(posedge clk) disable iff (!aresetn) settle_count <= SETTLED_UPDATES);
+
+  a_gear_bound :
+  assert property (@(posedge clk) disable iff (!aresetn) gear <= GEAR_TOP);
+
+  a_gear_after_settled :
+  assert property (@(posedge clk) disable iff (!aresetn) gear != '0 |-> settle_count == SETTLED_UPDATES);
+
+  a_gear_steps :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      gear != $past(gear) |-> gear == '0 || gear == $past(gear) + 3'd1);
+
+  a_phase_on_update :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      (gear != $past(gear)) || (settle_count != $past(settle_count)) |-> $past(update));
+
 endmodule
 
 bind pkd_input_cond pkd_input_cond_chk #(
@@ -105,5 +133,9 @@ bind pkd_input_cond pkd_input_cond_chk #(
     .coef_x     (g_pol[0].u_pol.coef_reg),
     .coef_y     (g_pol[1].u_pol.coef_reg),
     .gain_i_x   (g_pol[0].u_pol.gain_i_reg),
-    .gain_q_y   (g_pol[1].u_pol.gain_q_reg)
+    .gain_q_y   (g_pol[1].u_pol.gain_q_reg),
+    .settle_count  (settle_count_reg),
+    .gear          (gear_reg),
+    .average_x_zero(g_pol[0].u_pol.average_i_reg == '0 && g_pol[0].u_pol.average_q_reg == '0),
+    .average_y_zero(g_pol[1].u_pol.average_i_reg == '0 && g_pol[1].u_pol.average_q_reg == '0)
 );

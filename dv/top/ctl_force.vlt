@@ -8,6 +8,7 @@
 no_inline -module "pkd_ctrl"
 
 public_flat_rw -module "pkd_ctrl" -var "tim_lock"
+public_flat_rw -module "pkd_ctrl" -var "agc_settled"
 public_flat_rw -module "pkd_ctrl" -var "eq_converged"
 public_flat_rw -module "pkd_ctrl" -var "sing_restart"
 public_flat_rw -module "pkd_ctrl" -var "freq_acq_done"
@@ -22,6 +23,7 @@ public_flat_rw -module "pkd_ctrl" -var "store_loss"
 public_flat_rw -module "pkd_ctrl" -var "eq_valid"
 public_flat_rw -module "pkd_ctrl" -var "eq_lane_valid"
 forceable -module "pkd_ctrl" -var "tim_lock"
+forceable -module "pkd_ctrl" -var "agc_settled"
 forceable -module "pkd_ctrl" -var "eq_converged"
 forceable -module "pkd_ctrl" -var "sing_restart"
 forceable -module "pkd_ctrl" -var "freq_acq_done"

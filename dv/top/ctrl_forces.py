@@ -9,7 +9,7 @@ from top.rx_env import TrafficTest
 from pkdmodel import regs
 
 # Input ports of pkd_ctrl that ctrl_force.vlt makes forceable
-FORCED_NETS = ("tim_lock", "eq_converged", "sing_restart", "freq_acq_done", "alias_valid", "alias_false",
+FORCED_NETS = ("tim_lock", "agc_settled", "eq_converged", "sing_restart", "freq_acq_done", "alias_valid", "alias_false",
                "alias_down", "sf_sent", "pilot_slip", "sync_state", "sync_xy_offset", "store_loss", "eq_valid",
                "eq_lane_valid")
 
@@ -32,10 +32,14 @@ class ForcedControlTest(TrafficTest):
     min_superframes = 0
 
     async def begin(self, controls=None):
-        # Forces of an earlier test in the same simulation are dropped first
+        # Forces of an earlier test in the same simulation are dropped first.
+        # AGC_SETTLED is held high, so SETTLE ends on tim_lock alone unless a
+        # test forces it low.
         for name in FORCED_NETS:
             self.net(name).value = Release()
-        return await super().begin(controls)
+        record = await super().begin(controls)
+        await self.hold("agc_settled", 1)
+        return record
 
     def net(self, name):
         assert name in FORCED_NETS, f"{name} is not forceable in this build"

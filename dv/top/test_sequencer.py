@@ -160,7 +160,7 @@ class SequencerTransitions(SequencerTest):
         await self.begin()
         await self.start_recorder()
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
-        await self.expect("SEQ_STATUS", MANUAL)
+        await self.expect("SEQ_STATUS", MANUAL | regs.SEQ_STATUS_AGC_SETTLED)
         await self.hold("sync_state", SYNC_HUNT)
         await self.hold("sync_xy_offset", 0)
 
@@ -300,6 +300,34 @@ class SequencerTransitions(SequencerTest):
         await self.expect_state(MANUAL)
         await self.expect("ACQ_RESTART_COUNT", restarts + 1)
         await self.expect("IRQ_STATUS", 0, regs.IRQ_DEFINED)
+        self.drop_objection()
+
+
+@pyuvm.test()
+class SequencerSettleWaitsForAgc(SequencerTest):
+    """SETTLE holds with tim_lock high until agc_settled rises, then CMA in the next cycle."""
+
+    seed = 507
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.start_recorder()
+        await self.hold("agc_settled", 0)
+        await self.hold("sync_state", SYNC_HUNT)
+        await self.hold("sync_xy_offset", 0)
+        await self.enable_sequencer()
+        await self.hold("tim_lock", 1)
+        await self.cycles(200)
+        assert self.last_state() == SETTLE, f"left SETTLE without agc_settled: {self.recorder.states}"
+        await self.expect("SEQ_STATUS", SETTLE, 0x47)
+        await self.step_to([("agc_settled", 1)], CMA)
+        await self.expect("SEQ_STATUS", CMA | regs.SEQ_STATUS_AGC_SETTLED, 0x47)
+
+        # a later fall of agc_settled does not move CMA
+        await self.hold("agc_settled", 0)
+        await self.cycles(20)
+        assert self.last_state() == CMA, self.recorder.states[-3:]
         self.drop_objection()
 
 

@@ -353,6 +353,9 @@ FREQ_AT = 28
 STORE_AT = 35
 PILOT_AT = 48
 TIM_LOCK_DELAY = 19
+# AGC_SETTLED and COND_GEAR reach the sequencer when the beat of their update
+# reaches the equalizer.
+COND_STATUS_DELAY = EQ_AT
 TIM_UPDATE_DELAY = 17
 TIM_NCO_CLEARED = 4
 TIM_RESULT_DELAY = 22
@@ -420,6 +423,7 @@ class SequencedChain(Chain):
         self.offset_level = Level(0)
         self.gen_level = Level(0)
         self.lock_level = Level(False)
+        self.cond_level = Level((False, 0))
         self.eq_lanes = {}
         self.alias_pulses = {}
         self.restart_writes = set()
@@ -499,6 +503,7 @@ class SequencedChain(Chain):
             loop.loop_output = 0
             self.restarts_applied += 1
         cond_beat = self.cond.step(in_beat, self.controls.cond)
+        self.cond_level.set(accepted + COND_STATUS_DELAY, self.cond.status())
         running = self.state_level.at(timing_cycle) != sequencer_model.MANUAL
         step = loop.nco_step(timing_cycle, self.controls.tim_step, running)
         half_beat = self.timing.step(cond_beat, step)
@@ -656,7 +661,9 @@ class SequencedChain(Chain):
         self._freq_ctrl(self.freq_mode)
         applied = any(entry[0] == cycle - 1 and entry[2] for entry in self.freq.estimates[-2:])
         verdict = self.alias_pulses.pop(cycle, None)
+        agc_settled, cond_gear = self.cond_level.at(cycle)
         inputs = sequencer_model.SequencerInputs(
+            agc_settled=agc_settled, cond_gear=cond_gear,
             sync_state=self.sync_level.at(cycle), sync_xy_offset=self.offset_level.at(cycle),
             tim_lock=self.lock_level.at(cycle), freq_acq_done=applied,
             alias_valid=verdict is not None, alias_false=bool(verdict and verdict[0]),

@@ -18,6 +18,13 @@ PHASE_LIMIT = 1 << 23
 GAIN_LIMIT = (1 << 27) - 1
 OUT_LIMIT = 511
 
+# AGC settling detector and loop gears
+AVERAGE_SHIFT = 6
+RANGE_SHIFT = 4
+LOSS_SHIFT = 5
+SETTLED_UPDATES = 128
+GEAR_TOP = 5
+
 ENABLE_DC = 1
 ENABLE_IQ = 2
 ENABLE_AGC = 4
@@ -59,8 +66,24 @@ class InputCond:
         self.phase = [PHASE_RESET] * POLS
         self.gain_i = [GAIN_RESET] * POLS
         self.gain_q = [GAIN_RESET] * POLS
+        self.error_average = [[0, 0] for _ in range(POLS)]
+        self.settle_count = 0
+        self.gear = 0
+        self.gear_count = 0
         self.statistics = deque()
         self.beats_seen = 0
+
+    @property
+    def agc_settled(self):
+        return self.settle_count >= SETTLED_UPDATES
+
+    @property
+    def track(self):
+        return self.gear > 0
+
+    def status(self):
+        """AGC_SETTLED and COND_GEAR as the sequencer sees them."""
+        return self.agc_settled, self.gear
 
     def _hold_disabled(self, enable):
         for pol in range(POLS):
@@ -72,6 +95,7 @@ class InputCond:
             if not enable & ENABLE_AGC:
                 self.gain_i[pol] = GAIN_RESET
                 self.gain_q[pol] = GAIN_RESET
+                self.error_average[pol] = [0, 0]
 
     def correct(self, raw_i, raw_q):
         """Corrected samples [pol, sample] of both polarizations."""
@@ -91,23 +115,57 @@ class InputCond:
 
     def _update(self, stats, controls):
         shift = self.log2_samples
+        target = self.samples * controls.agc_target * controls.agc_target
+        dc_shift = controls.dc_shift + self.gear
+        iq_shift = controls.iq_shift + self.gear
+        agc_shift = controls.agc_shift + self.gear
+
+        # The phase decision uses the averages held before this update.
+        averages = [value for pol in range(POLS) for value in self.error_average[pol]]
+        in_range = all(abs(value) <= target << RANGE_SHIFT for value in averages)
+        lost = any(abs(value) > target << LOSS_SHIFT for value in averages)
+
         for pol in range(POLS):
             sum_i, sum_q, power_i, power_q, cross = stats[pol]
             if controls.enable & ENABLE_DC:
                 # Each term is shifted on its own before the sum.
-                self.dc_i[pol] = (self.dc_i[pol] - (self.dc_i[pol] >> controls.dc_shift)
-                                  + ((sum_i << (16 - shift)) >> controls.dc_shift))
-                self.dc_q[pol] = (self.dc_q[pol] - (self.dc_q[pol] >> controls.dc_shift)
-                                  + ((sum_q << (16 - shift)) >> controls.dc_shift))
+                self.dc_i[pol] = (self.dc_i[pol] - (self.dc_i[pol] >> dc_shift)
+                                  + ((sum_i << (16 - shift)) >> dc_shift))
+                self.dc_q[pol] = (self.dc_q[pol] - (self.dc_q[pol] >> dc_shift)
+                                  + ((sum_q << (16 - shift)) >> dc_shift))
             if controls.enable & ENABLE_IQ:
-                step = (cross << (9 - shift)) >> controls.iq_shift
+                step = (cross << (9 - shift)) >> iq_shift
                 self.phase[pol] = min(max(self.phase[pol] + step, -PHASE_LIMIT), PHASE_LIMIT - 1)
             if controls.enable & ENABLE_AGC:
-                target = self.samples * controls.agc_target * controls.agc_target
-                step_i = ((target - power_i) << (10 - shift)) >> controls.agc_shift
-                step_q = ((target - power_q) << (10 - shift)) >> controls.agc_shift
+                error_i = target - power_i
+                error_q = target - power_q
+                step_i = (error_i << (10 - shift)) >> agc_shift
+                step_q = (error_q << (10 - shift)) >> agc_shift
                 self.gain_i[pol] = min(max(self.gain_i[pol] + step_i, 0), GAIN_LIMIT)
                 self.gain_q[pol] = min(max(self.gain_q[pol] + step_q, 0), GAIN_LIMIT)
+                for component, error in enumerate((error_i, error_q)):
+                    average = self.error_average[pol][component]
+                    self.error_average[pol][component] = average - (average >> AVERAGE_SHIFT) + max(error, -target)
+            else:
+                self.error_average[pol] = [0, 0]
+
+        # Each gear lasts one time constant of the DC loop at that gear.
+        settled = self.agc_settled
+        if lost:
+            self.settle_count = 0
+        elif in_range:
+            self.settle_count = min(self.settle_count + 1, SETTLED_UPDATES)
+        elif not settled:
+            self.settle_count = 0
+        if lost:
+            self.gear = 0
+            self.gear_count = 0
+        elif settled and self.gear < GEAR_TOP:
+            if self.gear_count + 1 >= 1 << (controls.dc_shift + self.gear):
+                self.gear += 1
+                self.gear_count = 0
+            else:
+                self.gear_count += 1
 
     def step(self, in_beat, controls=None):
         """Condition one beat with the controls in force at its arrival."""
@@ -138,4 +196,6 @@ class InputCond:
             "phase": self.phase[pol],
             "gain_i": self.gain_i[pol],
             "gain_q": self.gain_q[pol],
+            "error_i": self.error_average[pol][0],
+            "error_q": self.error_average[pol][1],
         }

@@ -35,6 +35,8 @@ class SequencerInputs:
     sync_state: int = SYNC_HUNT
     sync_xy_offset: int = 0
     tim_lock: bool = False
+    agc_settled: bool = True
+    cond_gear: int = 0
     freq_acq_done: bool = False
     alias_valid: bool = False
     alias_false: bool = False
@@ -113,7 +115,8 @@ class Sequencer:
     def status(self):
         """SEQ_STATUS as the register shows it."""
         return (self.state | (int(self.freq_done) << 4) | (int(self.shift_waiting) << 5)
-                | ((self.fixes & 0xF) << 8) | (self.timer.units << 16))
+                | (int(self.agc_settled) << 6) | ((self.fixes & 0xF) << 8) | ((self.cond_gear & 0x7) << 12)
+                | (self.timer.units << 16))
 
     def reset(self):
         """aresetn: SETTLE with ENABLE, MANUAL without, and nothing pulses."""
@@ -126,6 +129,8 @@ class Sequencer:
         self.shift_waiting = False
         self.shift_symbols = 0
         self.restarts = 0
+        self.agc_settled = False
+        self.cond_gear = 0
         self.timer.clear()
 
     def _enter(self, state, restart=False):
@@ -142,6 +147,8 @@ class Sequencer:
         restart = False
         eq_restart = False
         step = False
+        self.agc_settled = inputs.agc_settled
+        self.cond_gear = inputs.cond_gear
         fell_to_hunt = inputs.sync_state == SYNC_HUNT and self.previous_sync != SYNC_HUNT
         self.previous_sync = inputs.sync_state
         found = inputs.sync_state != SYNC_HUNT or inputs.sync_xy_offset != 0
@@ -194,7 +201,7 @@ class Sequencer:
                 events.append("SEQ_TIMEOUT")
         elif state == MANUAL:
             self._enter(SETTLE)
-        elif state == SETTLE and inputs.tim_lock:
+        elif state == SETTLE and inputs.tim_lock and inputs.agc_settled:
             self._enter(CMA)
         elif state == CMA and (found or inputs.eq_converged):
             self._enter(RDE)

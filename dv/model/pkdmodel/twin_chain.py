@@ -110,15 +110,14 @@ def condition(samples, lanes, settings):
 
     Beat m is corrected with the estimates formed from beats 0 to m - D - 1,
     the update delay of the hardware loop, which is part of its dynamics.
+    The AGC settling detector and the loop gears follow the hardware rule on
+    the relative power errors.
     """
     per_beat = 2 * lanes
     delay = 9 if lanes == 16 else 8
     count = samples.shape[1] // per_beat
     raw = samples[:, :count * per_beat].reshape(2, count, per_beat)
     out = np.zeros_like(raw)
-    dc_step = 2.0 ** -settings.dc_shift
-    iq_step = 2.0 ** -settings.iq_shift / 8192.0
-    agc_step = 2.0 ** -settings.agc_shift / 8192.0
     target = float(settings.agc_target) ** 2
     use_dc = bool(settings.enable & 1)
     use_iq = bool(settings.enable & 2)
@@ -132,6 +131,10 @@ def condition(samples, lanes, settings):
     powers_i = np.zeros((count, 2))
     powers_q = np.zeros((count, 2))
     cross = np.zeros((count, 2))
+    averages = np.zeros((2, 2))
+    settle_count = 0
+    gear = 0
+    gear_count = 0
     for index in range(count):
         u = raw[:, index, :] - dc[:, None]
         v_q = u.imag - skew[:, None] * u.real
@@ -145,6 +148,12 @@ def condition(samples, lanes, settings):
         source = index - delay
         if source < 0:
             continue
+        dc_step = 2.0 ** -(settings.dc_shift + gear)
+        iq_step = 2.0 ** -(settings.iq_shift + gear) / 8192.0
+        agc_step = 2.0 ** -(settings.agc_shift + gear) / 8192.0
+        in_range = bool(np.all(np.abs(averages) <= 16.0 * target))
+        lost = bool(np.any(np.abs(averages) > 32.0 * target))
+        settled = settle_count >= 128
         if use_dc:
             dc = dc + dc_step * (means[:, source] - dc)
         if use_iq:
@@ -152,6 +161,22 @@ def condition(samples, lanes, settings):
         if use_agc:
             gain_i = np.maximum(gain_i + agc_step * (target - powers_i[source]), 0.0)
             gain_q = np.maximum(gain_q + agc_step * (target - powers_q[source]), 0.0)
+            errors = np.stack([target - powers_i[source], target - powers_q[source]], axis=1)
+            averages = averages - averages / 64.0 + np.maximum(errors, -target)
+        else:
+            averages[:] = 0.0
+        if lost:
+            settle_count = 0
+        elif in_range:
+            settle_count = min(settle_count + 1, 128)
+        elif not settled:
+            settle_count = 0
+        if lost:
+            gear, gear_count = 0, 0
+        elif settled and gear < 5:
+            gear_count += 1
+            if gear_count >= 2 ** (settings.dc_shift + gear):
+                gear, gear_count = gear + 1, 0
     return out.reshape(2, count * per_beat)
 
 
