@@ -8,7 +8,7 @@ BUILDS   := 16 4
 RTL_LIST := rtl/pkd_rx.f
 
 .PHONY: all lint lint-verilator lint-slang test test-model test-benches test-full test-lock test-slips \
-        elab coverage formal mutants synth pnr clean
+        noise-floor elab coverage formal mutants synth pnr clean
 
 all: lint test elab
 
@@ -58,6 +58,10 @@ test-lock:
 test-slips:
 	rm -f $(LOCK_RESULTS)
 	cd dv && $(PYTHON) run_tests.py --jobs 1 --slips
+
+# The receiver's own noise on a noiseless channel, by source, at both builds
+noise-floor:
+	$(PYTHON) dv/tools/noise_floor.py --lanes 4 --lanes 16
 
 # =============================================================================
 # Accuracy

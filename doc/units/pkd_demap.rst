@@ -130,29 +130,32 @@ The SNR readings and the N0 estimate measure the signal at the demapper
 input, including the noise that the receiver adds itself. With a noiseless
 channel that noise is listed below for 64-QAM, as the error power after a
 least-squares complex gain over the signal power, for X and Y. The front end
-figures are taken at the interpolator output at the symbol centres from the
-double-precision model, which the bit-true front end matches within 0.05 dB.
-The monitor figures are 2·(variance of u) / (mean of u)² from the bit-true
-chain. The script dv/tools/noise_floor.py measures the table.
+figures are taken at the interpolator output at the symbol centres, with the
+bit-true conditioning and a double-precision interpolator, from symbol 15,000
+of a run of 40,000 symbols. The conditioning loops start from reset at their
+reset shifts and shift through their gears as chapter Input conditioning
+describes. The monitor figures are 2·(variance of u) / (mean of u)² from the
+bit-true chain. make noise-floor measures the table.
 
 ==============================================  ==============  ==============
 Source                                          LANES = 4, dB   LANES = 16, dB
 ==============================================  ==============  ==============
 Cubic interpolation, conditioning loops off     −33.3, −33.2    −33.3, −33.2
-With the DC loop alone, DC_SHIFT = 8            −29.7, −30.0    −31.6, −31.8
-With the AGC alone, AGC_SHIFT = 6               −30.9, −31.0    −32.4, −32.5
-With the I/Q loop alone, IQ_SHIFT = 8           −33.0, −32.9    −33.2, −33.1
-Front end with all loops at their reset gains   −27.4, −28.1    −30.5, −31.0
-At the monitor, Δν·Ts = 1e-4, reset gains       −26.9, −27.0    −29.9, −30.1
+With the DC loop alone                          −31.5, −33.0    −31.7, −33.2
+With the AGC alone                              −33.1, −32.9    −33.1, −32.9
+With the I/Q loop alone                         −33.3, −33.2    −33.3, −33.2
+Front end with all loops                        −31.8, −32.2    −31.8, −32.4
+At the monitor, Δν·Ts = 1e-4                    −31.5, −31.6    −31.4, −31.5
 ==============================================  ==============  ==============
 
-The floor is set by the algorithm and not by a word width. The loop steps of
-input conditioning are taken once per beat, so at LANES = 4 the DC and AGC
-loops are four times wider per symbol than at LANES = 16 and remove more of
-the signal's own low-frequency content and power fluctuation. A DC_SHIFT of
-10 and an AGC_SHIFT of 8 lower the floor at the monitor to −29.5 and −29.8 dB
-at LANES = 4. The readings fall short of the channel's Es/N0 as it approaches
-the floor, by 0.5 to 0.9 dB at 20 dB with the reset gains at LANES = 4.
+The floor is set by the algorithm and not by a word width. Once the loops
+track, the interpolator sets it. The noise that all loops add together lies
+at −37.0 and −39.4 dB at LANES = 4 and at −37.1 and −40.3 dB at LANES = 16,
+and most of it is the DC loop in X. The signal of this run has no carrier
+offset, and its mean lies 37 dB below its power in X and 43 dB in Y, so
+the DC loop removes part of the signal itself. The readings fall short of the channel's
+Es/N0 as it approaches the floor, and at 20 dB a floor of −31.5 dB alone
+lowers them by 0.3 dB.
 
 The window completes at its last pilot, and this pilot is the point in the
 stream at which the estimate completes. For a completing row at s_valid in

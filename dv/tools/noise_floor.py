@@ -14,7 +14,7 @@ from pkdmodel import accuracy, channel, twin_chain  # noqa: E402
 from pkdmodel import demap as demap_module  # noqa: E402
 from pkdmodel.beat import Settings  # noqa: E402
 from pkdmodel.chain import Chain, Controls  # noqa: E402
-from pkdmodel.cond import CondControls  # noqa: E402
+from pkdmodel.cond import CondControls, InputCond  # noqa: E402
 from pkdmodel.monitor import pilot_point  # noqa: E402
 from pkdmodel.sync import SyncControls  # noqa: E402
 from pkdmodel.timing import STEP_NOMINAL  # noqa: E402
@@ -25,13 +25,13 @@ MONITOR_SYMBOLS = 40_000
 MONITOR_SKIP_PILOTS = 200
 TIMING_OFFSET = 15.0 / 16.0
 
-# (label, COND_CTRL.ENABLE, DC_SHIFT, AGC_SHIFT, IQ_SHIFT)
+# (label, COND_CTRL.ENABLE), every case at the reset shifts
 FRONT_CASES = (
-    ("cubic interpolation, loops off", 0, 8, 6, 8),
-    ("DC loop alone", 1, 8, 6, 8),
-    ("AGC alone", 4, 8, 6, 8),
-    ("I/Q loop alone", 2, 8, 6, 8),
-    ("all loops at reset gains", 7, 8, 6, 8),
+    ("cubic interpolation, loops off", 0),
+    ("DC loop alone", 1),
+    ("AGC alone", 4),
+    ("I/Q loop alone", 2),
+    ("all loops", 7),
 )
 
 
@@ -40,20 +40,33 @@ def db(value):
 
 
 # =============================================================================
-# Front end, double precision
+# Front end, bit-true conditioning and double-precision interpolation
 # =============================================================================
+def condition_bit_true(beats, lanes, enable):
+    """Conditioned samples [pol, sample] and the beat at which the track phase began."""
+    cond = InputCond(lanes)
+    controls = CondControls(enable=enable)
+    parts = []
+    track_from = None
+    for index, in_beat in enumerate(beats):
+        out = cond.step(in_beat, controls)
+        parts.append(out.i.astype(float) + 1j * out.q.astype(float))
+        if track_from is None and cond.track:
+            track_from = index
+    return np.concatenate(parts, axis=1), track_from
+
+
 def front_floor(lanes, seed):
     """Error power over signal power at the interpolator's symbol centres, X and Y."""
     config = channel.ChannelConfig(fmt=2, p=32, m=32, symbols=FRONT_SYMBOLS, seed=seed, snr_db=None,
                                    timing_offset=TIMING_OFFSET, lanes=lanes)
     output = channel.generate(config)
-    samples = twin_chain.samples_from_beats(output.beats)
-    positions = twin_chain.timing_positions(samples.shape[1], STEP_NOMINAL)
+    positions = None
     rows = []
-    for label, enable, dc_shift, agc_shift, iq_shift in FRONT_CASES:
-        settings = twin_chain.ConditionSettings(enable=enable, dc_shift=dc_shift, agc_shift=agc_shift,
-                                                iq_shift=iq_shift)
-        conditioned = twin_chain.condition(samples, lanes, settings)
+    for label, enable in FRONT_CASES:
+        conditioned, track_from = condition_bit_true(output.beats, lanes, enable)
+        if positions is None:
+            positions = twin_chain.timing_positions(conditioned.shape[1], STEP_NOMINAL)
         centres = twin_chain.interpolate(conditioned, positions)[:, ::2]
         floors = []
         for pol in range(2):
@@ -62,8 +75,22 @@ def front_floor(lanes, seed):
             sent = output.tx_exact[pol, FRONT_FROM:stop]
             gain = np.vdot(sent, received) / np.vdot(sent, sent)
             floors.append(db(np.mean(np.abs(received - gain * sent) ** 2) / np.mean(np.abs(gain * sent) ** 2)))
-        rows.append((label, floors))
+        track_symbol = None if track_from is None else track_from * 15 * lanes // 16
+        rows.append((label, floors, track_symbol))
     return rows
+
+
+def loop_share(total, alone):
+    """Power of a loop's own noise from the floor with it and the floor without it, in dB.
+
+    None where the floor with the loop is not above the floor without it.
+    """
+    rest = 10.0 ** (total / 10.0) - 10.0 ** (alone / 10.0)
+    return db(rest) if rest > 0 else None
+
+
+def share_text(value):
+    return "  none" if value is None else f"{value:6.1f}"
 
 
 # =============================================================================
@@ -117,12 +144,20 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lanes", type=int, action="append")
     parser.add_argument("--seed", type=int, default=5)
+    parser.add_argument("--front-only", action="store_true")
     args = parser.parse_args()
     for lanes in args.lanes or [4, 16]:
-        for label, floors in front_floor(lanes, args.seed):
-            print(f"LANES = {lanes:2d}  front end, {label:32s} {floors[0]:6.1f} {floors[1]:6.1f} dB")
-        for label, cond in (("reset gains", CondControls()),
-                            ("DC_SHIFT 10, AGC_SHIFT 8", CondControls(dc_shift=10, agc_shift=8))):
+        rows = front_floor(lanes, args.seed)
+        base = rows[0][1]
+        for label, floors, track_symbol in rows:
+            phase = "no track phase" if track_symbol is None else f"track from symbol {track_symbol}"
+            print(f"LANES = {lanes:2d}  front end, {label:32s} {floors[0]:6.1f} {floors[1]:6.1f} dB  ({phase})")
+        for label, floors, _ in rows[1:]:
+            shares = [loop_share(floors[pol], base[pol]) for pol in range(2)]
+            print(f"LANES = {lanes:2d}  share of {label:33s} {share_text(shares[0])} {share_text(shares[1])} dB")
+        if args.front_only:
+            continue
+        for label, cond in (("reset controls", CondControls()),):
             floors = monitor_floor(lanes, args.seed, cond)
             print(f"LANES = {lanes:2d}  monitor, {label:35s} {floors[0]:6.1f} {floors[1]:6.1f} dB")
 
