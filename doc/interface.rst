@@ -625,9 +625,9 @@ presetn and the output is enabled by frame lock alone. RESTART acts only when
 ENABLE is 1 after the write. A timeout in CMA or RDE returns the taps to the
 centre spike and repeats CMA, and one in another state restarts acquisition
 from SETTLE. AGC_SETTLED and COND_GEAR come from input conditioning and
-are shown in MANUAL too. Each gear above 0 halves the gains of the DC, I/Q
-and AGC loops that COND_CTRL sets. The RDE timeout includes the wait for a training, so it must
-cover one superframe L beyond the adaptation time, and its reset value does
+are shown in MANUAL too. At gear g the DC, I/Q and AGC loops step 2^g times
+finer than COND_CTRL sets. The RDE timeout includes the wait for a training,
+so it must cover one superframe L beyond the adaptation time, and its reset value does
 so for every legal L. The FINE timeout must cover one alias average, which
 is 1,280 rows with the reset FREQ_CTRL and so 20,480 symbols at LANES = 16.
 SEQ_TIMEOUT_FRAME follows the

@@ -887,7 +887,7 @@ from the inputs of that cycle.
   sequencer when the beat of that update reaches the equalizer input, so
   CMA adapts only on beats conditioned at a settled gain. Without it, a
   timing lock gained while the AGC still overdrives the input would start
-  CMA on clipped samples, from which it does not converge.
+  CMA on clipped samples, from which CMA may not converge.
 * A training is found when sync_state is not 0, or when sync_state is 0 and
   sync_xy_offset is not 0. The second case is an offset event of frame sync,
   which stays in hunt until the second row is shifted.
