@@ -492,8 +492,8 @@ module pkd_input_cond_pol #(
   reg signed [AVERAGE_W-1:0] average_i_next;
   reg signed [AVERAGE_W-1:0] average_q_next;
 
-  // The limits are registered from the target, so they follow
-  // cond_agc_target one cycle after the error term does.
+  // The limits are registered from the target, to keep the negations off
+  // the update path.
   wire signed [AVERAGE_W-1:0] target_wide = {{(AVERAGE_W - ERROR_W) {1'b0}}, target_power};
   reg signed  [AVERAGE_W-1:0] error_floor_reg;
   reg signed  [AVERAGE_W-1:0] range_high_reg;
