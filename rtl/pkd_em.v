@@ -37,10 +37,11 @@ module pkd_em #(
   localparam PAIRS = 15;
   localparam TRAIN_BITS = 2 * `PKD_TRAIN_LEN;
 
-  localparam LATENCY = 48;
-  localparam FIRST_ITER = 3;
-  localparam ITER_STAGES = 15;
-  localparam MK_LEAD = 3;
+  localparam LATENCY = 55;
+  localparam SCALE_AT = 3;
+  localparam FIRST_ITER = 4;
+  localparam ITER_STAGES = 17;
+  localparam MK_LEAD = 4;
   localparam LLR_W = `PKD_REC_LLR_W;
   localparam LS_W = LLR_W - 8;
   localparam K_W = 24;
@@ -238,9 +239,11 @@ module pkd_em #(
   localparam CTX_W = 16 + 16 + 2 + 2;
   localparam CTX_DEPTH = FIRST_ITER + 2 * ITER_STAGES + MK_LEAD - 1;
 
-  reg [CTX_W-1:0] ctx_reg[FIRST_ITER:CTX_DEPTH];
-  reg [SHIFT_W-1:0] shift_head_reg;
-  reg [SHIFT_W-1:0] shift_next_reg;
+  reg [CTX_W-1:0] ctx_reg[SCALE_AT:CTX_DEPTH];
+  reg [SHIFT_W-1:0] shift_head_3_reg;
+  reg [SHIFT_W-1:0] shift_next_3_reg;
+  reg [SHIFT_W-1:0] shift_head_4_reg;
+  reg [SHIFT_W-1:0] shift_next_4_reg;
   integer stage;
 
   // K as a 16-bit mantissa Kc and a shift hK
@@ -271,24 +274,39 @@ module pkd_em #(
   wire [SHIFT_W+15:0] norm_next = normalize(scale_next_2_reg);
 
   always @(posedge clk) begin
-    ctx_reg[FIRST_ITER] <= {
-      norm_head[15:0], norm_next[15:0], format_head_2_reg, format_next_2_reg
-    };
-    shift_head_reg <= norm_head[SHIFT_W+15:16];
-    shift_next_reg <= norm_next[SHIFT_W+15:16];
-    for (stage = FIRST_ITER + 1; stage <= CTX_DEPTH; stage = stage + 1) begin
+    ctx_reg[SCALE_AT] <= {norm_head[15:0], norm_next[15:0], format_head_2_reg, format_next_2_reg};
+    shift_head_3_reg  <= norm_head[SHIFT_W+15:16];
+    shift_next_3_reg  <= norm_next[SHIFT_W+15:16];
+    shift_head_4_reg  <= shift_head_3_reg;
+    shift_next_4_reg  <= shift_next_3_reg;
+    for (stage = SCALE_AT + 1; stage <= CTX_DEPTH; stage = stage + 1) begin
       ctx_reg[stage] <= ctx_reg[stage-1];
     end
   end
 
+  // ==========================================================================
+  // Lane context aligned to the prior
+  // ==========================================================================
+  reg [  LANES-1:0] known_3_reg;
+  reg [2*LANES-1:0] code_x_3_reg;
+  reg [2*LANES-1:0] code_y_3_reg;
   reg [2*LANES-1:0] format_3_reg;
   reg [2*LANES-1:0] cand_3_reg;
   reg [2*LANES-1:0] iter_3_reg;
+  reg [2*LANES-1:0] format_4_reg;
+  reg [2*LANES-1:0] cand_4_reg;
+  reg [2*LANES-1:0] iter_4_reg;
 
   always @(posedge clk) begin
+    known_3_reg  <= known_2_reg;
+    code_x_3_reg <= code_x_2_reg;
+    code_y_3_reg <= code_y_2_reg;
     format_3_reg <= format_2_reg;
     cand_3_reg   <= cand_2_reg;
     iter_3_reg   <= iter_2_reg;
+    format_4_reg <= format_3_reg;
+    cand_4_reg   <= cand_3_reg;
+    iter_4_reg   <= iter_3_reg;
   end
 
   // ==========================================================================
@@ -358,14 +376,14 @@ module pkd_em #(
           .rec_next    (s_rec_next),
           .symbol_x    (s_data[lane*CPX_W+:CPX_W]),
           .symbol_y    (s_data[(LANES+lane)*CPX_W+:CPX_W]),
-          .known       (known_2_reg[lane]),
-          .known_code_x(code_x_2_reg[2*lane+:2]),
-          .known_code_y(code_y_2_reg[2*lane+:2]),
-          .scale_head  ({shift_head_reg, ctx_reg[FIRST_ITER][CTX_W-1-:16]}),
-          .scale_next  ({shift_next_reg, ctx_reg[FIRST_ITER][19:4]}),
-          .format      (format_3_reg[2*lane+:2]),
-          .cand        (cand_3_reg[2*lane+:2]),
-          .iter        (iter_3_reg[2*lane+:2]),
+          .known       (known_3_reg[lane]),
+          .known_code_x(code_x_3_reg[2*lane+:2]),
+          .known_code_y(code_y_3_reg[2*lane+:2]),
+          .scale_head  ({shift_head_4_reg, ctx_reg[FIRST_ITER][CTX_W-1-:16]}),
+          .scale_next  ({shift_next_4_reg, ctx_reg[FIRST_ITER][19:4]}),
+          .format      (format_4_reg[2*lane+:2]),
+          .cand        (cand_4_reg[2*lane+:2]),
+          .iter        (iter_4_reg[2*lane+:2]),
           .mk_head_1   (mk_head[0]),
           .mk_next_1   (mk_next[0]),
           .mk_head_2   (mk_head[1]),

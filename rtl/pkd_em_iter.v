@@ -18,7 +18,7 @@ module pkd_em_iter #(
     input  wire [               1:0] s_known_code,
     input  wire [              19:0] s_scale,
     input  wire                      s_use_next,
-    // due eleven cycles after the other inputs, passed on 15 cycles later
+    // due 13 cycles after the other inputs, passed on 17 cycles later
     input  wire [              17:0] s_var,
     input  wire [              14:0] s_var_turn,
     input  wire [       15*MK_W-1:0] mk_head,
@@ -58,10 +58,10 @@ module pkd_em_iter #(
   localparam STEP_W = 33;
 
   // Context travels beside the arithmetic, tapped where each stage needs it.
-  localparam STAGES = 15;
+  localparam STAGES = 17;
   localparam TAP_SOFT = 1;
-  localparam TAP_STEP = 10;
-  localparam TAP_UPDATE = 13;
+  localparam TAP_STEP = 12;
+  localparam TAP_UPDATE = 15;
 
   localparam CTX_W = 2 + 2 + 2 + PHASE_W + PHASE_W + `PKD_SYM_CPX_W + 1 + 2 + 20 + 1 + PHASE_W;
 
@@ -365,7 +365,9 @@ module pkd_em_iter #(
   end
 
   wire signed [NUM_W-1:0] numerator = ({{(NUM_W - 32) {n3_product_reg[31]}}, n3_product_reg} <<<
-      n3_shift_reg) - $signed({{(NUM_W - PHASE_W - 9) {n3_offset_reg[PHASE_W-1]}}, n3_offset_reg, 9'd0});
+      n3_shift_reg) - $signed(
+      {{(NUM_W - PHASE_W - 9) {n3_offset_reg[PHASE_W-1]}}, n3_offset_reg, 9'd0}
+  );
 
   // ==========================================================================
   // Stages N4 and N5: reciprocal and numerator shift

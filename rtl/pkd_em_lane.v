@@ -15,24 +15,24 @@ module pkd_em_lane #(
     input  wire [    `PKD_REC_W-1:0] rec_next,
     input  wire [`PKD_SYM_CPX_W-1:0] symbol_x,
     input  wire [`PKD_SYM_CPX_W-1:0] symbol_y,
-    // due two cycles after the record
+    // due three cycles after the record
     input  wire                      known,
     input  wire [               1:0] known_code_x,
     input  wire [               1:0] known_code_y,
     input  wire [              19:0] scale_head,
     input  wire [              19:0] scale_next,
-    // due three cycles after the record
+    // due four cycles after the record
     input  wire [               1:0] format,
     input  wire [               1:0] cand,
     input  wire [               1:0] iter,
-    // due six, 21 and 36 cycles after the record
+    // due eight, 25 and 42 cycles after the record
     input  wire [       15*MK_W-1:0] mk_head_1,
     input  wire [       15*MK_W-1:0] mk_next_1,
     input  wire [       15*MK_W-1:0] mk_head_2,
     input  wire [       15*MK_W-1:0] mk_next_2,
     input  wire [       15*MK_W-1:0] mk_head_3,
     input  wire [       15*MK_W-1:0] mk_next_3,
-    // 48 cycles after the record
+    // 55 cycles after the record
     output wire [  `PKD_PHASE_W-1:0] phase_x,
     output wire [  `PKD_PHASE_W-1:0] phase_y,
     output wire [`PKD_SYM_CPX_W-1:0] symbol_out_x,
@@ -46,8 +46,8 @@ module pkd_em_lane #(
   localparam CPX_W = `PKD_SYM_CPX_W;
   localparam VAR_W = 18;
   localparam TURN_W = 15;
-  localparam SYMBOL_DELAY = 3;
-  localparam VAR_DELAY = 7;
+  localparam SYMBOL_DELAY = 4;
+  localparam VAR_DELAY = 9;
   localparam ITERATIONS = 3;
 
   // ==========================================================================

@@ -86,19 +86,60 @@ module pkd_em_prior #(
   end
 
   // ==========================================================================
-  // Stage 2: interpolation gain and linear variance
+  // Stage 2: interpolation and variance products
+  // ==========================================================================
+  // Each product is formed as two partial products, one for each half of
+  // the position, and summed in the next stage.
+  localparam HALF_W = 4;
+  localparam PART_W = COEF_W + HALF_W;
+
+  wire [HALF_W-1:0] pos_low = p1_pos_reg[HALF_W-1:0];
+  wire [HALF_W-1:0] pos_high = p1_pos_reg[7:HALF_W];
+
+  reg p2_next_reg;
+  reg [PART_W-1:0] p2_gain_low_reg;
+  reg [PART_W-1:0] p2_gain_high_reg;
+  reg [COEF_W-1:0] p2_j0_reg;
+  reg [PART_W-1:0] p2_linear_low_reg;
+  reg [PART_W-1:0] p2_linear_high_reg;
+  reg [COEF_W-1:0] p2_v0_reg;
+  reg [V2_W-1:0] p2_v2_reg;
+  reg [PHASE_W-1:0] p2_mean_x_reg;
+  reg [PHASE_W-1:0] p2_delta_x_reg;
+  reg [PHASE_W-1:0] p2_mean_y_reg;
+  reg [PHASE_W-1:0] p2_delta_y_reg;
+
+  always @(posedge clk) begin
+    p2_next_reg        <= p1_next_reg;
+    p2_gain_low_reg    <= pos_low * p1_j1_reg;
+    p2_gain_high_reg   <= pos_high * p1_j1_reg;
+    p2_j0_reg          <= p1_j0_reg;
+    p2_linear_low_reg  <= pos_low * p1_v1_reg;
+    p2_linear_high_reg <= pos_high * p1_v1_reg;
+    p2_v0_reg          <= p1_v0_reg;
+    p2_v2_reg          <= p1_v2_reg;
+    p2_mean_x_reg      <= p1_mean_x_reg;
+    p2_delta_x_reg     <= p1_delta_x_reg;
+    p2_mean_y_reg      <= p1_mean_y_reg;
+    p2_delta_y_reg     <= p1_delta_y_reg;
+  end
+
+  // ==========================================================================
+  // Stage 3: interpolation gain and linear variance
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [J_W-1:0] gain_full = p1_pos_reg * p1_j1_reg + {8'd0, p1_j0_reg} + 32'd256;
+  wire [J_W-1:0] gain_full = {p2_gain_high_reg, {HALF_W{1'b0}}} + {4'd0, p2_gain_low_reg}
+                           + {8'd0, p2_j0_reg} + 32'd256;
   /* verilator lint_on UNUSEDSIGNAL */
   wire gain_over = |gain_full[J_W-1:9+Q_W];
   wire [Q_W-1:0] gain_q = gain_over ? {Q_W{1'b1}} : gain_full[9+:Q_W];
 
-  wire [A_W-1:0] linear_var = p1_pos_reg * p1_v1_reg + {9'd0, p1_v0_reg};
+  wire [A_W-1:0] linear_var = {1'b0, p2_linear_high_reg, {HALF_W{1'b0}}} + {5'd0, p2_linear_low_reg}
+                            + {9'd0, p2_v0_reg};
 
   // V2 rounded to U11.11 and split into a 16-bit mantissa and a shift hV
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [V2_W:0] v2_rounded = {1'b0, p1_v2_reg} + 31'd128;
+  wire [V2_W:0] v2_rounded = {1'b0, p2_v2_reg} + 31'd128;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [V2R_W-1:0] v2_r = v2_rounded[8+:V2R_W];
   reg [HV_W-1:0] v2_shift;
@@ -123,98 +164,98 @@ module pkd_em_prior #(
 
   wire [Q_W-1:0] v2_q = v2_shifted[Q_W-1:0];
 
-  reg p2_next_reg;
-  reg [Q_W-1:0] p2_gain_reg;
-  reg [A_W-1:0] p2_linear_reg;
-  reg [Q_W-1:0] p2_v2_reg;
-  reg [HV_W-1:0] p2_v2_shift_reg;
-  reg [PHASE_W-1:0] p2_mean_x_reg;
-  reg [PHASE_W-1:0] p2_delta_x_reg;
-  reg [PHASE_W-1:0] p2_mean_y_reg;
-  reg [PHASE_W-1:0] p2_delta_y_reg;
+  reg p3_next_reg;
+  reg [Q_W-1:0] p3_gain_reg;
+  reg [A_W-1:0] p3_linear_reg;
+  reg [Q_W-1:0] p3_v2_reg;
+  reg [HV_W-1:0] p3_v2_shift_reg;
+  reg [PHASE_W-1:0] p3_mean_x_reg;
+  reg [PHASE_W-1:0] p3_delta_x_reg;
+  reg [PHASE_W-1:0] p3_mean_y_reg;
+  reg [PHASE_W-1:0] p3_delta_y_reg;
 
   always @(posedge clk) begin
-    p2_next_reg    <= p1_next_reg;
-    p2_gain_reg    <= gain_q;
-    p2_linear_reg  <= linear_var;
-    p2_v2_reg      <= v2_q;
-    p2_v2_shift_reg <= v2_shift;
-    p2_mean_x_reg  <= p1_mean_x_reg;
-    p2_delta_x_reg <= p1_delta_x_reg;
-    p2_mean_y_reg  <= p1_mean_y_reg;
-    p2_delta_y_reg <= p1_delta_y_reg;
+    p3_next_reg     <= p2_next_reg;
+    p3_gain_reg     <= gain_q;
+    p3_linear_reg   <= linear_var;
+    p3_v2_reg       <= v2_q;
+    p3_v2_shift_reg <= v2_shift;
+    p3_mean_x_reg   <= p2_mean_x_reg;
+    p3_delta_x_reg  <= p2_delta_x_reg;
+    p3_mean_y_reg   <= p2_mean_y_reg;
+    p3_delta_y_reg  <= p2_delta_y_reg;
   end
 
   // ==========================================================================
-  // Stage 3: prior means and squared gain
+  // Stage 4: prior means and squared gain
   // ==========================================================================
-  wire signed [Q_W:0] gain_signed = {1'b0, p2_gain_reg};
-  wire signed [PHASE_W-1:0] delta_x = p2_delta_x_reg;
-  wire signed [PHASE_W-1:0] delta_y = p2_delta_y_reg;
+  wire signed [Q_W:0] gain_signed = {1'b0, p3_gain_reg};
+  wire signed [PHASE_W-1:0] delta_x = p3_delta_x_reg;
+  wire signed [PHASE_W-1:0] delta_y = p3_delta_y_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [32:0] mean_x_full = gain_signed * delta_x + $signed(
-      {2'b00, p2_mean_x_reg, 15'h4000}
+      {2'b00, p3_mean_x_reg, 15'h4000}
   );
   wire signed [32:0] mean_y_full = gain_signed * delta_y + $signed(
-      {2'b00, p2_mean_y_reg, 15'h4000}
+      {2'b00, p3_mean_y_reg, 15'h4000}
   );
-  wire [32:0] gain_sq_full = p2_gain_reg * p2_gain_reg + 33'h4000;
+  wire [32:0] gain_sq_full = p3_gain_reg * p3_gain_reg + 33'h4000;
   /* verilator lint_on UNUSEDSIGNAL */
   wire gain_sq_over = |gain_sq_full[32:15+Q_W];
   wire [Q_W-1:0] gain_sq = gain_sq_over ? {Q_W{1'b1}} : gain_sq_full[15+:Q_W];
 
-  reg p3_next_reg;
-  reg [PHASE_W-1:0] p3_mean_x_reg;
-  reg [PHASE_W-1:0] p3_mean_y_reg;
-  reg [Q_W-1:0] p3_gain_sq_reg;
-  reg [Q_W-1:0] p3_v2_reg;
-  reg [HV_W-1:0] p3_v2_shift_reg;
-  reg [A_W-1:0] p3_linear_reg;
-
-  always @(posedge clk) begin
-    p3_next_reg    <= p2_next_reg;
-    p3_mean_x_reg  <= mean_x_full[15+:PHASE_W];
-    p3_mean_y_reg  <= mean_y_full[15+:PHASE_W];
-    p3_gain_sq_reg <= gain_sq;
-    p3_v2_reg      <= p2_v2_reg;
-    p3_v2_shift_reg <= p2_v2_shift_reg;
-    p3_linear_reg  <= p2_linear_reg;
-  end
-
-  // ==========================================================================
-  // Stage 4: quadratic variance term
-  // ==========================================================================
-  reg [31:0] p4_quad_reg;
+  reg p4_next_reg;
+  reg [PHASE_W-1:0] p4_mean_x_reg;
+  reg [PHASE_W-1:0] p4_mean_y_reg;
+  reg [Q_W-1:0] p4_gain_sq_reg;
+  reg [Q_W-1:0] p4_v2_reg;
   reg [HV_W-1:0] p4_v2_shift_reg;
   reg [A_W-1:0] p4_linear_reg;
 
   always @(posedge clk) begin
-    p4_quad_reg     <= p3_gain_sq_reg * p3_v2_reg;
+    p4_next_reg     <= p3_next_reg;
+    p4_mean_x_reg   <= mean_x_full[15+:PHASE_W];
+    p4_mean_y_reg   <= mean_y_full[15+:PHASE_W];
+    p4_gain_sq_reg  <= gain_sq;
+    p4_v2_reg       <= p3_v2_reg;
     p4_v2_shift_reg <= p3_v2_shift_reg;
     p4_linear_reg   <= p3_linear_reg;
   end
 
   // ==========================================================================
-  // Stage 5: normalized variance in units of 2^-19
+  // Stage 5: quadratic variance term
   // ==========================================================================
-  // Jsq·V2m·2^hV is below 2^38, so 39 bits hold it with the rounding term.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [38:0] quad_rounded = ({7'd0, p4_quad_reg} << p4_v2_shift_reg) + 39'd64;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [A_W:0] var_19 = $signed({1'b0, p4_linear_reg}) - $signed({2'd0, quad_rounded[38:7]});
-
-  reg signed [A_W:0] p5_var_reg;
+  reg [31:0] p5_quad_reg;
+  reg [HV_W-1:0] p5_v2_shift_reg;
+  reg [A_W-1:0] p5_linear_reg;
 
   always @(posedge clk) begin
-    p5_var_reg <= var_19;
+    p5_quad_reg     <= p4_gain_sq_reg * p4_v2_reg;
+    p5_v2_shift_reg <= p4_v2_shift_reg;
+    p5_linear_reg   <= p4_linear_reg;
   end
 
   // ==========================================================================
-  // Stage 6: variance in U4.11
+  // Stage 6: normalized variance in units of 2^-19
+  // ==========================================================================
+  // Jsq·V2m·2^hV is below 2^38, so 39 bits hold it with the rounding term.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [38:0] quad_rounded = ({7'd0, p5_quad_reg} << p5_v2_shift_reg) + 39'd64;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [A_W:0] var_19 = $signed({1'b0, p5_linear_reg}) - $signed({2'd0, quad_rounded[38:7]});
+
+  reg signed [A_W:0] p6_var_reg;
+
+  always @(posedge clk) begin
+    p6_var_reg <= var_19;
+  end
+
+  // ==========================================================================
+  // Stage 7: variance in U4.11
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [A_W:0] var_rounded = p5_var_reg + 34'sd128;
+  wire signed [A_W:0] var_rounded = p6_var_reg + 34'sd128;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [A_W-8:0] var_11 = var_rounded[A_W:8];
@@ -251,38 +292,38 @@ module pkd_em_prior #(
     var_shifted = var_limited >> var_shift;
   end
 
-  reg [VAR_W-1:0] p6_var_reg;
-  reg [EA_W-1:0] p6_shift_reg;
+  reg [VAR_W-1:0] p7_var_reg;
+  reg [ EA_W-1:0] p7_shift_reg;
 
   always @(posedge clk) begin
-    p6_var_reg   <= var_shifted[VAR_W-1:0];
-    p6_shift_reg <= var_shift;
+    p7_var_reg   <= var_shifted[VAR_W-1:0];
+    p7_shift_reg <= var_shift;
   end
 
   // ==========================================================================
-  // Stage 7: variance scaled to phase steps
+  // Stage 8: variance scaled to phase steps
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] turn_full = p6_var_reg * TWO_OVER_PI + 32'h8000;
+  wire [31:0] turn_full = p7_var_reg * TWO_OVER_PI + 32'h8000;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [VAR_W-1:0] p7_var_reg;
-  reg [EA_W-1:0] p7_shift_reg;
-  reg [VAR_W-1:0] p7_turn_reg;
+  reg [VAR_W-1:0] p8_var_reg;
+  reg [EA_W-1:0] p8_shift_reg;
+  reg [VAR_W-1:0] p8_turn_reg;
 
   always @(posedge clk) begin
-    p7_var_reg   <= p6_var_reg;
-    p7_shift_reg <= p6_shift_reg;
-    p7_turn_reg  <= turn_full[16+:VAR_W];
+    p8_var_reg   <= p7_var_reg;
+    p8_shift_reg <= p7_shift_reg;
+    p8_turn_reg  <= turn_full[16+:VAR_W];
   end
 
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign use_next = p3_next_reg;
-  assign mean_x   = p3_mean_x_reg;
-  assign mean_y   = p3_mean_y_reg;
-  assign var_norm = {p7_shift_reg, p7_var_reg};
-  assign var_turn = p7_turn_reg;
+  assign use_next = p4_next_reg;
+  assign mean_x   = p4_mean_x_reg;
+  assign mean_y   = p4_mean_y_reg;
+  assign var_norm = {p8_shift_reg, p8_var_reg};
+  assign var_turn = p8_turn_reg;
 
 endmodule

@@ -36,9 +36,9 @@ module pkd_em_soft #(
   localparam UK_W = U_W + 17;
   localparam SHIFT_W = 4;
   localparam SHIFT_MAX = 8;
-  localparam UKS_W = UK_W + SHIFT_MAX;
-  localparam MKS_W = MK_W + SHIFT_MAX;
-  localparam DIFF_W = UKS_W + 1;
+  localparam KC_HALF_W = 8;
+  localparam UKH_W = U_W + KC_HALF_W + 1;
+  localparam DIFF_W = UK_W + 1 + SHIFT_MAX;
   localparam RATIO_W = DIFF_W - 16;
   localparam Z_W = 18;
   localparam T_W = Z_W + 1;
@@ -217,7 +217,7 @@ module pkd_em_soft #(
   end
 
   // ==========================================================================
-  // Stage L: candidate window and u·K
+  // Stage L: candidate window and u·Kc
   // ==========================================================================
   reg [POS_W-1:0] position;
   integer bit_index;
@@ -309,83 +309,164 @@ module pkd_em_soft #(
     end
   end
 
-  wire [LEVEL_N*LEVEL_W-1:0] levels = LEVEL_TABLE[a_format_reg*LEVEL_N*LEVEL_W+:LEVEL_N*LEVEL_W];
-  wire signed [LEVEL_W-1:0] nearest_level = levels[nearest*LEVEL_W+:LEVEL_W];
-  wire signed [LEVEL_W-1:0] other_a_level = levels[other_a*LEVEL_W+:LEVEL_W];
-  wire signed [LEVEL_W-1:0] other_b_level = levels[other_b*LEVEL_W+:LEVEL_W];
-  wire signed [DELTA_W-1:0] delta_a = valid_a ? other_a_level - nearest_level : $signed(
-      {DELTA_W{1'b0}}
-  );
-  wire signed [DELTA_W-1:0] delta_b = valid_b ? other_b_level - nearest_level : $signed(
-      {DELTA_W{1'b0}}
-  );
+  // u·Kc as two partial products, one for each byte of Kc
+  wire signed [KC_HALF_W:0] scale_low = {1'b0, a_scale_reg[KC_HALF_W-1:0]};
+  wire signed [KC_HALF_W:0] scale_high = {1'b0, a_scale_reg[2*KC_HALF_W-1:KC_HALF_W]};
 
-  // A sixteenth, unused entry pads the table to a power of two.
-  wire [16*MK_W-1:0] mk_row = {{MK_W{1'b0}}, a_use_next_reg ? mk_next : mk_head};
-  wire signed [MK_W-1:0] mk_first = mk_row[pair_first*MK_W+:MK_W];
-  wire signed [MK_W-1:0] mk_second = mk_row[pair_second*MK_W+:MK_W];
-
-  // The shift hK is applied to both terms here, so that stage Z only
-  // subtracts and drops 16 bits.
-  wire signed [16:0] scale_signed = {1'b0, a_scale_reg[15:0]};
-  wire [SHIFT_W-1:0] scale_shift = a_scale_reg[19:16];
-  wire signed [UK_W-1:0] u_scaled = a_u_reg * scale_signed;
-  wire signed [UKS_W-1:0] u_shifted = {{SHIFT_MAX{u_scaled[UK_W-1]}}, u_scaled} <<< scale_shift;
-  wire signed [MKS_W-1:0] mk_first_shifted = {{SHIFT_MAX{mk_first[MK_W-1]}}, mk_first} <<< scale_shift;
-  wire signed [MKS_W-1:0] mk_second_shifted = {{SHIFT_MAX{mk_second[MK_W-1]}}, mk_second} <<<
-      scale_shift;
-
-  reg signed [UKS_W-1:0] l_u_scaled_reg;
-  reg signed [MKS_W-1:0] l_mk_first_reg;
-  reg signed [MKS_W-1:0] l_mk_second_reg;
+  reg signed [UKH_W-1:0] l_u_low_reg;
+  reg signed [UKH_W-1:0] l_u_high_reg;
+  reg [SHIFT_W-1:0] l_shift_reg;
+  reg [INDEX_W-1:0] l_nearest_reg;
+  reg [INDEX_W-1:0] l_other_a_reg;
+  reg [INDEX_W-1:0] l_other_b_reg;
+  reg [INDEX_W-1:0] l_pair_first_reg;
+  reg [INDEX_W-1:0] l_pair_second_reg;
   reg [1:0] l_combo_a_reg;
   reg [1:0] l_combo_b_reg;
   reg l_valid_a_reg;
   reg l_valid_b_reg;
-  reg signed [DELTA_W-1:0] l_delta_a_reg;
-  reg signed [DELTA_W-1:0] l_delta_b_reg;
-  reg signed [LEVEL_W-1:0] l_nearest_reg;
+  reg [1:0] l_format_reg;
+  reg l_use_next_reg;
   reg signed [U_W-1:0] l_u_reg;
   reg l_known_reg;
   reg l_known_bit_reg;
 
   always @(posedge clk) begin
-    l_u_scaled_reg  <= u_shifted;
-    l_mk_first_reg  <= mk_first_shifted;
-    l_mk_second_reg <= mk_second_shifted;
-    l_combo_a_reg   <= combo_a;
-    l_combo_b_reg   <= combo_b;
-    l_valid_a_reg   <= valid_a;
-    l_valid_b_reg   <= valid_b;
-    l_delta_a_reg   <= delta_a;
-    l_delta_b_reg   <= delta_b;
-    l_nearest_reg   <= nearest_level;
-    l_u_reg         <= a_u_reg;
-    l_known_reg     <= a_known_reg;
-    l_known_bit_reg <= a_known_bit_reg;
+    l_u_low_reg       <= a_u_reg * scale_low;
+    l_u_high_reg      <= a_u_reg * scale_high;
+    l_shift_reg       <= a_scale_reg[19:16];
+    l_nearest_reg     <= nearest;
+    l_other_a_reg     <= other_a;
+    l_other_b_reg     <= other_b;
+    l_pair_first_reg  <= pair_first;
+    l_pair_second_reg <= pair_second;
+    l_combo_a_reg     <= combo_a;
+    l_combo_b_reg     <= combo_b;
+    l_valid_a_reg     <= valid_a;
+    l_valid_b_reg     <= valid_b;
+    l_format_reg      <= a_format_reg;
+    l_use_next_reg    <= a_use_next_reg;
+    l_u_reg           <= a_u_reg;
+    l_known_reg       <= a_known_reg;
+    l_known_bit_reg   <= a_known_bit_reg;
   end
 
   // ==========================================================================
-  // Stage Z: pair ratios and weight indices
+  // Stage W: level offsets, u·Kc and the midpoint products
   // ==========================================================================
-  // The low 16 bits are dropped, so each ratio is floored, and a ratio is
-  // then limited to 17 bits, which leaves every clamped weight index as it is.
+  wire [LEVEL_N*LEVEL_W-1:0] levels = LEVEL_TABLE[l_format_reg*LEVEL_N*LEVEL_W+:LEVEL_N*LEVEL_W];
+  wire signed [LEVEL_W-1:0] nearest_level = levels[l_nearest_reg*LEVEL_W+:LEVEL_W];
+  wire signed [LEVEL_W-1:0] other_a_level = levels[l_other_a_reg*LEVEL_W+:LEVEL_W];
+  wire signed [LEVEL_W-1:0] other_b_level = levels[l_other_b_reg*LEVEL_W+:LEVEL_W];
+  wire signed [DELTA_W-1:0] delta_a = l_valid_a_reg ? other_a_level - nearest_level : $signed(
+      {DELTA_W{1'b0}}
+  );
+  wire signed [DELTA_W-1:0] delta_b = l_valid_b_reg ? other_b_level - nearest_level : $signed(
+      {DELTA_W{1'b0}}
+  );
+
+  wire signed [UK_W-1:0] u_low_wide = {{(UK_W - UKH_W) {l_u_low_reg[UKH_W-1]}}, l_u_low_reg};
+  wire signed [UK_W-1:0] u_high_wide = {l_u_high_reg, {KC_HALF_W{1'b0}}};
+
+  // A sixteenth, unused entry pads each record's half to a power of two.
+  // use_next is the top bit of the index, not a select of the whole row,
+  // which would load it with every bit of both records. The products reach
+  // every lane unbuffered, so they only pass this select before a register.
+  wire [32*MK_W-1:0] mk_rows = {{MK_W{1'b0}}, mk_next, {MK_W{1'b0}}, mk_head};
+  wire [INDEX_W:0] mk_first_index = {l_use_next_reg, l_pair_first_reg};
+  wire [INDEX_W:0] mk_second_index = {l_use_next_reg, l_pair_second_reg};
+
+  reg signed [UK_W-1:0] w_u_scaled_reg;
+  reg signed [MK_W-1:0] w_mk_first_reg;
+  reg signed [MK_W-1:0] w_mk_second_reg;
+  reg [SHIFT_W-1:0] w_shift_reg;
+  reg [1:0] w_combo_a_reg;
+  reg [1:0] w_combo_b_reg;
+  reg w_valid_a_reg;
+  reg w_valid_b_reg;
+  reg signed [DELTA_W-1:0] w_delta_a_reg;
+  reg signed [DELTA_W-1:0] w_delta_b_reg;
+  reg signed [LEVEL_W-1:0] w_nearest_reg;
+  reg signed [U_W-1:0] w_u_reg;
+  reg w_known_reg;
+  reg w_known_bit_reg;
+
+  always @(posedge clk) begin
+    w_u_scaled_reg  <= u_high_wide + u_low_wide;
+    w_mk_first_reg  <= mk_rows[mk_first_index*MK_W+:MK_W];
+    w_mk_second_reg <= mk_rows[mk_second_index*MK_W+:MK_W];
+    w_shift_reg     <= l_shift_reg;
+    w_combo_a_reg   <= l_combo_a_reg;
+    w_combo_b_reg   <= l_combo_b_reg;
+    w_valid_a_reg   <= l_valid_a_reg;
+    w_valid_b_reg   <= l_valid_b_reg;
+    w_delta_a_reg   <= delta_a;
+    w_delta_b_reg   <= delta_b;
+    w_nearest_reg   <= nearest_level;
+    w_u_reg         <= l_u_reg;
+    w_known_reg     <= l_known_reg;
+    w_known_bit_reg <= l_known_bit_reg;
+  end
+
+  // ==========================================================================
+  // Stage D: pair differences
+  // ==========================================================================
+  // u·Kc − Kj is shifted by hK after the subtraction, which equals shifting
+  // both terms, and its low 16 bits are dropped, so each ratio is floored.
+  wire signed [UK_W:0] u_scaled_wide = {w_u_scaled_reg[UK_W-1], w_u_scaled_reg};
+  wire signed [UK_W:0] mk_first_wide = {
+    {(UK_W + 1 - MK_W) {w_mk_first_reg[MK_W-1]}}, w_mk_first_reg
+  };
+  wire signed [UK_W:0] mk_second_wide = {
+    {(UK_W + 1 - MK_W) {w_mk_second_reg[MK_W-1]}}, w_mk_second_reg
+  };
+  wire signed [UK_W:0] gap_first = u_scaled_wide - mk_first_wide;
+  wire signed [UK_W:0] gap_second = u_scaled_wide - mk_second_wide;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [DIFF_W-1:0] diff_first = {l_u_scaled_reg[UKS_W-1], l_u_scaled_reg}
-                                      - {{(DIFF_W - MKS_W) {l_mk_first_reg[MKS_W-1]}}, l_mk_first_reg};
-  wire signed [DIFF_W-1:0] diff_second = {l_u_scaled_reg[UKS_W-1], l_u_scaled_reg}
-                                       - {{(DIFF_W - MKS_W) {l_mk_second_reg[MKS_W-1]}}, l_mk_second_reg};
-  wire signed [RATIO_W-1:0] ratio_first_full = diff_first[DIFF_W-1:16];
-  wire signed [RATIO_W-1:0] ratio_second_full = diff_second[DIFF_W-1:16];
+  wire signed [DIFF_W-1:0] diff_first = {{SHIFT_MAX{gap_first[UK_W]}}, gap_first} <<< w_shift_reg;
+  wire signed [DIFF_W-1:0] diff_second = {{SHIFT_MAX{gap_second[UK_W]}}, gap_second} <<< w_shift_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Limit each ratio in conditional expressions, not in a function with
-  // branches. Coverage points in such a function keep the instances of this
-  // module from sharing their model code.
-  wire signed [Z_W-1:0] ratio_first = (ratio_first_full > RATIO_HIGH) ? RATIO_HIGH[Z_W-1:0] :
-      (ratio_first_full < RATIO_LOW) ? RATIO_LOW[Z_W-1:0] : ratio_first_full[Z_W-1:0];
-  wire signed [Z_W-1:0] ratio_second = (ratio_second_full > RATIO_HIGH) ? RATIO_HIGH[Z_W-1:0] :
-      (ratio_second_full < RATIO_LOW) ? RATIO_LOW[Z_W-1:0] : ratio_second_full[Z_W-1:0];
+  reg signed [RATIO_W-1:0] d_ratio_first_reg;
+  reg signed [RATIO_W-1:0] d_ratio_second_reg;
+  reg [1:0] d_combo_a_reg;
+  reg [1:0] d_combo_b_reg;
+  reg d_valid_a_reg;
+  reg d_valid_b_reg;
+  reg signed [DELTA_W-1:0] d_delta_a_reg;
+  reg signed [DELTA_W-1:0] d_delta_b_reg;
+  reg signed [LEVEL_W-1:0] d_nearest_reg;
+  reg signed [U_W-1:0] d_u_reg;
+  reg d_known_reg;
+  reg d_known_bit_reg;
+
+  always @(posedge clk) begin
+    d_ratio_first_reg  <= diff_first[DIFF_W-1:16];
+    d_ratio_second_reg <= diff_second[DIFF_W-1:16];
+    d_combo_a_reg      <= w_combo_a_reg;
+    d_combo_b_reg      <= w_combo_b_reg;
+    d_valid_a_reg      <= w_valid_a_reg;
+    d_valid_b_reg      <= w_valid_b_reg;
+    d_delta_a_reg      <= w_delta_a_reg;
+    d_delta_b_reg      <= w_delta_b_reg;
+    d_nearest_reg      <= w_nearest_reg;
+    d_u_reg            <= w_u_reg;
+    d_known_reg        <= w_known_reg;
+    d_known_bit_reg    <= w_known_bit_reg;
+  end
+
+  // ==========================================================================
+  // Stage Z: limited ratios and weight indices
+  // ==========================================================================
+  // A ratio is limited to 17 bits, which leaves every clamped weight index
+  // as it is. The limit is written in conditional expressions, not in a
+  // function with branches, because coverage points in such a function keep
+  // the instances of this module from sharing their model code.
+  wire signed [Z_W-1:0] ratio_first = (d_ratio_first_reg > RATIO_HIGH) ? RATIO_HIGH[Z_W-1:0] :
+      (d_ratio_first_reg < RATIO_LOW) ? RATIO_LOW[Z_W-1:0] : d_ratio_first_reg[Z_W-1:0];
+  wire signed [Z_W-1:0] ratio_second = (d_ratio_second_reg > RATIO_HIGH) ? RATIO_HIGH[Z_W-1:0] :
+      (d_ratio_second_reg < RATIO_LOW) ? RATIO_LOW[Z_W-1:0] : d_ratio_second_reg[Z_W-1:0];
   wire signed [T_W-1:0] first_wide_z = {ratio_first[Z_W-1], ratio_first};
   wire signed [T_W-1:0] second_wide_z = {ratio_second[Z_W-1], ratio_second};
 
@@ -393,12 +474,12 @@ module pkd_em_soft #(
   reg signed [T_W-1:0] log_b;
 
   always @* begin
-    case (l_combo_a_reg)
+    case (d_combo_a_reg)
       A_NEG_Z1: log_a = -first_wide_z;
       A_POS_Z2: log_a = second_wide_z;
       default:  log_a = first_wide_z;
     endcase
-    case (l_combo_b_reg)
+    case (d_combo_b_reg)
       B_NEG_SUM: log_b = -first_wide_z - second_wide_z;
       B_POS_SUM: log_b = first_wide_z + second_wide_z;
       default:   log_b = -second_wide_z;
@@ -412,7 +493,7 @@ module pkd_em_soft #(
   reg [WEIGHT_IDX_W-1:0] index_b;
 
   always @* begin
-    if (!l_valid_a_reg || (log_a > INDEX_MAX)) begin
+    if (!d_valid_a_reg || (log_a > INDEX_MAX)) begin
       index_a = {WEIGHT_IDX_W{1'b1}};
     end else if (log_a[T_W-1]) begin
       index_a = {WEIGHT_IDX_W{1'b0}};
@@ -420,7 +501,7 @@ module pkd_em_soft #(
       index_a = log_a[WEIGHT_IDX_W-1:0];
     end
 
-    if (!l_valid_b_reg || (log_b > INDEX_MAX)) begin
+    if (!d_valid_b_reg || (log_b > INDEX_MAX)) begin
       index_b = {WEIGHT_IDX_W{1'b1}};
     end else if (log_b[T_W-1]) begin
       index_b = {WEIGHT_IDX_W{1'b0}};
@@ -441,12 +522,12 @@ module pkd_em_soft #(
   always @(posedge clk) begin
     z_index_a_reg   <= index_a;
     z_index_b_reg   <= index_b;
-    z_delta_a_reg   <= l_delta_a_reg;
-    z_delta_b_reg   <= l_delta_b_reg;
-    z_nearest_reg   <= l_nearest_reg;
-    z_u_reg         <= l_u_reg;
-    z_known_reg     <= l_known_reg;
-    z_known_bit_reg <= l_known_bit_reg;
+    z_delta_a_reg   <= d_delta_a_reg;
+    z_delta_b_reg   <= d_delta_b_reg;
+    z_nearest_reg   <= d_nearest_reg;
+    z_u_reg         <= d_u_reg;
+    z_known_reg     <= d_known_reg;
+    z_known_bit_reg <= d_known_bit_reg;
   end
 
   // ==========================================================================

@@ -264,9 +264,10 @@ in integer arithmetic.
 Latency
 ~~~~~~~
 
-The prior takes three cycles up to μ. Each iteration stage takes fifteen, as
-listed below. The remaining prior terms a and b are formed while the first
-iteration runs.
+The prior takes four cycles up to μ, because the products of the position
+with J1 and V1 are registered as partial products before they are summed.
+Each iteration stage takes 17 cycles, as listed below. The remaining
+prior terms a and b are formed while the first iteration runs.
 
 =====  ===================================================================
 Cycle  Work within an iteration stage
@@ -274,26 +275,29 @@ Cycle  Work within an iteration stage
 1      table lookup of pkd_sincos and quarter turn of y
 2      products of the derotation
 3      sums of the derotation and threshold compares
-4      window selection and the product u·K
-5      ratios Zj and values tc
-6      weight table lookup
-7      products δ·w and the normalizer index
-8      sum qs and normalizer table lookup
-9      soft symbol x̄
-10     products of u·x̄*
-11     r, s
-12     Dn and N
-13     leading one of Dn, first stage of pkd_recip
-14     shift of N, second stage of pkd_recip
-15     θk+1
+4      count of thresholds, window selection and the two partial products
+       of u·Kc, one for each byte of Kc
+5      level offsets δ, sum of u·Kc and selection of the products Kj
+6      differences u·Kc − Kj, shifted by hK
+7      limit of the ratios Zj, values t and weight indices
+8      weight table lookup
+9      products δ·w and the normalizer index
+10     sum qs and normalizer table lookup
+11     soft symbol x̄
+12     products of u·x̄*
+13     r, s
+14     Dn and N
+15     leading one of Dn, first stage of pkd_recip
+16     shift of N, second stage of pkd_recip
+17     θk+1
 =====  ===================================================================
 
-A row at s_valid in cycle t leaves at m_valid in cycle t + 48, with its phases.
+A row at s_valid in cycle t leaves at m_valid in cycle t + 55, with its phases.
 The unit has no backpressure.
 
 Reset
 ~~~~~
 
-aresetn clears the valid pipeline, so no row leaves for 48 cycles after its
+aresetn clears the valid pipeline, so no row leaves for 55 cycles after its
 release, and it clears the epoch and generation of the previous row, so the
 first row after it has no previous row. The data pipeline is not reset.

@@ -11,6 +11,7 @@ import numpy as np
 from .beat import Settings, lanes_in_order
 from .cond import CondControls, InputCond
 from .demap import DemapModel
+from .em import LATENCY as EM_LATENCY
 from .em import EmModel
 from .eq_adapt import EqAdapt, window_mask
 from . import sequencer as sequencer_model
@@ -360,7 +361,7 @@ KALMAN_RECORD_DELAY = 24
 ROW_FROM_BEAT = 8
 ROW_FROM_RECORD = 5
 ALIAS_VALID_DELAY = 16
-OUTPUT_DECISION_DELAY = 48 + 19 + 9
+OUTPUT_DECISION_DELAY = EM_LATENCY + 19 + 9
 # Frame sync state changes after the beat that completes the deciding row
 CONFIRM_FROM_ROW = 7
 VERDICT_FROM_ROW = 9
