@@ -55,6 +55,8 @@ module pkd_em #(
 
   localparam MID_W = LEVEL_W + 3;
 
+  // Runs at elaboration only, so its body is left out of coverage.
+  /* verilator coverage_off */
   function [PAIRS*MID_W-1:0] midpoint_row;
     input [1:0] fmt;
     integer pair_index;
@@ -64,6 +66,7 @@ module pkd_em #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   // Tables per format, format 0 in the low bits
   localparam [4*LEVEL_W-1:0] SPACING_TABLE = {

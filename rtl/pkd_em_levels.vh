@@ -3,6 +3,10 @@
 // ============================================================================
 // Included inside a module body, which must define LEVEL_W and INDEX_W.
 
+// In the RTL these functions only build constant tables at elaboration, so
+// their bodies are left out of line and branch coverage.
+/* verilator coverage_off */
+
 function [LEVEL_W-1:0] positive_level;
   input [1:0] fmt;
   input [2:0] rank;
@@ -99,3 +103,4 @@ function signed [LEVEL_W+2:0] midpoint_eighths;
     end
   end
 endfunction
+/* verilator coverage_on */

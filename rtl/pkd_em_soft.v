@@ -71,6 +71,10 @@ module pkd_em_soft #(
   // ==========================================================================
   `include "pkd_em_levels.vh"
 
+  // The table functions run at elaboration only, so their bodies are left
+  // out of coverage.
+  /* verilator coverage_off */
+
   // Thresholds in eighths, levels on even q and midpoints on odd q.
   function signed [U_W-1:0] threshold;
     input [1:0] fmt;
@@ -115,6 +119,7 @@ module pkd_em_soft #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   // Tables per format, format 0 in the low bits
   localparam [4*LEVEL_N*LEVEL_W-1:0] LEVEL_TABLE = {
@@ -134,6 +139,8 @@ module pkd_em_soft #(
   // Normalizer table
   // ==========================================================================
   // Entry g is 2^15/(1 + (g + 0.5)/256), rounded. The divide is on constants.
+  // Both functions run at elaboration only and are left out of coverage.
+  /* verilator coverage_off */
   function [INV_W-1:0] inv_entry;
     input integer g;
     reg [31:0] half_bin;
@@ -157,6 +164,7 @@ module pkd_em_soft #(
       end
     end
   endfunction
+  /* verilator coverage_on */
 
   localparam [INV_W*INV_N-1:0] INV_TABLE = inv_row(INV_N);
 

@@ -418,3 +418,26 @@ class ArithmeticCorners(EmTest):
             rows[0].banks = (first, second)
             plan += rows
         return plan
+
+
+@pyuvm.test()
+class LlrScaleLimit(EmTest):
+    """Records whose REC_LLR_SCALE lies at the top of its range, where LS is limited and hK is largest."""
+
+    minimum_rows = 120
+    required_combinations = 8
+
+    def make_plan(self, rng):
+        plan = []
+        top = 1 << 28
+        for group in range(8):
+            p = int(rng.integers(16, 257))
+            m = -(-max(1024, 64 + p) // p)
+            settings = bank(group % 4, p, m, 1 + group // 4, 3)
+            rows = random_rows(settings, 16, rng)
+            for item in rows:
+                item.rec_head = item.rec_head.replace(llr_scale=int(rng.integers(top - 256, top)))
+                item.rec_next = item.rec_next.replace(llr_scale=int(rng.integers(top - 256, top)))
+            rows[0].banks = (settings, settings)
+            plan += rows
+        return plan
