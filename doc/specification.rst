@@ -694,8 +694,8 @@ m_dd_regressor      out  360             regressor of the DD term
 ==================  ===  ==============  ========================================
 
 The regressor of a row reaches pkd_phase_out beside pkd_em, whose pipeline
-delays every row by 55 cycles. pkd_rx delays the store's m_reg_valid,
-m_reg_phase and m_regressor by the same 55 cycles, so s_reg_valid,
+delays every row by 58 cycles. pkd_rx delays the store's m_reg_valid,
+m_reg_phase and m_regressor by the same 58 cycles, so s_reg_valid,
 s_reg_phase and s_regressor arrive with the row at s_valid.
 
 Demapper and output stage
@@ -793,7 +793,7 @@ pkd_frame_sync        6         symbol beat to tagged beat
 pkd_freq_rec          8         tagged beat to derotated beat
 pkd_freq_rec          21        tagged beat to its pilot phase
 pkd_kalman            24        last pilot of a window to its record
-pkd_em                55        store output to EM phases
+pkd_em                58        store output to EM phases
 pkd_phase_out         19        EM phases to derotated symbols, rows back to back
 pkd_demap             13        derotated symbols to m_axis, FIFO empty
 ====================  ========  ===============================================

@@ -37,10 +37,10 @@ module pkd_em #(
   localparam PAIRS = 15;
   localparam TRAIN_BITS = 2 * `PKD_TRAIN_LEN;
 
-  localparam LATENCY = 55;
+  localparam LATENCY = 58;
   localparam SCALE_AT = 3;
   localparam FIRST_ITER = 4;
-  localparam ITER_STAGES = 17;
+  localparam ITER_STAGES = 18;
   localparam MK_LEAD = 4;
   localparam LLR_W = `PKD_REC_LLR_W;
   localparam LS_W = LLR_W - 8;
@@ -323,21 +323,32 @@ module pkd_em #(
   generate
     for (pass = 0; pass < 3; pass = pass + 1) begin : g_mk
       localparam TAP = FIRST_ITER + pass * ITER_STAGES + MK_LEAD - 1;
+      // Only the formats of the early row and the scales of the later one are read.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CTX_W-1:0] ctx_early = ctx_reg[TAP-1];
       wire [CTX_W-1:0] ctx_tap = ctx_reg[TAP];
-      wire [1:0] tap_format_head = ctx_tap[3:2];
-      wire [1:0] tap_format_next = ctx_tap[1:0];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [1:0] early_format_head = ctx_early[3:2];
+      wire [1:0] early_format_next = ctx_early[1:0];
       wire signed [16:0] tap_head = {1'b0, ctx_tap[CTX_W-1-:16]};
       wire signed [16:0] tap_next = {1'b0, ctx_tap[19:4]};
 
-      wire [PAIRS*MID_W-1:0] midpoints_head = MIDPOINT_TABLE[tap_format_head*PAIRS*MID_W+:PAIRS*MID_W];
-      wire [PAIRS*MID_W-1:0] midpoints_next = MIDPOINT_TABLE[tap_format_next*PAIRS*MID_W+:PAIRS*MID_W];
+      // The midpoints of each format are selected a cycle ahead, so that the
+      // format bits, which load every pair, do not precede the products.
+      reg [PAIRS*MID_W-1:0] midpoints_head_reg;
+      reg [PAIRS*MID_W-1:0] midpoints_next_reg;
+
+      always @(posedge clk) begin
+        midpoints_head_reg <= MIDPOINT_TABLE[early_format_head*PAIRS*MID_W+:PAIRS*MID_W];
+        midpoints_next_reg <= MIDPOINT_TABLE[early_format_next*PAIRS*MID_W+:PAIRS*MID_W];
+      end
 
       reg [PAIRS*MK_W-1:0] head_reg;
       reg [PAIRS*MK_W-1:0] next_reg;
 
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
-        wire signed [MID_W-1:0] midpoint_head = midpoints_head[pair*MID_W+:MID_W];
-        wire signed [MID_W-1:0] midpoint_next = midpoints_next[pair*MID_W+:MID_W];
+        wire signed [MID_W-1:0] midpoint_head = midpoints_head_reg[pair*MID_W+:MID_W];
+        wire signed [MID_W-1:0] midpoint_next = midpoints_next_reg[pair*MID_W+:MID_W];
 
         // Both products fit in MK_W bits, so the top bit is a copy of the sign.
         /* verilator lint_off UNUSEDSIGNAL */

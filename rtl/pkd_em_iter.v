@@ -18,7 +18,7 @@ module pkd_em_iter #(
     input  wire [               1:0] s_known_code,
     input  wire [              19:0] s_scale,
     input  wire                      s_use_next,
-    // due 13 cycles after the other inputs, passed on 17 cycles later
+    // due 14 cycles after the other inputs, passed on 18 cycles later
     input  wire [              17:0] s_var,
     input  wire [              14:0] s_var_turn,
     input  wire [       15*MK_W-1:0] mk_head,
@@ -58,10 +58,10 @@ module pkd_em_iter #(
   localparam STEP_W = 33;
 
   // Context travels beside the arithmetic, tapped where each stage needs it.
-  localparam STAGES = 17;
+  localparam STAGES = 18;
   localparam TAP_SOFT = 1;
-  localparam TAP_STEP = 12;
-  localparam TAP_UPDATE = 15;
+  localparam TAP_STEP = 13;
+  localparam TAP_UPDATE = 16;
 
   localparam CTX_W = 2 + 2 + 2 + PHASE_W + PHASE_W + `PKD_SYM_CPX_W + 1 + 2 + 20 + 1 + PHASE_W;
 
@@ -259,29 +259,71 @@ module pkd_em_iter #(
   );
 
   // ==========================================================================
-  // Stage N1: products of u·conj(x̄)
+  // Stage N1: partial products of u·conj(x̄)
   // ==========================================================================
-  reg signed [2*U_W-1:0] n1_ii_reg;
-  reg signed [2*U_W-1:0] n1_qq_reg;
-  reg signed [2*U_W-1:0] n1_qi_reg;
-  reg signed [2*U_W-1:0] n1_iq_reg;
+  // Each product is formed as two partial products, one for each byte of x̄,
+  // and summed in the next stage.
+  localparam HALF_W = 8;
+  localparam LOW_PROD_W = U_W + HALF_W + 1;
+  localparam HIGH_PROD_W = U_W + HALF_W;
+
+  wire signed [HALF_W:0] xbar_i_low = {1'b0, xbar_i[HALF_W-1:0]};
+  wire signed [HALF_W-1:0] xbar_i_high = xbar_i[U_W-1:HALF_W];
+  wire signed [HALF_W:0] xbar_q_low = {1'b0, xbar_q[HALF_W-1:0]};
+  wire signed [HALF_W-1:0] xbar_q_high = xbar_q[U_W-1:HALF_W];
+
+  reg signed [LOW_PROD_W-1:0] n1_ii_low_reg;
+  reg signed [LOW_PROD_W-1:0] n1_qq_low_reg;
+  reg signed [LOW_PROD_W-1:0] n1_qi_low_reg;
+  reg signed [LOW_PROD_W-1:0] n1_iq_low_reg;
+  reg signed [HIGH_PROD_W-1:0] n1_ii_high_reg;
+  reg signed [HIGH_PROD_W-1:0] n1_qq_high_reg;
+  reg signed [HIGH_PROD_W-1:0] n1_qi_high_reg;
+  reg signed [HIGH_PROD_W-1:0] n1_iq_high_reg;
 
   always @(posedge clk) begin
-    n1_ii_reg <= u_i * xbar_i;
-    n1_qq_reg <= u_q * xbar_q;
-    n1_qi_reg <= u_q * xbar_i;
-    n1_iq_reg <= u_i * xbar_q;
+    n1_ii_low_reg  <= u_i * xbar_i_low;
+    n1_qq_low_reg  <= u_q * xbar_q_low;
+    n1_qi_low_reg  <= u_q * xbar_i_low;
+    n1_iq_low_reg  <= u_i * xbar_q_low;
+    n1_ii_high_reg <= u_i * xbar_i_high;
+    n1_qq_high_reg <= u_q * xbar_q_high;
+    n1_qi_high_reg <= u_q * xbar_i_high;
+    n1_iq_high_reg <= u_i * xbar_q_high;
   end
 
   // ==========================================================================
-  // Stage N2: r and s
+  // Stage N2: products of u·conj(x̄)
+  // ==========================================================================
+  function signed [2*U_W-1:0] product_sum;
+    input signed [HIGH_PROD_W-1:0] high;
+    input signed [LOW_PROD_W-1:0] low;
+    begin
+      product_sum = {high, {HALF_W{1'b0}}} + {{(2 * U_W - LOW_PROD_W) {low[LOW_PROD_W-1]}}, low};
+    end
+  endfunction
+
+  reg signed [2*U_W-1:0] n2_ii_reg;
+  reg signed [2*U_W-1:0] n2_qq_reg;
+  reg signed [2*U_W-1:0] n2_qi_reg;
+  reg signed [2*U_W-1:0] n2_iq_reg;
+
+  always @(posedge clk) begin
+    n2_ii_reg <= product_sum(n1_ii_high_reg, n1_ii_low_reg);
+    n2_qq_reg <= product_sum(n1_qq_high_reg, n1_qq_low_reg);
+    n2_qi_reg <= product_sum(n1_qi_high_reg, n1_qi_low_reg);
+    n2_iq_reg <= product_sum(n1_iq_high_reg, n1_iq_low_reg);
+  end
+
+  // ==========================================================================
+  // Stage N3: r and s
   // ==========================================================================
   wire signed [CROSS_W-1:0] round_12 = {{(CROSS_W - 12) {1'b0}}, 12'h800};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [CROSS_W-1:0] cross_re = {n1_ii_reg[2*U_W-1], n1_ii_reg}
-                                     + {n1_qq_reg[2*U_W-1], n1_qq_reg} + round_12;
-  wire signed [CROSS_W-1:0] cross_im = {n1_qi_reg[2*U_W-1], n1_qi_reg}
-                                     - {n1_iq_reg[2*U_W-1], n1_iq_reg} + round_12;
+  wire signed [CROSS_W-1:0] cross_re = {n2_ii_reg[2*U_W-1], n2_ii_reg}
+                                     + {n2_qq_reg[2*U_W-1], n2_qq_reg} + round_12;
+  wire signed [CROSS_W-1:0] cross_im = {n2_qi_reg[2*U_W-1], n2_qi_reg}
+                                     - {n2_iq_reg[2*U_W-1], n2_iq_reg} + round_12;
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [CROSS_W-13:0] re_scaled = cross_re[CROSS_W-1:12];
   wire signed [CROSS_W-13:0] im_scaled = cross_im[CROSS_W-1:12];
@@ -314,16 +356,16 @@ module pkd_em_iter #(
     end
   end
 
-  reg [U_W-2:0] n2_real_pos_reg;
-  reg signed [U_W-1:0] n2_imag_reg;
+  reg [U_W-2:0] n3_real_pos_reg;
+  reg signed [U_W-1:0] n3_imag_reg;
 
   always @(posedge clk) begin
-    n2_real_pos_reg <= real_part[U_W-1] ? {(U_W - 1) {1'b0}} : real_part[U_W-2:0];
-    n2_imag_reg     <= imag_part;
+    n3_real_pos_reg <= real_part[U_W-1] ? {(U_W - 1) {1'b0}} : real_part[U_W-2:0];
+    n3_imag_reg     <= imag_part;
   end
 
   // ==========================================================================
-  // Stage N3: denominator and numerator
+  // Stage N4: denominator and numerator
   // ==========================================================================
   // The variance terms arrive at this stage and wait for the next iteration.
   reg [32:0] var_reg[0:STAGES-1];
@@ -343,34 +385,34 @@ module pkd_em_iter #(
   wire [14:0] step_var_turn = s_var_turn;
   wire signed [PHASE_W-1:0] step_offset = ctx_step[OFS_OFFSET+:PHASE_W];
 
-  wire [29:0] den_product = step_var * n2_real_pos_reg;
+  wire [29:0] den_product = step_var * n3_real_pos_reg;
   wire [PRE_W-1:0] den_bias = (32'h0080_0800 >> step_shift);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PRE_W-1:0] den_full = {2'b00, den_product} + den_bias;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire signed [15:0] var_turn_signed = {1'b0, step_var_turn};
-  wire signed [31:0] turn_product = var_turn_signed * n2_imag_reg;
+  wire signed [31:0] turn_product = var_turn_signed * n3_imag_reg;
 
-  reg [DEN_W-1:0] n3_den_reg;
-  reg [EA_W-1:0] n3_shift_reg;
-  reg signed [31:0] n3_product_reg;
-  reg signed [PHASE_W-1:0] n3_offset_reg;
+  reg [DEN_W-1:0] n4_den_reg;
+  reg [EA_W-1:0] n4_shift_reg;
+  reg signed [31:0] n4_product_reg;
+  reg signed [PHASE_W-1:0] n4_offset_reg;
 
   always @(posedge clk) begin
-    n3_den_reg     <= den_full[DEN_W-1:0];
-    n3_shift_reg   <= step_shift;
-    n3_product_reg <= turn_product;
-    n3_offset_reg  <= step_offset;
+    n4_den_reg     <= den_full[DEN_W-1:0];
+    n4_shift_reg   <= step_shift;
+    n4_product_reg <= turn_product;
+    n4_offset_reg  <= step_offset;
   end
 
-  wire signed [NUM_W-1:0] numerator = ({{(NUM_W - 32) {n3_product_reg[31]}}, n3_product_reg} <<<
-      n3_shift_reg) - $signed(
-      {{(NUM_W - PHASE_W - 9) {n3_offset_reg[PHASE_W-1]}}, n3_offset_reg, 9'd0}
+  wire signed [NUM_W-1:0] numerator = ({{(NUM_W - 32) {n4_product_reg[31]}}, n4_product_reg} <<<
+      n4_shift_reg) - $signed(
+      {{(NUM_W - PHASE_W - 9) {n4_offset_reg[PHASE_W-1]}}, n4_offset_reg, 9'd0}
   );
 
   // ==========================================================================
-  // Stages N4 and N5: reciprocal and numerator shift
+  // Stages N5 and N6: reciprocal and numerator shift
   // ==========================================================================
   // The shift field of the result is not read, because the same shift is
   // found one stage earlier below.
@@ -383,7 +425,7 @@ module pkd_em_iter #(
       .OUT_W(RECIP_W)
   ) u_recip (
       .clk      (clk),
-      .in_value (n3_den_reg),
+      .in_value (n4_den_reg),
       .out_recip(recip)
   );
 
@@ -395,39 +437,39 @@ module pkd_em_iter #(
   always @* begin
     lead = {SHIFT_W{1'b0}};
     for (bit_index = 1; bit_index < DEN_W; bit_index = bit_index + 1) begin
-      if (n3_den_reg[bit_index]) begin
+      if (n4_den_reg[bit_index]) begin
         lead = bit_index[SHIFT_W-1:0];
       end
     end
   end
 
-  reg [SHIFT_W-1:0] n4_shift_reg;
-  reg signed [NUM_W-1:0] n4_num_reg;
+  reg [SHIFT_W-1:0] n5_shift_reg;
+  reg signed [NUM_W-1:0] n5_num_reg;
 
   // e − 2, with e = lead − (12 − ea) the leading one of Dn itself
   always @(posedge clk) begin
-    n4_shift_reg <= lead - 5'd14 + {2'b00, n3_shift_reg};
-    n4_num_reg   <= numerator;
+    n5_shift_reg <= lead - 5'd14 + {2'b00, n4_shift_reg};
+    n5_num_reg   <= numerator;
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [NUM_W-1:0] num_shifted = n4_num_reg >>> n4_shift_reg;
+  wire signed [NUM_W-1:0] num_shifted = n5_num_reg >>> n5_shift_reg;
   /* verilator lint_on UNUSEDSIGNAL */
   wire num_fits = (num_shifted[NUM_W-1:U_W-1] == {(NUM_W - U_W + 1) {1'b0}})
                 || (num_shifted[NUM_W-1:U_W-1] == {(NUM_W - U_W + 1) {1'b1}});
 
-  reg signed [U_W-1:0] n5_num_reg;
+  reg signed [U_W-1:0] n6_num_reg;
 
   always @(posedge clk) begin
     if (num_fits) begin
-      n5_num_reg <= num_shifted[U_W-1:0];
+      n6_num_reg <= num_shifted[U_W-1:0];
     end else begin
-      n5_num_reg <= num_shifted[NUM_W-1] ? {1'b1, {(U_W - 1) {1'b0}}} : {1'b0, {(U_W - 1) {1'b1}}};
+      n6_num_reg <= num_shifted[NUM_W-1] ? {1'b1, {(U_W - 1) {1'b0}}} : {1'b0, {(U_W - 1) {1'b1}}};
     end
   end
 
   // ==========================================================================
-  // Stage N6: phase update
+  // Stage N7: phase update
   // ==========================================================================
   wire [PHASE_W-1:0] update_theta = ctx_update[OFS_THETA+:PHASE_W];
   wire [1:0] update_iter = ctx_update[OFS_ITER+:2];
@@ -435,15 +477,15 @@ module pkd_em_iter #(
 
   wire signed [MANT_W:0] mant_signed = {1'b0, recip[MANT_W-1:0]};
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [STEP_W-1:0] step_full = n5_num_reg * mant_signed + $signed(
+  wire signed [STEP_W-1:0] step_full = n6_num_reg * mant_signed + $signed(
       {2'b00, update_theta, 15'h4000}
   );
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [PHASE_W-1:0] n6_theta_reg;
+  reg [PHASE_W-1:0] n7_theta_reg;
 
   always @(posedge clk) begin
-    n6_theta_reg <= update_enable ? step_full[15+:PHASE_W] : update_theta;
+    n7_theta_reg <= update_enable ? step_full[15+:PHASE_W] : update_theta;
   end
 
   // ==========================================================================
@@ -452,7 +494,7 @@ module pkd_em_iter #(
   assign m_iter       = ctx_out[OFS_ITER+:2];
   assign m_format     = ctx_out[OFS_FORMAT+:2];
   assign m_cand       = ctx_out[OFS_CAND+:2];
-  assign m_theta      = n6_theta_reg;
+  assign m_theta      = n7_theta_reg;
   assign m_mu         = ctx_out[OFS_MU+:PHASE_W];
   assign m_symbol     = ctx_out[OFS_SYMBOL+:`PKD_SYM_CPX_W];
   assign m_known      = ctx_out[OFS_KNOWN];

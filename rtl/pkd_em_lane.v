@@ -25,14 +25,14 @@ module pkd_em_lane #(
     input  wire [               1:0] format,
     input  wire [               1:0] cand,
     input  wire [               1:0] iter,
-    // due eight, 25 and 42 cycles after the record
+    // due eight, 26 and 44 cycles after the record
     input  wire [       15*MK_W-1:0] mk_head_1,
     input  wire [       15*MK_W-1:0] mk_next_1,
     input  wire [       15*MK_W-1:0] mk_head_2,
     input  wire [       15*MK_W-1:0] mk_next_2,
     input  wire [       15*MK_W-1:0] mk_head_3,
     input  wire [       15*MK_W-1:0] mk_next_3,
-    // 55 cycles after the record
+    // 58 cycles after the record
     output wire [  `PKD_PHASE_W-1:0] phase_x,
     output wire [  `PKD_PHASE_W-1:0] phase_y,
     output wire [`PKD_SYM_CPX_W-1:0] symbol_out_x,
@@ -47,7 +47,7 @@ module pkd_em_lane #(
   localparam VAR_W = 18;
   localparam TURN_W = 15;
   localparam SYMBOL_DELAY = 4;
-  localparam VAR_DELAY = 9;
+  localparam VAR_DELAY = 10;
   localparam ITERATIONS = 3;
 
   // ==========================================================================

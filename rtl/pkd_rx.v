@@ -43,7 +43,7 @@ module pkd_rx #(
   localparam PHASE_BEAT_W = 32 * LANES;
   localparam TAPS_W      = 4 * `PKD_MAX_TAPS * `PKD_TAP_CPX_W;
   localparam PHASE_W     = `PKD_PHASE_W;
-  localparam EM_LATENCY  = 55;
+  localparam EM_LATENCY  = 58;
 
   // ==========================================================================
   // Input stream

@@ -266,7 +266,7 @@ Latency
 
 The prior takes four cycles up to μ, because the products of the position
 with J1 and V1 are registered as partial products before they are summed.
-Each iteration stage takes 17 cycles, as listed below. The remaining
+Each iteration stage takes 18 cycles, as listed below. The remaining
 prior terms a and b are formed while the first iteration runs.
 
 =====  ===================================================================
@@ -284,20 +284,21 @@ Cycle  Work within an iteration stage
 9      products δ·w and the normalizer index
 10     sum qs and normalizer table lookup
 11     soft symbol x̄
-12     products of u·x̄*
-13     r, s
-14     Dn and N
-15     leading one of Dn, first stage of pkd_recip
-16     shift of N, second stage of pkd_recip
-17     θk+1
+12     partial products of u·x̄*, one for each byte of x̄
+13     products of u·x̄*
+14     r, s
+15     Dn and N
+16     leading one of Dn, first stage of pkd_recip
+17     shift of N, second stage of pkd_recip
+18     θk+1
 =====  ===================================================================
 
-A row at s_valid in cycle t leaves at m_valid in cycle t + 55, with its phases.
+A row at s_valid in cycle t leaves at m_valid in cycle t + 58, with its phases.
 The unit has no backpressure.
 
 Reset
 ~~~~~
 
-aresetn clears the valid pipeline, so no row leaves for 55 cycles after its
+aresetn clears the valid pipeline, so no row leaves for 58 cycles after its
 release, and it clears the epoch and generation of the previous row, so the
 first row after it has no previous row. The data pipeline is not reset.

@@ -23,7 +23,7 @@ module pkd_em_chk #(
     input logic [          23:0] m_llr_scale
 );
 
-  localparam LATENCY = 55;
+  localparam LATENCY = 58;
   localparam DEPTH = 64;
   localparam PTR_W = 6;
   localparam ROW_W = `PKD_TAG_W + 48 * LANES + 24;

@@ -9,7 +9,7 @@ import numpy as np
 from . import frame
 from .beat import MAX_LANES, POLS
 
-LATENCY = 55
+LATENCY = 58
 ITERATION_STAGES = 3
 KNOWN_LEVEL = 2896
 SPACING = (724, 324, 158, 79)
