@@ -1056,12 +1056,17 @@ The product runs at LANES = 16 and acquires from reset with the sequencer on,
 the equalizer adapting from the centre spike and the Kalman gains following
 the block's own N0 estimate. The reset values of SEQ_CTRL and MON_CTRL leave
 the sequencer and the N0 feedback off in this release, so software must set
-them. Software must also clear EQ_DD.SETTLE. At LANES = 16 about half the DD
-terms are pilot terms, and with the larger settling step on top the DD loop
-has too much gain for the delay of the store and EM, so it wanders instead of
-settling (a double-precision model of the loop gives a BER after lock that
-rises from 0.018 to 0.07 at QPSK and 8 dB with SETTLE at reset, and stays
-near 0.013 with SETTLE at 0).
+them. Software must also write EQ_DD with TRACK_SHIFT = 8 and SETTLE = 0 in
+place of the reset values 6 and 1. At LANES = 16 about half the DD terms are
+pilot terms and the delay of the store and EM spans several DD blocks, and
+with the larger settling step and velocity gain of reset the loop gives a
+higher BER after lock. The acquiring twin of section Reference model was run
+from reset at the points of section Accuracy targets with both settings. At
+the 11 points where it locks, its BER after lock is 1.10 to 1.48 times that
+of the perfectly equalized twin with EQ_DD written and 1.19 to 2.06 times
+with EQ_DD at reset, and the written value is lower at every point.
+TRACK_SHIFT = 6 with SETTLE = 0 gave 1.13 and 1.57 at 64-QAM 14 dB and at
+QPSK, against 1.10 and 1.44.
 
 Product configuration
 ---------------------

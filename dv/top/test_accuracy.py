@@ -251,7 +251,7 @@ class ResetAccuracyTest(TrafficTest):
     """One point from reset in the product configuration, against the acquiring twin.
 
     Software commits the frame settings, writes MON_CTRL (N0 feedback), EQ_DD
-    (SETTLE 0) and SEQ_CTRL.ENABLE, and nothing else. The channel carries the
+    (TRACK_SHIFT 8, SETTLE 0) and SEQ_CTRL.ENABLE, and nothing else. The channel carries the
     point's own rotation, sampling phase, carrier offset and symbol-rate offset.
     """
 

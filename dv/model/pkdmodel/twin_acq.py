@@ -36,11 +36,12 @@ BLIND_TERM_DELAY = 16
 UPDATE_AFTER_TERM = 2
 ROW_AFTER_BEAT = 28
 ROW_AFTER_PILOT = 62
-DD_TERM_AFTER_ROW = 76
+DD_TERM_AFTER_ROW = 77
 FINE_STEP_AFTER_PILOT = 26
 TRAINING_STEP_AFTER_LAST = 184
-ALIAS_VERDICT_AFTER_ROW = 16
+ALIAS_VERDICT_AFTER_ROW = 17
 RELOAD_DELAY = 9
+SING_RELOAD_DELAY = 10
 SHIFT_DELAY = 2
 
 
@@ -57,11 +58,11 @@ class AcqSettings:
     freq_step: int = 0
     freq_kp: int = 0
     freq_ki: int = 6
-    alias_length: int = 10
+    alias_length: int = 8
     alias_threshold: int = 2
     cma_shift: int = 4
     rde_shift: int = 5
-    dd_shift: int = 9
+    dd_shift: int = 8
     pilot_gain: int = 2
     block: int = 16
     sing_enable: bool = True
@@ -72,8 +73,8 @@ class AcqSettings:
     conv_threshold: int = 84
     conv_hold: int = 4
     ref_scale: int = 12
-    track_shift: int = 8
-    settle: int = 10
+    track_shift: int = 6
+    settle: int = 1
     timeout_settle: int = 40
     timeout_cma: int = 192
     timeout_rde: int = 160
@@ -252,6 +253,7 @@ class AcquiringTwin:
         self.alias_sums = np.zeros(4)
         self.alias_rows = 0
         self.alias_verdicts = []
+        self.alias_averages = []
         self.alias_fixes = 0
         # sequencer
         self.state = None
@@ -533,7 +535,7 @@ class AcquiringTwin:
             self.sing_skip = False
             return
         if np.any(256.0 * np.abs(mean) ** 2 >= settings.sing_threshold * power[0] * power[1]):
-            self._push(beat + RELOAD_DELAY, "reload", self.clear_epoch)
+            self._push(beat + SING_RELOAD_DELAY, "reload", self.clear_epoch)
             self.sing_skip = True
 
     def _on_reload(self, beat, epoch):
@@ -967,15 +969,19 @@ class AcquiringTwin:
         amplitude = np.abs(v) ** 4
         hypothesis = 8.0 * np.pi * offset / p
         self.alias_sums += [np.sum(-q.real), np.sum(-(q * np.exp(1j * hypothesis)).real),
-                            np.sum(-(q * np.exp(-1j * hypothesis)).real), np.sum(amplitude)]
+                            np.sum(-(q * np.exp(-1j * hypothesis)).real),
+                            self.settings.alias_threshold * np.sum(amplitude)]
         self.alias_rows += 1
         if self.alias_rows < 2 ** self.settings.alias_length:
             return
-        zero, down, up, power = self.alias_sums
-        false_lock = 16.0 * zero < self.settings.alias_threshold * power
-        verdict = (bool(false_lock), bool(down > up), zero / power)
+        zero, down, up, limit = self.alias_sums
         self.alias_sums[:] = 0
         self.alias_rows = 0
+        margin = 16.0 * (zero - max(down, up))
+        self.alias_averages.append((beat, margin / limit if limit else 0.0))
+        if -limit < margin < limit:
+            return
+        verdict = (bool(margin < limit), bool(down > up), margin / limit if limit else 0.0)
         self._push(beat + ALIAS_VERDICT_AFTER_ROW, "verdict", verdict)
 
     def _on_verdict(self, beat, verdict):
