@@ -78,9 +78,8 @@ SYMBOL_RATE = 5.0e9
 AFTER_LOCK_SUPERFRAMES = 22
 # Known misses of the algorithm, in double precision as in the block
 RESET_MISSES = {
-    "ResetQam64Snr12Linewidth1e5": "alias averages below the threshold at the true frequency on the RDE taps, "
+    "ResetQam64Snr12Linewidth5e5": "frame sync loses lock on the RDE taps and the alias averages give no verdict, "
                                    "no lock in 125,600 symbols",
-    "ResetQam64Snr12Linewidth5e5": "frame confirmation and lock fail on the RDE taps, no lock in 125,600 symbols",
 }
 RESET_CASES = [(16, accuracy.RESET_POINTS[7]), (4, accuracy.RESET_POINTS[9])]
 if os.environ.get("PKD_ACCURACY_GRID") == "full":
