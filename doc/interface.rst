@@ -633,8 +633,8 @@ are shown in MANUAL too. At gear g the DC, I/Q and AGC loops step 2^g times
 finer than COND_CTRL sets. The RDE timeout includes the wait for a training,
 so it must cover one superframe L beyond the adaptation time, and its reset value does
 so for every legal L. The FINE timeout must cover one alias average, which
-is 1,280 rows with the reset FREQ_CTRL and so 20,480 symbols at LANES = 16.
-SEQ_TIMEOUT_FRAME follows the
+is 512 rows with the reset FREQ_CTRL (256 skipped and 256 averaged), so
+8,192 symbols at LANES = 16. SEQ_TIMEOUT_FRAME follows the
 active bank two cycles after it changes, so it changes with an epoch flip,
 and it reads 32 with the reset settings.
 
