@@ -158,7 +158,15 @@ def main():
     if TABLE.exists():
         with open(TABLE) as handle:
             existing = list(csv.DictReader(handle))
+    # A row whose line has moved still holds its statement, so a line is
+    # taken by its number or by the text of a row of the same file.
     taken = {(row["file"], row["line"]) for row in existing}
+    for row in existing:
+        path = ROOT / row["file"]
+        if path.exists():
+            for number, text in enumerate(path.read_text().splitlines(), start=1):
+                if text.strip() == row["old"]:
+                    taken.add((row["file"], str(number)))
     have = {}
     for row in existing:
         have[Path(row["file"]).stem] = have.get(Path(row["file"]).stem, 0) + 1
