@@ -13,6 +13,7 @@ space := $(subst ,, )
 SYNTH_THREADS   ?= 2
 SYNTH_MEMORY_KB ?= 13000000
 PNR_CORES       ?= 2
+PNR_MEMORY_KB   ?= 16000000
 EQ_THREADS      ?= 2
 EQ_WALL_S       ?= 3600
 
@@ -114,12 +115,14 @@ define pnr_block
 pnr-$1:
 	$$(call run_synth,$1,$(PNR_DIR)/$1/synth,$(SYNTH_KEEP) \
 	  $$(if $$(filter pkd_rx,$$(call block_top,$1)),$(UNITS)))
+	$(PYTHON) tools/check_results.py synth $(PNR_DIR)/$1/synth $$(call block_top,$1) \
+	  > $(PNR_DIR)/$1/synth/summary.txt || true
 	rm -rf $(PNR_DIR)/$1/flow
 	mkdir -p $(PNR_DIR)/$1/flow/results/asap7/$1/base
 	cp $(PNR_DIR)/$1/synth/$$(call block_top,$1).v \
 	  $(PNR_DIR)/$1/flow/results/asap7/$1/base/1_2_yosys.v
 	cp $(SDC) $(PNR_DIR)/$1/flow/results/asap7/$1/base/1_2_yosys.sdc
-	cd $(PNR_DIR)/$1/flow && $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
+	cd $(PNR_DIR)/$1/flow && ulimit -v $(PNR_MEMORY_KB) && $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(LAYOUT_CONF) FLOW_HOME=$(FLOW_HOME) \
 	  WORK_HOME=$(PNR_DIR)/$1/flow DESIGN_NAME=$$(call block_top,$1) \
 	  DESIGN_NICKNAME=$1 PKD_LANES=$$(call block_lanes,$1) \
@@ -172,13 +175,24 @@ equiv-$1:
 	  "report_json: report.json" \
 	  > $(PNR_DIR)/$1/eqcheck/job.yaml
 	cd $(PNR_DIR)/$1/eqcheck && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
-	  status=$$$$?; tail -n 5 eqcheck.log; \
+	  status=$$$$?; echo "exit $$$$status" > status.txt; tail -n 5 eqcheck.log; \
 	  if [ $$$$status -ne 0 ]; then echo "FAIL: eqcheck of $1 exited $$$$status"; exit 1; fi
 	@echo "PASS: routed $1 equals its RTL"
 endef
 $(foreach block,$(PNR_BLOCKS),$(eval $(call eqcheck_block,$(block))))
 
 equiv: $(addprefix equiv-,$(PNR_BLOCKS))
+
+# =============================================================================
+# Table of every block
+# =============================================================================
+# Synthesis, layout and equivalence figures of each block as they stand in the
+# build folder. A block without its reports is listed as such and fails.
+RESULT_BLOCKS ?= $(PNR_BLOCKS)
+
+.PHONY: results
+results:
+	$(PYTHON) tools/check_results.py blocks $(BUILD) $(RESULT_BLOCKS)
 
 # =============================================================================
 # Netlist simulation
