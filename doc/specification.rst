@@ -1041,6 +1041,68 @@ the pulses still to be sent. presetn clears ENABLE, so the state becomes
 MANUAL, and the timeouts and SEQ_ALIAS take their reset values. Neither reset
 pulses seq_restart, sets an interrupt or counts.
 
+Synthesis and layout
+====================
+
+Timing targets
+--------------
+
+The block is built in ASAP7 with the RVT cells and the 64x256 SRAM macro. It
+must meet the clock at the slow corner (WC) in synthesis and after routing, and
+hold at both corners after routing. The targets are listed below, in ps.
+
+==================================  ========  ====================================
+Quantity                            Value     Applies to
+==================================  ========  ====================================
+Clock period                        3,000     clk
+Setup uncertainty                   60        every register and port path
+Hold uncertainty                    20        every register and port path
+Input delay, maximum and minimum    600, 50   every input but clk
+Output delay, maximum and minimum   600, 50   every output
+Output load                         2.0 fF    every output
+==================================  ========  ====================================
+
+Each input is driven by a BUFx2 cell. The resets are timed like any other
+input from floorplan on. Synthesis cuts them from timing because it leaves
+their nets unbuffered, and the tree that layout builds for them is timed in
+full. The clock is never relaxed and no path is excepted to meet a target.
+
+Blocks
+------
+
+The product at LANES = 16 is built unit by unit, with each unit's ports on the
+budgets above. The whole instance is built at LANES = 4. Arrays over 4,096 bits
+become SRAM macros (section RAM wrapper). Every built block must meet the
+sign-off rules below.
+
+* Setup and hold slack are not negative at WC and BC after routing.
+* Every net is routed, and the router reports no DRC violation.
+* The routed netlist is proved equivalent to the RTL.
+* The LANES = 4 netlist, simulated from unknown values without timing, leaves
+  reset with s_axis_tready, m_axis_tvalid, m_axis_tlast, m_axis_tuser, pready,
+  pslverr and irq known, and passes the 64-QAM end-to-end test with every LLR
+  equal to the model.
+
+Floorplan
+---------
+
+Every block is laid out with the settings below.
+
+==================================  ========================================
+Setting                             Value
+==================================  ========================================
+Core utilization                    45 %
+Aspect ratio                        1
+Core margin                         2 µm
+Placement density                   0.60
+Halo around macros                  2 µm
+Hold repair margin                  10 ps
+Corners                             WC (SS), BC (FF)
+==================================  ========================================
+
+Utilization is reported as the area of logic cells and macros over the core
+area, with fill, decap and tap cells left out.
+
 Units
 =====
 
