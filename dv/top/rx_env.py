@@ -422,10 +422,14 @@ class RxBaseTest(uvm_test):
         dut.s_axis_tdata.value = 0
         dut.m_axis_tready.value = 0
         Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
+        # The agents start two cycles into reset. A four-state netlist shows
+        # its ports as unknown until the first reset edge, and the stream
+        # agents refuse an unknown ready or valid.
+        await self.cycles(2)
         self.env.registers.start()
         self.env.input.start()
         self.env.output.start(pattern)
-        await self.cycles(RESET_CYCLES)
+        await self.cycles(RESET_CYCLES - 2)
         dut.aresetn.value = 1
         dut.presetn.value = 1
         await self.cycles(2)
