@@ -1049,7 +1049,8 @@ Timing targets
 
 The block is built in ASAP7 with the RVT cells and the 64x256 SRAM macro. It
 must meet the clock at the slow corner (WC) in synthesis and after routing, and
-hold at both corners after routing. The targets are listed below, in ps.
+hold at both corners after routing. The targets are listed below, with times
+in ps.
 
 ==================================  ========  ====================================
 Quantity                            Value     Applies to
@@ -1065,7 +1066,8 @@ Output load                         2.0 fF    every output
 Each input is driven by a BUFx2 cell. The resets are timed like any other
 input from floorplan on. Synthesis cuts them from timing because it leaves
 their nets unbuffered, and the tree that layout builds for them is timed in
-full. The clock is never relaxed and no path is excepted to meet a target.
+full. Apart from that, the clock is never relaxed and no path is excepted to
+meet a target.
 
 Blocks
 ------
