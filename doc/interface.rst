@@ -58,7 +58,8 @@ polarization p is at bit offset ((p·LANES + l)·8 + k)·5. Slots past the
 format's 2m bits are zero, and so are lanes whose lane_valid bit is low. An LLR
 is positive when the bit is more likely 0.
 
-The tuser fields are listed below.
+The tuser fields are listed below. tuser and tlast read as zero while tvalid
+is low.
 
 ==============  ======  =====================================================
 Field           Bits    Meaning

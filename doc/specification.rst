@@ -1201,7 +1201,7 @@ QPSK        8 dB              1e-4
 16-QAM      14 dB             1e-4
 256-QAM     24 dB             1e-5
 ==========  ================  ==========================
-=======
+
 Synthesis and layout
 ====================
 

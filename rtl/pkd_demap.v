@@ -409,8 +409,9 @@ module pkd_demap #(
   // --------------------------------------------------------------------------
   assign sf_sent      = sf_sent_reg;
   assign m_axis_tdata = out_entry[TDATA_W-1:0];
-  assign m_axis_tuser = out_entry[TDATA_W+TUSER_W-1:TDATA_W];
-  // tlast is held low between beats so that it is known from reset on.
+  // tuser and tlast are held low between beats, because the FIFO entries are
+  // not reset and both must be known from reset on.
+  assign m_axis_tuser = m_axis_tvalid ? out_entry[TDATA_W+TUSER_W-1:TDATA_W] : {TUSER_W{1'b0}};
   assign m_axis_tlast = m_axis_tvalid & out_entry[ENTRY_W-1];
   assign out_epoch    = out_epoch_reg;
 
