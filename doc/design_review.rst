@@ -113,3 +113,50 @@ and the table below gives the outcome for this design.
      - Medium
      - The singularity detector also tests other lags and reloads the second row when both outputs match one training sequence. The X and Y trainings keep every response other than the peak at or below half of it, so frame sync does not match two outputs that carry one polarization.
      - test_eq_adapt OnePolarizationOneSymbol passes: outputs one symbol apart are detected at lag 1 and restarted. The model test test_one_polarization_never_matches passes: with both outputs carrying X, or both Y, at delays of −16 to +16 symbols, the frame sync model reports neither a match nor an offset. test_eq_adapt OnePolarizationTrainingRule passes with the rule's pulse driven in the equalizer bench. Frame sync's own pulse has not been exercised at the top level.
+
+Faults found in later work
+==========================
+
+The faults below were found by tests, proofs and the twin after the design
+was built. Each changed the architecture or a unit's rule, and the table
+gives the fix and the run that covers it in the same form as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - L1
+     - 64-QAM at 14 dB, +500 MHz and +100 ppm at LANES = 16. The taps that RDE leaves in FINE give about 4 dB pilot SNR, so the fourth-power average at the true alias falls below the threshold, the check reports a false lock at the true frequency and FINE steps away from it.
+     - High
+     - The verdict compares the average at the NCO's alias with the larger of its two neighbours, and gives no verdict when the margin is small, so FINE keeps counting and its timeout restarts acquisition.
+     - test_acquisition AliasMixedTrueStep passes at both builds. The lock grid at LANES = 16 has not run in full with the rule (Known issues).
+   * - L2
+     - 1,500 symbols of zero input, then signal. SETTLE ended on the timing lock while the AGC still overdrove the input about tenfold, and CMA never converged.
+     - Medium
+     - SETTLE ends on the timing lock and AGC_SETTLED, which input conditioning sets after 128 updates in a row within a quarter of the target power.
+     - test_sequencer SequencerSettleWaitsForAgc passes. test_seq_chain SeqSettleTimeout reaches LOCKED with every state equal to the model, and fails on a gap of the chain model (Known issues).
+   * - L3
+     - A noiseless channel at LANES = 4. The DC and AGC loops, stepping once a beat at their reset gains, put the receiver's noise at −27 dB, above the interpolator's −33 dB, and the SNR monitor read 20 dB low by up to 0.94 dB.
+     - Medium
+     - After the AGC settles, the DC, I/Q and AGC loops step down through five gears, each twice as fine.
+     - make noise-floor gives −31.5 dB at the monitor. test_monitors MonitorSnr20Db still misses by 0.06 dB in its first window (Known issues).
+   * - L4
+     - presetn in the last cycle of a commit check with aresetn high still wrote the free bank and pulsed commit_start.
+     - High
+     - presetn cancels a commit being checked in every cycle of the check.
+     - make formal proves the commit rule (the active bank changes only at a superframe start and only after a checked commit) by induction.
+   * - L5
+     - The LANES = 4 netlist from unknown values showed m_axis_tuser unknown after reset while tvalid was low, because it came from an output FIFO entry that is not reset.
+     - Low
+     - tuser is held at zero between beats, as tlast already was.
+     - make gls-reset has not run again on a new netlist (Known issues).
+   * - L6
+     - LANES = 16 from reset. With the reset EQ_DD the DD loop gives a BER after lock up to 2.06 times that of a perfect equalizer in the double-precision twin, because half the DD terms are pilot terms and the store and EM delay spans several blocks.
+     - Medium
+     - The product configuration writes EQ_DD with TRACK_SHIFT 8 and SETTLE 0.
+     - make accuracy runs in the product configuration (Known issues).
