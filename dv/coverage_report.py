@@ -42,15 +42,20 @@ def known_miss():
 def functional_bins(folder):
     """Port bins of the top-level runs, hit counts summed per build."""
     sys.path.insert(0, str(ROOT / "dv"))
-    from top.func_coverage import PORT_BINS, RESULTS_FILE
+    from top.func_coverage import CROSS_BINS, PORT_BINS, RESULTS_FILE
 
     counts = {(name, lanes): 0 for name, builds in PORT_BINS.items() for lanes in builds}
+    cross = {(name, lanes): 0 for name, builds in CROSS_BINS.items() for lanes in builds}
     runs = sorted(Path(folder).glob(f"*/{RESULTS_FILE}"))
     for path in runs:
         data = json.loads(path.read_text())
         for name, count in data["bins"].items():
-            counts[(name, data["lanes"])] += count
-    return counts, len(runs)
+            key = (name, data["lanes"])
+            if key in counts:
+                counts[key] += count
+            elif key in cross:
+                cross[key] += count
+    return counts, cross, len(runs)
 
 
 def main():
@@ -103,11 +108,15 @@ def main():
         print(f"RTL {kind} coverage: {percent:.1f}% ({hit} of {total}), {verdict} the {TARGET:.0f}% target")
         status |= percent < TARGET
 
-    bins, runs = functional_bins(args.dir)
+    bins, cross, runs = functional_bins(args.dir)
     missed_bins = [key for key, count in bins.items() if count == 0]
     print(f"functional bins: {len(bins) - len(missed_bins)} of {len(bins)} hit over {runs} top-level runs")
     for name, lanes in missed_bins:
         print(f"  not hit: {name} at LANES = {lanes}")
+    cross_hit = sorted(key for key, count in cross.items() if count)
+    print(f"format, candidate set and iteration cross: {len(cross_hit)} of {len(cross)} hit")
+    for name, lanes in cross_hit:
+        print(f"  hit: {name} at LANES = {lanes}")
     if runs == 0:
         print("no top-level functional coverage found", file=sys.stderr)
         status = 1

@@ -21,6 +21,8 @@ MATCH_LIMIT = 0.45
 RESULTS_NAME = "lock_results.jsonl"
 # MON_CTRL with AVG_LOG2 at its reset and N0_FEEDBACK set
 MON_CTRL_FEEDBACK = 8 | (1 << 8)
+# EQ_DD of the product configuration: REF_SCALE 12, TRACK_SHIFT 8, SETTLE 0
+EQ_DD_PRODUCT = 12 | (8 << 8)
 SWAP = np.array([[0, 1], [1, 0]], dtype=complex)
 # A quarter turn of the pilots moves every one of them out of its quadrant,
 # while noise at the lowest SNR of the grid (QPSK at 8 dB) moves 1 to 2 %.
@@ -110,8 +112,9 @@ class StatusRead:
 class LockTest(TrafficTest):
     """Acquisition from reset with the sequencer driving every loop.
 
-    Software writes the frame settings, commits them, sets MON_CTRL.N0_FEEDBACK
-    and SEQ_CTRL.ENABLE, and nothing else. The taps stay at reset, TIM_STEP and
+    Software writes the frame settings, commits them, and writes MON_CTRL,
+    SEQ_CTRL and, at LANES = 16, EQ_DD as the product configuration of the
+    specification gives them, and nothing else. The taps stay at reset, TIM_STEP and
     FREQ_STEP keep their reset values, and the channel carries a random
     polarization rotation, with a swap of the polarizations and a spectral
     inversion each drawn with even odds, a random sampling phase, a carrier
@@ -201,6 +204,8 @@ class LockTest(TrafficTest):
         self.env.registers.apb.log.setLevel("WARNING")
         if self.n0_feedback:
             await self.write("MON_CTRL", MON_CTRL_FEEDBACK)
+        if self.n0_feedback and self.lanes == 16:
+            await self.write("EQ_DD", EQ_DD_PRODUCT)
         await self.write("SEQ_CTRL", 1)
         self.traffic_output = channel.generate(self.channel_config())
         self.reads = []
