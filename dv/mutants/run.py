@@ -101,11 +101,14 @@ def judge_row(row):
 
 
 def run_steps(work, bench_name):
-    bench = next(b for b in BENCHES + MUTANT_BENCHES if b["name"] == bench_name)
+    everything = {b["name"]: b for b in BENCHES + MUTANT_BENCHES}
+    bench = everything[bench_name]
+    # A bench with a "model" key runs on the model of the bench it names.
+    owner = everything[bench.get("model", bench_name)]
     command = [sys.executable, str(work / "dv" / "run_bench.py"),
                "--module", bench["module"],
                "--build", str(work / "build"), "--seed", str(bench.get("seed", 1))]
-    command += model_options(bench, coverage=False, root=work)
+    command += model_options(owner, coverage=False, root=work)
 
     # A selection runs one test case at a time on one model, in its listed
     # order, and stops at the first failure, which is the kill.
