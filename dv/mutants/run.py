@@ -231,9 +231,10 @@ def main():
             if verdict != "survived":
                 broken.append(name)
     results.close()
-    print(f"mutants: {killed} killed, {unwaived} survived without waiver, {other} without a verdict, "
-          f"{not_run} not run in the time box of {args.time_box} s" if args.time_box else
-          f"mutants: {killed} killed, {unwaived} survived without waiver, {other} without a verdict")
+    summary = f"mutants: {killed} killed, {unwaived} survived without waiver, {other} without a verdict"
+    if args.time_box:
+        summary += f", {not_run} not run in the time box of {args.time_box} s"
+    print(summary)
     if broken:
         # A test that fails on the unchanged RTL would count every row of its
         # bench as killed, so none of those verdicts stands.
