@@ -25,6 +25,17 @@ def bank_zero_cycles(settings):
 # =============================================================================
 # Runs of the pilot register within one generation
 # =============================================================================
+def restart_runs(settings, n0, gen, runs, rng):
+    """Pilots of epoch 1 for each (first block, count, largest gap) of runs, one seed drawn per run."""
+    items = []
+    for first_block, count, gap in runs:
+        pilots = PilotPlan(settings, n0, 1e-4, count=count, first_block=first_block, epoch=1, gen=gen,
+                           max_gap=gap, seed=int(rng.integers(1 << 30)))
+        run_items, _ = pilots.build()
+        items += run_items
+    return items
+
+
 @pyuvm.test()
 class RestartWithinGeneration(KalmanTest):
     """Pilots that jump ahead, step back and repeat a block restart the register without a change of lock_gen.
@@ -46,12 +57,7 @@ class RestartWithinGeneration(KalmanTest):
             (165, 12, 0),  # repeats the last block of the run before
             (1020, 12, 1),  # across the wrap of the block numbers, then ahead again
         )
-        for first_block, count, gap in runs:
-            pilots = PilotPlan(settings, n0, 1e-4, count=count, first_block=first_block, epoch=1, gen=3,
-                               max_gap=gap, seed=int(rng.integers(1 << 30)))
-            items, _ = pilots.build()
-            plan += items
-        return plan
+        return plan + restart_runs(settings, n0, 3, runs, rng)
 
 
 @pyuvm.test()
@@ -64,12 +70,8 @@ class RestartWithinGenerationK4(KalmanTest):
         settings = Settings(p=16, m=64, k=4, pn_var=pn_var_at(1e-4)).with_recip()
         n0 = n0_at(17.0)
         plan = [set_n0(n0), commit(1, settings), set_lock_gen(5), idle(SETTLE_CYCLES)]
-        for first_block in (10, 31, 60):
-            pilots = PilotPlan(settings, n0, 1e-4, count=16, first_block=first_block, epoch=1, gen=5,
-                               max_gap=0, seed=int(rng.integers(1 << 30)))
-            items, _ = pilots.build()
-            plan += items
-        return plan
+        runs = tuple((first_block, 16, 0) for first_block in (10, 31, 60))
+        return plan + restart_runs(settings, n0, 5, runs, rng)
 
 
 # =============================================================================
