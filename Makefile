@@ -90,15 +90,15 @@ clean:
 # =============================================================================
 # Mutants
 # =============================================================================
-# make mutants starts rows for MUTANT_TIME_BOX seconds, from a row chosen by
-# the commit, and lists the rows it left; make mutants-all runs every row.
-MUTANT_TIME_BOX ?= 600
-
-mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --order rotate --time-box $(MUTANT_TIME_BOX)
-
-mutants-all:
+# make mutants runs every row of the table, the longest first, each row's
+# last killing case ahead of its bench's other cases, and the proofs of the
+# rows listed as equivalent. make mutants-hints writes those cases and times
+# from the results of the last run.
+mutants mutants-all:
 	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
+
+mutants-hints:
+	$(PYTHON) dv/mutants/run.py --write-hints
 
 # =============================================================================
 # Synthesis blocks

@@ -38,16 +38,17 @@ def read_filelist(path):
 
 
 def count_failures(results_xml):
+    """Tests run and the names of those that failed."""
     if not Path(results_xml).exists():
-        return 0, 0
+        return 0, []
     tree = ElementTree.parse(results_xml)
     tests = 0
-    failures = 0
+    failed = []
     for case in tree.iter("testcase"):
         tests += 1
         if case.find("failure") is not None or case.find("error") is not None:
-            failures += 1
-    return tests, failures
+            failed.append(case.get("name"))
+    return tests, failed
 
 
 def build_model(args, sources, includes, parameters, defines, build_dir):
@@ -165,8 +166,11 @@ def main():
         # it cut short are in the results file as failures.
         print(f"simulator stopped: {error}", file=sys.stderr)
         results = test_dir / "results.xml"
-    tests, failures = count_failures(results)
+    tests, failed = count_failures(results)
+    failures = len(failed)
     print(f"{args.module}: {tests - failures} passed, {failures} failed")
+    if failed:
+        print(f"failed tests: {' '.join(failed)}")
     if tests == 0:
         print("no test ran", file=sys.stderr)
         return NO_TEST_RAN

@@ -10,7 +10,7 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -24,7 +24,10 @@ TESTS_FAILED = 1
 # A hang is caught per test case, well above the slowest case on a loaded machine.
 CASE_LIMIT_SECONDS = 900
 RESULTS = ROOT / "build" / "mutants" / "results.csv"
+HINTS = ROOT / "dv" / "mutants" / "kills.csv"
+KNOWN = ROOT / "dv" / "known_failures.txt"
 ENVIRONMENT = None
+NO_TEST_RAN = 4
 
 
 def build_environment():
@@ -58,10 +61,27 @@ def locate(lines, row):
     return found[0] if len(found) == 1 else None
 
 
-def run_row(row):
+def run_row(row, hint, proof):
     started = time.monotonic()
-    row, verdict = judge_row(row)
+    if proof is not None:
+        verdict = run_proof(row, proof)
+    else:
+        row, verdict = judge_row(row, hint)
     return row, verdict, time.monotonic() - started
+
+
+def run_proof(row, arguments):
+    """A row listed as equivalent is judged by its proof, which is run again here."""
+    command = [sys.executable, str(ROOT / "dv" / "mutants" / "equiv.py"), "--id", row["id"]] + arguments
+    log = ROOT / "build" / "mutants" / f"proof_m{int(row['id']):03d}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    with open(log, "w") as handle:
+        result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT, env=ENVIRONMENT)
+    said = log.read_text().strip().splitlines()
+    outcome = said[-1].split(": ", 1)[-1] if said else "no output"
+    if result.returncode == 0 and outcome.startswith("equivalent"):
+        return f"proved {outcome}"
+    return f"no verdict, the proof gave {outcome}"
 
 
 def copy_sources(work):
@@ -86,7 +106,7 @@ def run_baseline(bench_name):
     return bench_name, verdict, time.monotonic() - started
 
 
-def judge_row(row):
+def judge_row(row, hint):
     work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
     copy_sources(work)
     target = work / row["file"]
@@ -97,10 +117,10 @@ def judge_row(row):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    return row, run_steps(work, row["test"])
+    return row, run_steps(work, row["test"], hint)
 
 
-def run_steps(work, bench_name):
+def run_steps(work, bench_name, hint=None):
     everything = {b["name"]: b for b in BENCHES + MUTANT_BENCHES}
     bench = everything[bench_name]
     # A bench with a "model" key runs on the model of the bench it names.
@@ -113,6 +133,11 @@ def run_steps(work, bench_name):
     # A selection runs one test case at a time on one model, in its listed
     # order, and stops at the first failure, which is the kill.
     steps = [["--testcase", case] for case in bench.get("testcases", [])] or [[]]
+    # The case that killed the row in the last full run goes first, so that a
+    # row that is still killed usually takes one case. It changes the order
+    # only, never the cases run before a row is called a survivor.
+    if hint:
+        steps = [["--testcase", hint]] + [step for step in steps if step != ["--testcase", hint]]
     log = work / "run.log"
     for number, step in enumerate(steps):
         step_command = command + step + (["--no-build"] if number else [])
@@ -129,11 +154,54 @@ def run_steps(work, bench_name):
             continue
         if result.returncode == BUILD_FAILED and number == 0:
             return "does not build"
-        summary = [line for line in log.read_text().splitlines() if " passed, " in line]
+        if result.returncode == NO_TEST_RAN and hint and number == 0:
+            # The hinted case is gone from the bench
+            continue
+        text = log.read_text().splitlines()
+        summary = [line for line in text if " passed, " in line]
         if result.returncode == TESTS_FAILED and summary and not summary[-1].endswith(" 0 failed"):
-            return f"killed by {name}"
+            failed = [line.split(": ", 1)[1].split()[0] for line in text if line.startswith("failed tests: ")]
+            return f"killed by {failed[-1] if failed else name}"
         return f"no verdict in {name}, exit {result.returncode}"
     return "survived"
+
+
+def read_hints():
+    """Row id to the case that killed it and the seconds it took, from the last full run."""
+    hints = {}
+    if HINTS.exists():
+        for line in HINTS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                number, case, seconds = line.split(",")
+                hints[number] = (case, float(seconds))
+    return hints
+
+
+def write_hints():
+    if not RESULTS.exists():
+        print(f"no results in {RESULTS}", file=sys.stderr)
+        return 1
+    latest = {}
+    with open(RESULTS) as handle:
+        for row in csv.DictReader(handle):
+            latest[row["id"]] = row
+    lines = ["# Generated by dv/mutants/run.py --write-hints from the results of the last full run:",
+             "# row id, the test case that killed it (empty for a row that was not killed), seconds."]
+    for number in sorted(latest, key=int):
+        row = latest[number]
+        case = row["verdict"][len("killed by "):] if row["verdict"].startswith("killed by ") else ""
+        lines.append(f"{number},{case},{row['seconds']}")
+    HINTS.write_text("\n".join(lines) + "\n")
+    print(f"{len(latest)} rows written to {HINTS.relative_to(ROOT)}")
+    return 0
+
+
+def known_survivors():
+    """Rows that survive as listed known issues, from the mutants line of the known failures."""
+    for line in KNOWN.read_text().splitlines():
+        if line.startswith("mutants "):
+            return {int(word) for word in line.split(None, 2)[1].split(",") if word}
+    return set()
 
 
 def commit_offset(count):
@@ -150,9 +218,15 @@ def main():
     parser.add_argument("--id", type=int, action="append", help="only these rows")
     parser.add_argument("--time-box", type=int, default=0,
                         help="start no row after this many seconds, and list the rows left")
-    parser.add_argument("--order", choices=("table", "rotate"), default="table",
-                        help="rotate: start from a row chosen by the commit, so that time-boxed runs share the table")
+    parser.add_argument("--order", choices=("longest", "table", "rotate"), default="longest",
+                        help="longest: rows that took longest in the last full run start first; "
+                             "rotate: start from a row chosen by the commit, so that time-boxed runs share the table")
+    parser.add_argument("--no-hints", action="store_true", help="run every bench in its own order")
+    parser.add_argument("--write-hints", action="store_true",
+                        help="write the killing cases and times of build/mutants/results.csv to kills.csv and stop")
     args = parser.parse_args()
+    if args.write_hints:
+        return write_hints()
     # The mutant models build side by side, so they share the cores.
     os.environ.setdefault("PKD_BUILD_JOBS", str(max(1, (os.cpu_count() or 2) // args.jobs)))
 
@@ -162,18 +236,24 @@ def main():
     if not selected:
         print("no mutant rows selected", file=sys.stderr)
         return 1
+    hints = {} if args.no_hints else read_hints()
     if args.order == "rotate":
         offset = commit_offset(len(selected))
         selected = selected[offset:] + selected[:offset]
+    elif args.order == "longest":
+        selected.sort(key=lambda row: -hints.get(row["id"], ("", 1e9))[1])
 
     waived = set()
     for line in (ROOT / "dv" / "mutants" / "waivers.txt").read_text().splitlines():
         if line.strip() and not line.startswith("#"):
             waived.add(int(line.split()[0]))
-    equivalent = set()
+    # Proofs: the row id, then the arguments of equiv.py
+    proofs = {}
     for line in (ROOT / "dv" / "mutants" / "equivalent.txt").read_text().splitlines():
         if line.strip() and not line.startswith("#"):
-            equivalent.add(int(line.split()[0]))
+            words = line.split()
+            proofs[words[0]] = words[1:]
+    known = known_survivors()
 
     global ENVIRONMENT
     ENVIRONMENT = build_environment()
@@ -184,7 +264,8 @@ def main():
     if fresh:
         writer.writerow(["id", "file", "line", "test", "verdict", "seconds"])
 
-    killed = unwaived = other = not_run = 0
+    killed = proved = waived_count = known_count = unlisted = other = not_run = 0
+    survivors = []
     started = time.monotonic()
     baselines = {}
     baseline_lock = threading.Lock()
@@ -194,34 +275,48 @@ def main():
         # says so, so that the run never counts it as killed or survived.
         if args.time_box and time.monotonic() - started > args.time_box:
             return row, "not run in the time box", 0.0
-        with baseline_lock:
-            if row["test"] not in baselines:
-                baselines[row["test"]] = baseline_pool.submit(run_baseline, row["test"])
-        return run_row(row)
+        proof = proofs.get(row["id"])
+        if proof is None:
+            with baseline_lock:
+                if row["test"] not in baselines:
+                    baselines[row["test"]] = baseline_pool.submit(run_baseline, row["test"])
+        return run_row(row, hints.get(row["id"], ("", 0))[0], proof)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool, \
             ThreadPoolExecutor(max_workers=max(1, args.jobs // 4)) as baseline_pool:
-        for row, verdict, seconds in pool.map(timed_row, selected):
-            if verdict == "survived" and int(row["id"]) in equivalent:
-                verdict = "survived, proved equivalent"
-            elif verdict == "survived" and int(row["id"]) in waived:
+        futures = [pool.submit(timed_row, row) for row in selected]
+        for future in as_completed(futures):
+            row, verdict, seconds = future.result()
+            number = int(row["id"])
+            if verdict == "survived" and number in waived:
                 verdict = "survived, waived"
-            elif verdict.startswith("killed") and int(row["id"]) in equivalent:
-                verdict += ", but listed as equivalent"
-            print(f"m{int(row['id']):03d} {row['file']}:{row['line']:<5} {row['test']:24s} "
+            elif verdict == "survived" and number in known:
+                verdict = "survived, a listed known issue"
+            elif verdict == "survived":
+                verdict = "survived, not listed"
+            print(f"m{number:03d} {row['file']}:{row['line']:<5} {row['test']:24s} "
                   f"{seconds:6.0f} s  {verdict}", flush=True)
             writer.writerow([row["id"], row["file"], row["line"], row["test"], verdict, f"{seconds:.0f}"])
             results.flush()
-            if verdict.startswith("killed") and not verdict.endswith("equivalent"):
+            if verdict.startswith("killed"):
                 killed += 1
-            elif verdict == "survived":
-                unwaived += 1
-            elif verdict in ("does not build", "line gone"):
-                # Such a row leaves the table in the next commit of it.
-                pass
+                if number in known:
+                    print(f"m{number:03d} is listed as a known survivor but is killed now", flush=True)
+            elif verdict.startswith("proved"):
+                proved += 1
+            elif verdict == "survived, waived":
+                waived_count += 1
+            elif verdict == "survived, a listed known issue":
+                known_count += 1
+                survivors.append(number)
+            elif verdict == "survived, not listed":
+                unlisted += 1
+                survivors.append(number)
             elif verdict == "not run in the time box":
                 not_run += 1
-            elif verdict not in ("survived, waived", "survived, proved equivalent"):
+            else:
+                # No build, a lost line, a time-out or a crash: the row has no
+                # verdict, and the table must be mended.
                 other += 1
         broken = []
         for future in baselines.values():
@@ -231,21 +326,25 @@ def main():
             if verdict != "survived":
                 broken.append(name)
     results.close()
-    summary = f"mutants: {killed} killed, {unwaived} survived without waiver, {other} without a verdict"
+    summary = (f"mutants: {len(selected)} rows, {killed} killed, {proved} proved equivalent, {waived_count} waived, "
+               f"{known_count} surviving as listed known issues, {unlisted} surviving and not listed, "
+               f"{other} without a verdict")
     if args.time_box:
         summary += f", {not_run} not run in the time box of {args.time_box} s"
     print(summary)
+    if survivors:
+        print("surviving rows: " + " ".join(str(number) for number in sorted(survivors)))
     if broken:
         # A test that fails on the unchanged RTL would count every row of its
         # bench as killed, so none of those verdicts stands.
         print(f"the unchanged RTL fails {', '.join(broken)}, so no verdict of those rows stands")
         return 1
-    if unwaived:
-        # A survivor needs a new test or an equivalence proof. Until it has
-        # one it is a listed known issue, so it is reported here and does not
-        # fail the run, unlike a row that reached no verdict.
-        print("surviving rows are known issues until a test kills them")
-    return 0 if other == 0 else 1
+    if len(waived) > 2:
+        print(f"{len(waived)} rows are waived, more than the two allowed")
+        return 1
+    # A survivor that the known issues do not list fails the run, like a row
+    # without a verdict.
+    return 0 if other == 0 and unlisted == 0 else 1
 
 
 if __name__ == "__main__":
