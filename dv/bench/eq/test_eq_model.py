@@ -125,6 +125,7 @@ class AdaptScoreboard(uvm_subscriber):
             self.counts["cycles"] += 1
         self.counts["updates"] = model.update_count
         self.model = model
+        self.model_stores = stores
 
         self.compare_status(model, last_cycle)
         self.compare_beats(expected, last_cycle)
@@ -162,14 +163,20 @@ class AdaptScoreboard(uvm_subscriber):
 
     def compare_store(self, stores):
         # st_reg_valid and st_regressor follow st_valid and st_tag combinationally,
-        # so they are sampled with the inputs of their own cycle
-        for cycle, (valid, word) in stores.items():
-            sample = self.samples.get(cycle)
-            if sample is None:
-                self.error(f"cycle {cycle} was not sampled")
-                continue
+        # so they are sampled with the inputs of their own cycle. A cycle without
+        # a valid regressor must show zero on st_regressor.
+        if any("st_reg_valid" not in sample for sample in self.samples.values()):
+            self.error("st_reg_valid and st_regressor were not sampled")
+            return
+        for cycle in sorted(set(stores) - set(self.samples)):
+            self.error(f"cycle {cycle} was not sampled")
+        for cycle in sorted(self.samples):
+            sample = self.samples[cycle]
+            valid, word = stores.get(cycle, (0, 0))
             if sample["st_reg_valid"] != valid:
                 self.error(f"cycle {cycle}: st_reg_valid {sample['st_reg_valid']}, model {valid}")
+            elif not valid and sample["st_regressor"] != 0:
+                self.error(f"cycle {cycle}: st_regressor {sample['st_regressor']:#x} without a valid regressor")
             elif valid and word is not None and sample["st_regressor"] != word:
                 got_i, got_q = eq_adapt.unpack_regressor(sample["st_regressor"])
                 want_i, want_q = eq_adapt.unpack_regressor(word)
@@ -254,9 +261,13 @@ class AdaptBaseTest(uvm_test):
         dut.cfg_active.value = beat.Settings(format=self.format, eq_taps=self.taps_count).with_recip().pack()
         for name, value in self.initial_controls().items():
             getattr(dut, name).value = value
+        self.drive_reset_bus()
         for _ in range(RESET_CYCLES):
             await RisingEdge(dut.clk)
         dut.aresetn.value = 1
+
+    def drive_reset_bus(self):
+        """Values on the T/2 bus while aresetn is low, all zero by default."""
 
     # -------------------------------------------------------------------------
     # Plan helpers
@@ -620,6 +631,41 @@ class DdTrackingSaturation(DdTracking):
         assert saturated >= self.min_saturated, f"only {saturated} DD blocks saturated a velocity"
 
 
+@pyuvm.test()
+class DdStepClamps(DdTerms):
+    """Full-scale DD terms with a zero shift and U = 1, so steps and velocity increments pass their clamps."""
+
+    seed = 413
+    eq_block = 127
+    eq_step = step_word(dd=0, pilot_gain=0)
+    track_shift = 1
+    min_updates = 4
+    min_saturated = 2
+
+    def full_scale_term(self, value):
+        error = np.full(2, value)
+        regressor = np.full((2, 15), 31)
+        return False, eq_adapt.pack_error(error, error), eq_adapt.pack_regressor(regressor, regressor)
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=self.mode)
+        # blocks of 128 terms of one sign, so each block sum passes 2^27
+        for value in (32767, -32768, 32767, -32768):
+            for _ in range(self.eq_block + 1):
+                self.beats(1, dd_term=self.full_scale_term(value))
+        self.beats(20)
+
+    def model_summary(self, scoreboard):
+        return f"{scoreboard.counts['updates']} updates, {scoreboard.model.saturated_blocks} with a saturated velocity"
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        saturated = scoreboard.model.saturated_blocks
+        assert saturated >= self.min_saturated, f"only {saturated} DD blocks saturated a velocity"
+
+
 def dd_test(name, seed, fmt, gain):
     attributes = {"seed": seed, "format": fmt, "eq_step": step_word(dd=6, pilot_gain=gain)}
     return pyuvm.test()(type(name, (DdTerms,), attributes))
@@ -797,3 +843,87 @@ class StoreRegressor(AdaptBaseTest):
 
     def check_model(self, scoreboard):
         assert scoreboard.counts["regressors"] > 200, "too few valid store regressors compared"
+
+
+@pyuvm.test()
+class StoreRegressorAfterReset(AdaptBaseTest):
+    """Samples on the idle T/2 bus through aresetn, then regressors that reach back before the first beat."""
+
+    seed = 602
+    mode = FROZEN
+    min_updates = 0
+    symbols = 4000
+    reaching_beats = 8
+
+    def drive_reset_bus(self):
+        rng = np.random.default_rng([self.seed, 7])
+        shape = (beat.POLS, self.lanes, 2)
+        idle = beat.HalfBeat(rng.integers(-400, 400, shape), rng.integers(-400, 400, shape),
+                             (1 << self.lanes) - 1, self.lanes - 1)
+        self.dut.s_lane_valid.value = idle.lane_valid
+        self.dut.s_head_lane.value = idle.head_lane
+        self.dut.s_data.value = idle.pack()
+
+    def build_plan(self):
+        self.channel_beats()
+        beats_at = {}
+        plan = []
+        for _ in range(200):
+            half_beat = self.half_beats[self.next_beat]
+            self.next_beat += 1
+            beats_at[len(plan)] = half_beat
+            plan.append({"half_beat": half_beat})
+            if self.rng.random() < 0.1:
+                plan.append({})
+        plan += [{} for _ in range(eq_adapt.REG_DELAY + 2)]
+
+        # The first beats carry the regressor of their earliest symbol. Its
+        # window reaches seven symbols back, before the first beat for the
+        # first of them, where every sample is zero.
+        for number, (when, half_beat) in enumerate(beats_at.items()):
+            order = half_beat.symbol_order()
+            if number < self.reaching_beats:
+                tag = beat.Tag(lane_valid=half_beat.lane_valid, head_lane=half_beat.head_lane, sync=1, grid=1,
+                               grid_lane=order[0])
+            else:
+                grid = self.rng.random() < 0.4
+                tag = beat.Tag(lane_valid=half_beat.lane_valid, head_lane=half_beat.head_lane,
+                               sync=int(self.rng.random() < 0.8), grid=int(grid),
+                               grid_lane=int(self.rng.choice(order)) if grid else 0)
+            plan[when + eq_adapt.REG_DELAY]["store_tag"] = tag
+        for entry in plan:
+            self.plan.append(CycleItem(**entry))
+
+    def model_summary(self, scoreboard):
+        return f"{scoreboard.counts['regressors']} valid regressors"
+
+    def check_model(self, scoreboard):
+        assert scoreboard.counts["regressors"] > 100, "too few valid store regressors compared"
+        first = [entry for _, entry in sorted(scoreboard.model_stores.items())[:self.reaching_beats]]
+        assert all(valid for valid, _ in first), f"the first regressors are not all valid: {first}"
+
+
+@pyuvm.test()
+class NoDetectionAfterReset(AdaptBaseTest):
+    """Threshold 0 makes every block singular, yet no detection occurs before the first block."""
+
+    seed = 603
+    mode = CMA
+    eq_step = step_word(cma=12, rde=12)
+    eq_sing = sing_word(enable=1, training=0, log_terms=4, threshold=0)
+    min_updates = 1
+    symbols = 6500
+    frozen_beats = 60
+
+    def build_plan(self):
+        self.channel_beats()
+        self.beats(self.frozen_beats)
+        self.control(eq_ctrl=self.mode)
+        self.beats(300)
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        log = scoreboard.model.status_log
+        assert log, "the model made no detection at threshold 0"
+        leave_frozen = self.plan[self.frozen_beats].cycle
+        assert log[0][0] > leave_frozen, f"first detection in cycle {log[0][0]}, before CMA in {leave_frozen}"
