@@ -48,7 +48,54 @@ def strategy_section(depth):
     return f"[strategy sby]\nuse sby\ndepth {depth}\nengine smtbmc yices\n"
 
 
-def prove(row, top, parameters, unmatched=(), depth=None):
+def equiv_pass_script(gold, gate, top, parameters):
+    """Both designs flattened into one Yosys run and matched signal by signal.
+
+    Each pair is proved on its cone back to the matched signals, and the
+    pairs left over by induction, so the proof holds from any state.
+    """
+    script = ""
+    for name, folder in (("gold", gold), ("gate", gate)):
+        script += design_script(folder, top, parameters)
+        script += f"flatten\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
+    script += ("design -copy-from gold -as gold gold\n"
+               "design -copy-from gate -as gate gate\n"
+               "equiv_make gold gate equiv\n"
+               "hierarchy -top equiv\n"
+               "equiv_simple -seq 2\n"
+               "equiv_induct -seq 2\n"
+               "equiv_status -assert\n")
+    return script
+
+
+def run_logged(command, log, cwd):
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=TIME_LIMIT_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            process.wait()
+            return None
+
+
+def prove_equiv_passes(work, gold, gate, top, parameters):
+    script = work / "equiv.ys"
+    script.write_text(equiv_pass_script(gold, gate, top, parameters))
+    log = work / "yosys.log"
+    returncode = run_logged(["yosys", "-q", "-l", str(log), str(script)], work / "yosys.out", work)
+    if returncode is None:
+        return "no verdict, time-out"
+    text = log.read_text() if log.exists() else ""
+    if returncode == 0 and "Equivalence successfully proven!" in text:
+        return "equivalent"
+    if "unproven $equiv cells in 'equiv_status -assert'" in text:
+        return "not proved equivalent"
+    return f"no verdict, exit {returncode}"
+
+
+def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy"):
     work = WORK / f"m{int(row['id']):03d}"
     if work.exists():
         shutil.rmtree(work)
@@ -69,6 +116,9 @@ def prove(row, top, parameters, unmatched=(), depth=None):
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
+
+    if engine == "equiv":
+        return prove_equiv_passes(work, gold, gate, top, parameters)
 
     config = work / "equiv.eqy"
     config.write_text("[gold]\n" + design_script(gold, top, parameters) + "\n"
@@ -100,7 +150,11 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
     parser.add_argument("--unmatched", action="append", default=[], help="register left unmatched")
     parser.add_argument("--depth", type=int, help="induction depth, for a proof across unmatched registers")
+    parser.add_argument("--engine", choices=("eqy", "equiv"), default="eqy",
+                        help="equiv: the Yosys equivalence passes in one run, for a module of many partitions")
     args = parser.parse_args()
+    if args.engine == "equiv" and (args.unmatched or args.depth):
+        parser.error("--unmatched and --depth belong to the eqy engine")
     parameters = dict(item.split("=", 1) for item in args.param)
 
     with open(TABLE) as handle:
@@ -109,8 +163,10 @@ def main():
     for number in args.id:
         row = rows[number]
         top = args.top or Path(row["file"]).stem
-        verdict = prove(row, top, parameters, args.unmatched, args.depth)
+        verdict = prove(row, top, parameters, args.unmatched, args.depth, args.engine)
         shown = " ".join(f"{name}={value}" for name, value in parameters.items())
+        if args.engine != "eqy":
+            shown = (shown + f" engine={args.engine}").strip()
         print(f"m{number:03d} {row['file']}:{row['line']} as {top} {shown}: {verdict}", flush=True)
         failed += verdict != "equivalent"
     return 1 if failed else 0
