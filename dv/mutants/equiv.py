@@ -48,6 +48,44 @@ def strategy_section(depth):
     return f"[strategy sby]\nuse sby\ndepth {depth}\nengine smtbmc yices\n"
 
 
+def mutant_copies(row):
+    """Gold and gate folders of the RTL, the gate with the row applied, or None if its line is gone."""
+    work = WORK / f"m{int(row['id']):03d}"
+    if work.exists():
+        shutil.rmtree(work)
+    gold = work / "gold"
+    gate = work / "gate"
+    for folder in (gold, gate):
+        folder.mkdir(parents=True)
+        for path in (ROOT / "rtl").iterdir():
+            if path.suffix in (".v", ".vh"):
+                shutil.copy(path, folder / path.name)
+
+    # Mutant on the gate side only
+    target = gate / Path(row["file"]).name
+    lines = target.read_text().splitlines(keepends=True)
+    index = locate(lines, row)
+    if index is None:
+        return None
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return work, gold, gate
+
+
+def run_limited(command, log, cwd):
+    """Exit code of a command within the time limit, or None after a time-out."""
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=TIME_LIMIT_SECONDS)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGTERM)
+            process.wait()
+            return None
+
+
 def equiv_pass_script(gold, gate, top, parameters):
     """Both designs flattened into one Yosys run and matched signal by signal.
 
@@ -68,23 +106,11 @@ def equiv_pass_script(gold, gate, top, parameters):
     return script
 
 
-def run_logged(command, log, cwd):
-    with open(log, "w") as handle:
-        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
-                                   start_new_session=True)
-        try:
-            return process.wait(timeout=TIME_LIMIT_SECONDS)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGTERM)
-            process.wait()
-            return None
-
-
 def prove_equiv_passes(work, gold, gate, top, parameters):
     script = work / "equiv.ys"
     script.write_text(equiv_pass_script(gold, gate, top, parameters))
     log = work / "yosys.log"
-    returncode = run_logged(["yosys", "-q", "-l", str(log), str(script)], work / "yosys.out", work)
+    returncode = run_limited(["yosys", "-q", "-l", str(log), str(script)], work / "yosys.out", work)
     if returncode is None:
         return "no verdict, time-out"
     text = log.read_text() if log.exists() else ""
@@ -96,51 +122,66 @@ def prove_equiv_passes(work, gold, gate, top, parameters):
 
 
 def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy"):
-    work = WORK / f"m{int(row['id']):03d}"
-    if work.exists():
-        shutil.rmtree(work)
-    gold = work / "gold"
-    gate = work / "gate"
-    for folder in (gold, gate):
-        folder.mkdir(parents=True)
-        for path in (ROOT / "rtl").iterdir():
-            if path.suffix in (".v", ".vh"):
-                shutil.copy(path, folder / path.name)
-
-    # Mutant on the gate side only
-    target = gate / Path(row["file"]).name
-    lines = target.read_text().splitlines(keepends=True)
-    index = locate(lines, row)
-    if index is None:
+    copies = mutant_copies(row)
+    if copies is None:
         return "line gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-
+    work, gold, gate = copies
     if engine == "equiv":
         return prove_equiv_passes(work, gold, gate, top, parameters)
-
     config = work / "equiv.eqy"
     config.write_text("[gold]\n" + design_script(gold, top, parameters) + "\n"
                       "[gate]\n" + design_script(gate, top, parameters) + "\n"
                       + match_section(unmatched) + strategy_section(depth))
     log = work / "eqy.log"
-    with open(log, "w") as handle:
-        process = subprocess.Popen(["eqy", "-f", "-d", str(work / "run"), str(config)],
-                                   stdout=handle, stderr=subprocess.STDOUT, cwd=work,
-                                   start_new_session=True)
-        try:
-            returncode = process.wait(timeout=TIME_LIMIT_SECONDS)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGTERM)
-            process.wait()
-            return "no verdict, time-out"
+    returncode = run_limited(["eqy", "-f", "-d", str(work / "run"), str(config)], log, work)
+    if returncode is None:
+        return "no verdict, time-out"
     text = log.read_text()
     if returncode == 0 and "Successfully proved designs equivalent" in text:
         return "equivalent"
     if "Failed to prove equivalence" in text:
         return "not proved equivalent"
     return f"no verdict, exit {returncode}"
+
+
+def prove_from_reset(row, top, parameters, resets, defines, bound=None):
+    """Both copies from one arbitrary state, with reset held in the first cycle.
+
+    The sequential check compares every output at every cycle for every input
+    sequence. Where it gives no verdict, a bound asks only that no output
+    differs within that many cycles of the reset, which is a weaker result
+    and is reported as such.
+    """
+    copies = mutant_copies(row)
+    if copies is None:
+        return "line gone"
+    work, gold, gate = copies
+    environment = dict(os.environ, PROOF_GOLD=str(gold), PROOF_GATE=str(gate), PROOF_TOP=top,
+                       PROOF_PARAMS=" ".join(f"{name}={value}" for name, value in parameters.items()),
+                       PROOF_DEFINES=" ".join(defines), PROOF_RESETS=",".join(resets), PROOF_OUT=str(work))
+    with open(work / "miter.log", "w") as handle:
+        built = subprocess.run(["yosys", "-q", "-y", str(Path(__file__).with_name("reset_miter.py"))],
+                               stdout=handle, stderr=subprocess.STDOUT, cwd=work, env=environment)
+    if built.returncode != 0 or not (work / "gate.aig").exists():
+        return "no verdict, the copies did not build"
+    returncode = run_limited(["yosys-abc", "-c", "dsec gold.aig gate.aig"], work / "dsec.log", work)
+    text = (work / "dsec.log").read_text()
+    if returncode is None:
+        text = ""
+    if "Networks are equivalent" in text:
+        return "equivalent from reset"
+    if "NOT EQUIVALENT" in text:
+        return "not equivalent from reset"
+    if bound is None:
+        return "no verdict from reset" + (", time-out" if returncode is None else "")
+    returncode = run_limited(["yosys-abc", "-c", f"miter gold.aig gate.aig; zero; bmc3 -F {bound}"],
+                             work / "bmc.log", work)
+    text = (work / "bmc.log").read_text()
+    if returncode is not None and f"No output asserted in {bound} frames" in text:
+        return f"no difference within {bound} cycles of reset"
+    if "was asserted in frame" in text:
+        return "not equivalent from reset"
+    return "no verdict from reset" + (", time-out" if returncode is None else "")
 
 
 def main():
@@ -150,11 +191,16 @@ def main():
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
     parser.add_argument("--unmatched", action="append", default=[], help="register left unmatched")
     parser.add_argument("--depth", type=int, help="induction depth, for a proof across unmatched registers")
+    parser.add_argument("--from-reset", action="store_true",
+                        help="compare from one arbitrary state with reset held in the first cycle")
+    parser.add_argument("--reset", action="append", help="reset input held in the first cycle (aresetn unless given)")
+    parser.add_argument("--define", action="append", default=[], help="preprocessor define of both copies")
+    parser.add_argument("--bound", type=int, help="from reset: cycles of a bounded check where the full one has no verdict")
     parser.add_argument("--engine", choices=("eqy", "equiv"), default="eqy",
-                        help="equiv: the Yosys equivalence passes in one run, for a module of many partitions")
+                        help="from any state, equiv: the Yosys equivalence passes in one run, for a module of many partitions")
     args = parser.parse_args()
-    if args.engine == "equiv" and (args.unmatched or args.depth):
-        parser.error("--unmatched and --depth belong to the eqy engine")
+    if args.engine == "equiv" and (args.unmatched or args.depth or args.from_reset):
+        parser.error("--engine equiv takes no --unmatched, --depth or --from-reset")
     parameters = dict(item.split("=", 1) for item in args.param)
 
     with open(TABLE) as handle:
@@ -163,12 +209,15 @@ def main():
     for number in args.id:
         row = rows[number]
         top = args.top or Path(row["file"]).stem
-        verdict = prove(row, top, parameters, args.unmatched, args.depth, args.engine)
+        if args.from_reset:
+            verdict = prove_from_reset(row, top, parameters, args.reset or ["aresetn"], args.define, args.bound)
+        else:
+            verdict = prove(row, top, parameters, args.unmatched, args.depth, args.engine)
         shown = " ".join(f"{name}={value}" for name, value in parameters.items())
         if args.engine != "eqy":
             shown = (shown + f" engine={args.engine}").strip()
         print(f"m{number:03d} {row['file']}:{row['line']} as {top} {shown}: {verdict}", flush=True)
-        failed += verdict != "equivalent"
+        failed += not verdict.startswith("equivalent")
     return 1 if failed else 0
 
 
