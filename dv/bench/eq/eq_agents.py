@@ -138,6 +138,8 @@ class EqMonitor(uvm_component):
                 "tap_rdata": int(dut.tap_rdata.value),
                 "sing_restart": int(dut.sing_restart.value),
                 "eq_status": int(dut.eq_status.value),
+                "eq_conv_status": int(dut.eq_conv_status.value),
+                "eq_converged": int(dut.eq_converged.value),
             }
             if self.store_ports:
                 sample["st_reg_valid"] = int(dut.st_reg_valid.value)

@@ -133,10 +133,16 @@ class AdaptScoreboard(uvm_subscriber):
 
     def compare_status(self, model, last_cycle):
         for cycle in range(1, last_cycle + 1):
+            sample = self.samples[cycle]
             want = model.status(cycle)
-            got = self.samples[cycle]["eq_status"]
-            if got != want:
-                self.error(f"cycle {cycle}: EQ_STATUS {got:#010x}, model {want:#010x}")
+            if sample["eq_status"] != want:
+                self.error(f"cycle {cycle}: EQ_STATUS {sample['eq_status']:#010x}, model {want:#010x}")
+            want = model.conv_status(cycle)
+            if sample["eq_conv_status"] != want:
+                self.error(f"cycle {cycle}: EQ_CONV_STATUS {sample['eq_conv_status']:#010x}, model {want:#010x}")
+            want = int(model.eq_converged(cycle))
+            if sample["eq_converged"] != want:
+                self.error(f"cycle {cycle}: eq_converged {sample['eq_converged']}, model {want}")
             self.counts["status"] += 1
 
     def compare_beats(self, expected, last_cycle):
@@ -221,6 +227,7 @@ class AdaptBaseTest(uvm_test):
     eq_step = step_word()
     eq_block = 15
     eq_sing = sing_word()
+    eq_conv = eq_adapt.EQ_CONV_RESET
     track_shift = eq_adapt.TRACK_SHIFT_RESET
     settle = eq_adapt.SETTLE_RESET
     snr_db = 18.0
@@ -245,7 +252,8 @@ class AdaptBaseTest(uvm_test):
 
     def initial_controls(self):
         return {"eq_ctrl": 0, "eq_step": self.eq_step, "eq_block": self.eq_block, "eq_sing": self.eq_sing,
-                "eq_dd_track": self.track_shift, "eq_dd_settle": self.settle, "seq_state": SEQ_MANUAL}
+                "eq_conv": self.eq_conv, "eq_dd_track": self.track_shift, "eq_dd_settle": self.settle,
+                "seq_state": SEQ_MANUAL}
 
     async def reset(self):
         dut = self.dut
@@ -345,10 +353,17 @@ class BlindUpdates(AdaptBaseTest):
     eq_block = 3
     dgd = 0.25
     min_updates = 60
+    min_conv_blocks = 0
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        blocks = len(scoreboard.model.conv_status_log)
+        assert blocks >= self.min_conv_blocks, f"only {blocks} convergence measure results in the model"
 
 
 def blind_test(name, mode, seed, fmt, **extra):
-    attributes = {"mode": mode, "seed": seed, "format": fmt, "__doc__": f"{name}: seed {seed}, format {fmt}"}
+    attributes = {"mode": mode, "seed": seed, "format": fmt, "__doc__": f"{name}: seed {seed}, format {fmt}",
+                  "min_conv_blocks": int(mode == CMA)}
     attributes.update(extra)
     return pyuvm.test()(type(name, (BlindUpdates,), attributes))
 
