@@ -425,6 +425,36 @@ class NarrowWindowAdapting(BlindUpdates):
         self.beats(100)
 
 
+@pyuvm.test()
+class MeasureLengthClamps(BlindUpdates):
+    """LOG_TERMS of EQ_CONV and EQ_SING below 4 and then above 10, with every measurement block passing."""
+
+    seed = 304
+    mode = CMA
+    symbols = 27000
+    eq_conv = 2 | (255 << 8)
+    eq_sing = sing_word(training=0, log_terms=2, threshold=255)
+    short_beats = 400
+    long_beats = 1300
+    min_conv_blocks = 17
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=self.mode)
+        self.beats(self.short_beats)
+        self.control(eq_conv=12 | (255 << 8), eq_sing=sing_word(training=0, log_terms=12, threshold=255))
+        self.switch = self.plan[-1]
+        self.beats(self.long_beats)
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        log = scoreboard.model.conv_status_log
+        runs = [word >> 16 for _, word in log]
+        assert 15 in runs, f"the run of passing blocks never reached 15: {runs[:20]}"
+        assert log[-1][0] > self.switch.cycle, "no block of 1,024 terms completed after the change"
+
+
 # =============================================================================
 # Mode changes, clears and bank requests in traffic
 # =============================================================================
