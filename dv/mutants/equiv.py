@@ -86,11 +86,48 @@ def run_limited(command, log, cwd):
             return None
 
 
-def prove(row, top, parameters, unmatched=(), depth=None):
+def equiv_pass_script(gold, gate, top, parameters):
+    """Both designs flattened into one Yosys run and matched signal by signal.
+
+    Each pair is proved on its cone back to the matched signals, and the
+    pairs left over by induction, so the proof holds from any state.
+    """
+    script = ""
+    for name, folder in (("gold", gold), ("gate", gate)):
+        script += design_script(folder, top, parameters)
+        script += f"flatten\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
+    script += ("design -copy-from gold -as gold gold\n"
+               "design -copy-from gate -as gate gate\n"
+               "equiv_make gold gate equiv\n"
+               "hierarchy -top equiv\n"
+               "equiv_simple -seq 2\n"
+               "equiv_induct -seq 2\n"
+               "equiv_status -assert\n")
+    return script
+
+
+def prove_equiv_passes(work, gold, gate, top, parameters):
+    script = work / "equiv.ys"
+    script.write_text(equiv_pass_script(gold, gate, top, parameters))
+    log = work / "yosys.log"
+    returncode = run_limited(["yosys", "-q", "-l", str(log), str(script)], work / "yosys.out", work)
+    if returncode is None:
+        return "no verdict, time-out"
+    text = log.read_text() if log.exists() else ""
+    if returncode == 0 and "Equivalence successfully proven!" in text:
+        return "equivalent"
+    if "unproven $equiv cells in 'equiv_status -assert'" in text:
+        return "not proved equivalent"
+    return f"no verdict, exit {returncode}"
+
+
+def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy"):
     copies = mutant_copies(row)
     if copies is None:
         return "line gone"
     work, gold, gate = copies
+    if engine == "equiv":
+        return prove_equiv_passes(work, gold, gate, top, parameters)
     config = work / "equiv.eqy"
     config.write_text("[gold]\n" + design_script(gold, top, parameters) + "\n"
                       "[gate]\n" + design_script(gate, top, parameters) + "\n"
@@ -159,7 +196,11 @@ def main():
     parser.add_argument("--reset", action="append", help="reset input held in the first cycle (aresetn unless given)")
     parser.add_argument("--define", action="append", default=[], help="preprocessor define of both copies")
     parser.add_argument("--bound", type=int, help="from reset: cycles of a bounded check where the full one has no verdict")
+    parser.add_argument("--engine", choices=("eqy", "equiv"), default="eqy",
+                        help="from any state, equiv: the Yosys equivalence passes in one run, for a module of many partitions")
     args = parser.parse_args()
+    if args.engine == "equiv" and (args.unmatched or args.depth or args.from_reset):
+        parser.error("--engine equiv takes no --unmatched, --depth or --from-reset")
     parameters = dict(item.split("=", 1) for item in args.param)
 
     with open(TABLE) as handle:
@@ -171,8 +212,10 @@ def main():
         if args.from_reset:
             verdict = prove_from_reset(row, top, parameters, args.reset or ["aresetn"], args.define, args.bound)
         else:
-            verdict = prove(row, top, parameters, args.unmatched, args.depth)
+            verdict = prove(row, top, parameters, args.unmatched, args.depth, args.engine)
         shown = " ".join(f"{name}={value}" for name, value in parameters.items())
+        if args.engine != "eqy":
+            shown = (shown + f" engine={args.engine}").strip()
         print(f"m{number:03d} {row['file']}:{row['line']} as {top} {shown}: {verdict}", flush=True)
         failed += not verdict.startswith("equivalent")
     return 1 if failed else 0

@@ -125,6 +125,7 @@ class AdaptScoreboard(uvm_subscriber):
             self.counts["cycles"] += 1
         self.counts["updates"] = model.update_count
         self.model = model
+        self.model_stores = stores
 
         self.compare_status(model, last_cycle)
         self.compare_beats(expected, last_cycle)
@@ -132,10 +133,16 @@ class AdaptScoreboard(uvm_subscriber):
 
     def compare_status(self, model, last_cycle):
         for cycle in range(1, last_cycle + 1):
+            sample = self.samples[cycle]
             want = model.status(cycle)
-            got = self.samples[cycle]["eq_status"]
-            if got != want:
-                self.error(f"cycle {cycle}: EQ_STATUS {got:#010x}, model {want:#010x}")
+            if sample["eq_status"] != want:
+                self.error(f"cycle {cycle}: EQ_STATUS {sample['eq_status']:#010x}, model {want:#010x}")
+            want = model.conv_status(cycle)
+            if sample["eq_conv_status"] != want:
+                self.error(f"cycle {cycle}: EQ_CONV_STATUS {sample['eq_conv_status']:#010x}, model {want:#010x}")
+            want = int(model.eq_converged(cycle))
+            if sample["eq_converged"] != want:
+                self.error(f"cycle {cycle}: eq_converged {sample['eq_converged']}, model {want}")
             self.counts["status"] += 1
 
     def compare_beats(self, expected, last_cycle):
@@ -162,14 +169,20 @@ class AdaptScoreboard(uvm_subscriber):
 
     def compare_store(self, stores):
         # st_reg_valid and st_regressor follow st_valid and st_tag combinationally,
-        # so they are sampled with the inputs of their own cycle
-        for cycle, (valid, word) in stores.items():
-            sample = self.samples.get(cycle)
-            if sample is None:
-                self.error(f"cycle {cycle} was not sampled")
-                continue
+        # so they are sampled with the inputs of their own cycle. A cycle without
+        # a valid regressor must show zero on st_regressor.
+        if any("st_reg_valid" not in sample for sample in self.samples.values()):
+            self.error("st_reg_valid and st_regressor were not sampled")
+            return
+        for cycle in sorted(set(stores) - set(self.samples)):
+            self.error(f"cycle {cycle} was not sampled")
+        for cycle in sorted(self.samples):
+            sample = self.samples[cycle]
+            valid, word = stores.get(cycle, (0, 0))
             if sample["st_reg_valid"] != valid:
                 self.error(f"cycle {cycle}: st_reg_valid {sample['st_reg_valid']}, model {valid}")
+            elif not valid and sample["st_regressor"] != 0:
+                self.error(f"cycle {cycle}: st_regressor {sample['st_regressor']:#x} without a valid regressor")
             elif valid and word is not None and sample["st_regressor"] != word:
                 got_i, got_q = eq_adapt.unpack_regressor(sample["st_regressor"])
                 want_i, want_q = eq_adapt.unpack_regressor(word)
@@ -214,6 +227,7 @@ class AdaptBaseTest(uvm_test):
     eq_step = step_word()
     eq_block = 15
     eq_sing = sing_word()
+    eq_conv = eq_adapt.EQ_CONV_RESET
     track_shift = eq_adapt.TRACK_SHIFT_RESET
     settle = eq_adapt.SETTLE_RESET
     snr_db = 18.0
@@ -238,7 +252,8 @@ class AdaptBaseTest(uvm_test):
 
     def initial_controls(self):
         return {"eq_ctrl": 0, "eq_step": self.eq_step, "eq_block": self.eq_block, "eq_sing": self.eq_sing,
-                "eq_dd_track": self.track_shift, "eq_dd_settle": self.settle, "seq_state": SEQ_MANUAL}
+                "eq_conv": self.eq_conv, "eq_dd_track": self.track_shift, "eq_dd_settle": self.settle,
+                "seq_state": SEQ_MANUAL}
 
     async def reset(self):
         dut = self.dut
@@ -254,9 +269,13 @@ class AdaptBaseTest(uvm_test):
         dut.cfg_active.value = beat.Settings(format=self.format, eq_taps=self.taps_count).with_recip().pack()
         for name, value in self.initial_controls().items():
             getattr(dut, name).value = value
+        self.drive_reset_bus()
         for _ in range(RESET_CYCLES):
             await RisingEdge(dut.clk)
         dut.aresetn.value = 1
+
+    def drive_reset_bus(self):
+        """Values on the T/2 bus while aresetn is low, all zero by default."""
 
     # -------------------------------------------------------------------------
     # Plan helpers
@@ -334,10 +353,17 @@ class BlindUpdates(AdaptBaseTest):
     eq_block = 3
     dgd = 0.25
     min_updates = 60
+    min_conv_blocks = 0
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        blocks = len(scoreboard.model.conv_status_log)
+        assert blocks >= self.min_conv_blocks, f"only {blocks} convergence measure results in the model"
 
 
 def blind_test(name, mode, seed, fmt, **extra):
-    attributes = {"mode": mode, "seed": seed, "format": fmt, "__doc__": f"{name}: seed {seed}, format {fmt}"}
+    attributes = {"mode": mode, "seed": seed, "format": fmt, "__doc__": f"{name}: seed {seed}, format {fmt}",
+                  "min_conv_blocks": int(mode == CMA)}
     attributes.update(extra)
     return pyuvm.test()(type(name, (BlindUpdates,), attributes))
 
@@ -397,6 +423,36 @@ class NarrowWindowAdapting(BlindUpdates):
         self.beats(100)
         self.plan.append(CycleItem(taps_count=3))
         self.beats(100)
+
+
+@pyuvm.test()
+class MeasureLengthClamps(BlindUpdates):
+    """LOG_TERMS of EQ_CONV and EQ_SING below 4 and then above 10, with every measurement block passing."""
+
+    seed = 304
+    mode = CMA
+    symbols = 27000
+    eq_conv = 2 | (255 << 8)
+    eq_sing = sing_word(training=0, log_terms=2, threshold=255)
+    short_beats = 400
+    long_beats = 1300
+    min_conv_blocks = 17
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=self.mode)
+        self.beats(self.short_beats)
+        self.control(eq_conv=12 | (255 << 8), eq_sing=sing_word(training=0, log_terms=12, threshold=255))
+        self.switch = self.plan[-1]
+        self.beats(self.long_beats)
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        log = scoreboard.model.conv_status_log
+        runs = [word >> 16 for _, word in log]
+        assert 15 in runs, f"the run of passing blocks never reached 15: {runs[:20]}"
+        assert log[-1][0] > self.switch.cycle, "no block of 1,024 terms completed after the change"
 
 
 # =============================================================================
@@ -620,6 +676,41 @@ class DdTrackingSaturation(DdTracking):
         assert saturated >= self.min_saturated, f"only {saturated} DD blocks saturated a velocity"
 
 
+@pyuvm.test()
+class DdStepClamps(DdTerms):
+    """Full-scale DD terms with a zero shift and U = 1, so steps and velocity increments pass their clamps."""
+
+    seed = 413
+    eq_block = 127
+    eq_step = step_word(dd=0, pilot_gain=0)
+    track_shift = 1
+    min_updates = 4
+    min_saturated = 2
+
+    def full_scale_term(self, value):
+        error = np.full(2, value)
+        regressor = np.full((2, 15), 31)
+        return False, eq_adapt.pack_error(error, error), eq_adapt.pack_regressor(regressor, regressor)
+
+    def build_plan(self):
+        self.channel_beats()
+        self.idle(4)
+        self.control(eq_ctrl=self.mode)
+        # blocks of 128 terms of one sign, so each block sum passes 2^27
+        for value in (32767, -32768, 32767, -32768):
+            for _ in range(self.eq_block + 1):
+                self.beats(1, dd_term=self.full_scale_term(value))
+        self.beats(20)
+
+    def model_summary(self, scoreboard):
+        return f"{scoreboard.counts['updates']} updates, {scoreboard.model.saturated_blocks} with a saturated velocity"
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        saturated = scoreboard.model.saturated_blocks
+        assert saturated >= self.min_saturated, f"only {saturated} DD blocks saturated a velocity"
+
+
 def dd_test(name, seed, fmt, gain):
     attributes = {"seed": seed, "format": fmt, "eq_step": step_word(dd=6, pilot_gain=gain)}
     return pyuvm.test()(type(name, (DdTerms,), attributes))
@@ -797,3 +888,87 @@ class StoreRegressor(AdaptBaseTest):
 
     def check_model(self, scoreboard):
         assert scoreboard.counts["regressors"] > 200, "too few valid store regressors compared"
+
+
+@pyuvm.test()
+class StoreRegressorAfterReset(AdaptBaseTest):
+    """Samples on the idle T/2 bus through aresetn, then regressors that reach back before the first beat."""
+
+    seed = 602
+    mode = FROZEN
+    min_updates = 0
+    symbols = 4000
+    reaching_beats = 8
+
+    def drive_reset_bus(self):
+        rng = np.random.default_rng([self.seed, 7])
+        shape = (beat.POLS, self.lanes, 2)
+        idle = beat.HalfBeat(rng.integers(-400, 400, shape), rng.integers(-400, 400, shape),
+                             (1 << self.lanes) - 1, self.lanes - 1)
+        self.dut.s_lane_valid.value = idle.lane_valid
+        self.dut.s_head_lane.value = idle.head_lane
+        self.dut.s_data.value = idle.pack()
+
+    def build_plan(self):
+        self.channel_beats()
+        beats_at = {}
+        plan = []
+        for _ in range(200):
+            half_beat = self.half_beats[self.next_beat]
+            self.next_beat += 1
+            beats_at[len(plan)] = half_beat
+            plan.append({"half_beat": half_beat})
+            if self.rng.random() < 0.1:
+                plan.append({})
+        plan += [{} for _ in range(eq_adapt.REG_DELAY + 2)]
+
+        # The first beats carry the regressor of their earliest symbol. Its
+        # window reaches seven symbols back, before the first beat for the
+        # first of them, where every sample is zero.
+        for number, (when, half_beat) in enumerate(beats_at.items()):
+            order = half_beat.symbol_order()
+            if number < self.reaching_beats:
+                tag = beat.Tag(lane_valid=half_beat.lane_valid, head_lane=half_beat.head_lane, sync=1, grid=1,
+                               grid_lane=order[0])
+            else:
+                grid = self.rng.random() < 0.4
+                tag = beat.Tag(lane_valid=half_beat.lane_valid, head_lane=half_beat.head_lane,
+                               sync=int(self.rng.random() < 0.8), grid=int(grid),
+                               grid_lane=int(self.rng.choice(order)) if grid else 0)
+            plan[when + eq_adapt.REG_DELAY]["store_tag"] = tag
+        for entry in plan:
+            self.plan.append(CycleItem(**entry))
+
+    def model_summary(self, scoreboard):
+        return f"{scoreboard.counts['regressors']} valid regressors"
+
+    def check_model(self, scoreboard):
+        assert scoreboard.counts["regressors"] > 100, "too few valid store regressors compared"
+        first = [entry for _, entry in sorted(scoreboard.model_stores.items())[:self.reaching_beats]]
+        assert all(valid for valid, _ in first), f"the first regressors are not all valid: {first}"
+
+
+@pyuvm.test()
+class NoDetectionAfterReset(AdaptBaseTest):
+    """Threshold 0 makes every block singular, yet no detection occurs before the first block."""
+
+    seed = 603
+    mode = CMA
+    eq_step = step_word(cma=12, rde=12)
+    eq_sing = sing_word(enable=1, training=0, log_terms=4, threshold=0)
+    min_updates = 1
+    symbols = 6500
+    frozen_beats = 60
+
+    def build_plan(self):
+        self.channel_beats()
+        self.beats(self.frozen_beats)
+        self.control(eq_ctrl=self.mode)
+        self.beats(300)
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        log = scoreboard.model.status_log
+        assert log, "the model made no detection at threshold 0"
+        leave_frozen = self.plan[self.frozen_beats].cycle
+        assert log[0][0] > leave_frozen, f"first detection in cycle {log[0][0]}, before CMA in {leave_frozen}"
