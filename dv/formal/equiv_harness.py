@@ -5,7 +5,9 @@
 """Writes the reference copy of a module and a miter harness against it.
 
 The reference sources are taken from a git commit and their module names get
-the prefix ref_. The harness drives both copies from the same inputs, holds
+the prefix ref_. Register changes that later commits made to the sources in
+their earlier form are merged into them, so that the reference holds the
+register map of the present design. The harness drives both copies from the same inputs, holds
 both resets low in the first cycle and asserts every output equal from the
 second cycle on. It also asserts every register of the reference equal to its
 counterpart in the new design, which the proof must show as well.
@@ -13,6 +15,7 @@ counterpart in the new design, which the proof must show as well.
 import argparse
 import re
 import subprocess
+import tempfile
 from pathlib import Path
 
 REGISTER = re.compile(r"^  reg\s*(?:\[[^\]]*\])?\s*(\w+_reg)\s*;", re.MULTILINE)
@@ -54,6 +57,29 @@ def git_text(root, commit, path):
                           check=True, capture_output=True, text=True).stdout
 
 
+def merged_text(root, commit, changes, path):
+    """The source at commit with the change of each later commit merged in.
+
+    Each change is the commit's own diff of the file, merged three ways, so a
+    conflict stops the harness instead of giving a reference nobody wrote.
+    """
+    text = git_text(root, commit, path)
+    for change in changes:
+        touched = subprocess.run(["git", "-C", str(root), "diff", "--quiet", f"{change}^", change, "--", path])
+        if touched.returncode == 0:
+            continue
+        with tempfile.TemporaryDirectory() as folder:
+            ours, base, theirs = (Path(folder) / name for name in ("ours", "base", "theirs"))
+            ours.write_text(text)
+            base.write_text(git_text(root, f"{change}^", path))
+            theirs.write_text(git_text(root, change, path))
+            result = subprocess.run(["git", "merge-file", "-q", str(ours), str(base), str(theirs)])
+            if result.returncode != 0:
+                raise SystemExit(f"{path}: the change of {change} does not merge into {commit}")
+            text = ours.read_text()
+    return text
+
+
 def reference(text, modules):
     """The reference text with every module of the reference sources renamed."""
     for name in modules:
@@ -61,7 +87,7 @@ def reference(text, modules):
     return text
 
 
-def correspondence(root, commit, top):
+def correspondence(root, commit, changes, top):
     """Assertions that pair every register of the reference with its new place.
 
     They hold in every reachable state and make the miter inductive.
@@ -69,7 +95,7 @@ def correspondence(root, commit, top):
     pairs = []
 
     def walk(module, path):
-        old = git_text(root, commit, f"rtl/{module}.v")
+        old = merged_text(root, commit, changes, f"rtl/{module}.v")
         new = (root / "rtl" / f"{module}.v").read_text()
         moved = BLOCK_WORDS.get(module, {})
         kept = set(REGISTER.findall(new))
@@ -127,18 +153,20 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
     parser.add_argument("--commit", required=True)
+    parser.add_argument("--change", action="append", default=[],
+                        help="a later commit whose change of the sources in their earlier form is merged in")
     parser.add_argument("--out", required=True)
     parser.add_argument("sources", nargs="+", help="RTL files of the reference, relative to the tree")
     options = parser.parse_args()
     root = Path(__file__).resolve().parents[2]
     out = Path(options.out)
     out.mkdir(parents=True, exist_ok=True)
-    texts = {path: git_text(root, options.commit, path) for path in options.sources}
+    texts = {path: merged_text(root, options.commit, options.change, path) for path in options.sources}
     modules = [name for text in texts.values() for name in re.findall(r"^module\s+(\w+)", text, re.MULTILINE)]
     for path, text in texts.items():
         (out / ("ref_" + Path(path).name)).write_text(reference(text, modules))
     text = (root / "rtl" / f"{options.top}.v").read_text()
-    helpers = correspondence(root, options.commit, options.top)
+    helpers = correspondence(root, options.commit, options.change, options.top)
     (out / f"{options.top}_equiv.sv").write_text(harness(options.top, text, helpers))
 
 

@@ -23,11 +23,17 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 # Register blocks against the register file before the shared block module
 # =============================================================================
 # The reference sources are read from git at EQUIV_REF, so the target needs
-# the repository history.
-EQUIV_REF    := 34af742b20ba0843b89948dbf551e12d1f44e884
-EQUIV_BLOCKS := adapt freq monitor seq_fields timing
-EQUIV_TASKS  := $(EQUIV_BLOCKS) regs_lanes16 regs_lanes4
-EQUIV_FILES  := $(addprefix rtl/pkd_ctrl_,$(addsuffix .v,regs $(EQUIV_BLOCKS) counters irq))
+# the repository history. The register changes that were made to the earlier
+# form on other branches, and merged after the block module, are merged into
+# the reference from EQUIV_CHANGES: the DD steps and the alias average at
+# reset, and AGC_SETTLED and COND_GEAR in SEQ_STATUS.
+EQUIV_REF     := 34af742b20ba0843b89948dbf551e12d1f44e884
+EQUIV_CHANGES := 0d7e9feef304eac22a2bcf2200639e73f0d070af \
+                 d1b428b6b9d1b6e934525af3f3d97672a7b89c69 \
+                 7af3a3bd3a54f057a828b961f532747248dc0c02
+EQUIV_BLOCKS  := adapt freq monitor seq_fields timing
+EQUIV_TASKS   := $(EQUIV_BLOCKS) regs_lanes16 regs_lanes4
+EQUIV_FILES   := $(addprefix rtl/pkd_ctrl_,$(addsuffix .v,regs $(EQUIV_BLOCKS) counters irq))
 
 .PHONY: formal-equiv formal-equiv-sources $(addprefix formal-equiv-,$(EQUIV_TASKS))
 
@@ -37,7 +43,7 @@ formal-equiv-sources:
 	@mkdir -p $(BUILD)/equiv
 	@for top in regs $(EQUIV_BLOCKS); do \
 	  $(PYTHON) $(FORMAL_DIR)/equiv_harness.py --top pkd_ctrl_$$top --commit $(EQUIV_REF) \
-	    --out $(BUILD)/equiv $(EQUIV_FILES) || exit 1; \
+	    $(addprefix --change ,$(EQUIV_CHANGES)) --out $(BUILD)/equiv $(EQUIV_FILES) || exit 1; \
 	done
 
 $(addprefix formal-equiv-,$(EQUIV_TASKS)): formal-equiv-%: formal-equiv-sources
