@@ -148,6 +148,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--id", type=int, action="append", help="only these rows")
+    parser.add_argument("--bench", help="run the selected rows on this bench instead of their own")
     parser.add_argument("--time-box", type=int, default=0,
                         help="start no row after this many seconds, and list the rows left")
     parser.add_argument("--order", choices=("table", "rotate"), default="table",
@@ -159,6 +160,11 @@ def main():
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle))
     selected = [row for row in rows if not args.id or int(row["id"]) in args.id]
+    if args.bench:
+        if args.bench not in {bench["name"] for bench in BENCHES + MUTANT_BENCHES}:
+            print(f"no bench {args.bench}", file=sys.stderr)
+            return 1
+        selected = [dict(row, test=args.bench) for row in selected]
     if not selected:
         print("no mutant rows selected", file=sys.stderr)
         return 1
