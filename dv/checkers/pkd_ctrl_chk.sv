@@ -271,11 +271,13 @@ module pkd_ctrl_chk #(
   reg       previous_enable;
   reg [2:0] previous_state;
   reg       restart_cause;
+  reg       spent_verdict;
 
   always @(posedge clk) begin
     previous_enable <= seq_enable;
     previous_state  <= seq_state;
     restart_cause   <= seq_restart_write || seq_expired || (seq_false_verdict && seq_fixes_spent);
+    spent_verdict   <= seq_false_verdict && seq_fixes_spent;
   end
 
   state_is_legal :
@@ -424,11 +426,12 @@ module pkd_ctrl_chk #(
 
   c_seq_timeout_fine :
   cover property (disable iff (!presetn || !aresetn) checked && seq_timeout && previous_state == FINE &&
-      !seq_false_verdict);
+      !spent_verdict);
 
+  // seq_restart follows the verdict by one cycle, in SETTLE, where no
+  // verdict counts, so the verdict is taken from the cycle before
   c_seq_fixes_spent :
-  cover property (disable iff (!presetn || !aresetn) checked && seq_restart && seq_false_verdict &&
-      seq_fixes_spent);
+  cover property (disable iff (!presetn || !aresetn) checked && seq_restart && spent_verdict);
 
   // Interrupt sources, one named point each, because the coverage counters
   // merge the instances of a generate loop

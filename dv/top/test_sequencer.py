@@ -405,6 +405,60 @@ class SequencerAliasLimit(SequencerTest):
         self.drop_objection()
 
 
+@pyuvm.test()
+class SequencerAliasSpentInLocked(SequencerTest):
+    """A false verdict in LOCKED, and in FINE at LIMIT 0, with the fixes spent restarts as a timeout.
+
+    The restart pulses seq_restart in the cycle after the verdict and sends no
+    alias step. Leaving LOCKED sets LOCK_LOSS, and the restart clears
+    ALIAS_FIXES.
+    """
+
+    seed = 508
+
+    async def spent_verdict(self, restarts, fixes, expected_irq):
+        await self.hold("tim_lock", 0)
+        steps = len(self.recorder.steps)
+        verdict = await self.step_to([("alias_valid", 1), ("alias_false", 1), ("alias_down", 1)], SETTLE)
+        await self.cycles(10)
+        assert self.recorder.restarts[-1] == verdict + 1, (self.recorder.restarts[-2:], verdict)
+        assert self.recorder.steps[steps:] == [], f"alias steps {self.recorder.steps[steps:]} at a spent verdict"
+        assert int(self.dut.seq_out_enable.value) == 0
+        await self.expect("IRQ_STATUS", expected_irq, regs.IRQ_DEFINED)
+        await self.expect("ACQ_RESTART_COUNT", restarts + 1)
+        await self.expect("ALIAS_FIX_COUNT", fixes)
+        await self.expect("SEQ_STATUS", SETTLE, 0xF07)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.start_recorder()
+        await self.enable_sequencer(alias_limit=1)
+        await self.walk_to_fine()
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+
+        # one fix, then true lock with the fix still counted
+        verdict = await self.verdict(false_lock=True, down=1)
+        await self.check_steps(verdict, 1)
+        await self.expect("SEQ_STATUS", FINE | (1 << 8), 0xF07)
+        await self.step_to([("alias_valid", 1)], LOCKED)
+        await self.expect("SEQ_STATUS", LOCKED | (1 << 8), 0xF07)
+        await self.expect("IRQ_STATUS", regs.IRQ_ALIAS_FIX | regs.IRQ_SEQ_LOCKED, regs.IRQ_DEFINED)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+        restarts = await self.read("ACQ_RESTART_COUNT")
+
+        # false lock in LOCKED with LIMIT fixes made
+        await self.spent_verdict(restarts, 1, regs.IRQ_SEQ_TIMEOUT | regs.IRQ_LOCK_LOSS)
+
+        # LIMIT 0: the first false verdict in FINE restarts
+        await self.write("SEQ_ALIAS", 0)
+        await self.walk_to_fine()
+        await self.expect("SEQ_STATUS", FINE, 0xF07)
+        await self.spent_verdict(restarts + 1, 1, regs.IRQ_SEQ_TIMEOUT)
+        self.drop_objection()
+
+
 # =============================================================================
 # Timers
 # =============================================================================
