@@ -12,7 +12,7 @@ REGISTER_CASES = [
     "RegisterResetValues", "RegisterReadWrite", "RegisterErrors", "RegisterApbTiming", "CommitRefusedAndW1C",
     "CounterClearBits", "CommitCheckRandom", "CommitCapacityEdges", "CommitFlipBeforeLock", "TapWindowAccess",
     "AcceptedSetAfterDatapathReset", "CommitAcceptedIrq", "SequencerRegisters", "CounterSnapshotRegisters",
-    "RegisterMapAgainstDatasheet",
+    "RegisterMapAgainstDatasheet", "FreqAliasStepByRegister", "CommitDatapathResetInCheck",
 ]
 RESET_CASES = ["DatapathResetMidTraffic", "RegisterResetMidTraffic", "MonitorsAfterDatapathReset"]
 
@@ -339,6 +339,8 @@ FULL_BENCHES = [
             "CommitAcceptedIrq",
             "SequencerRegisters",
             "CounterSnapshotRegisters",
+            "FreqAliasStepByRegister",
+            "CommitDatapathResetInCheck",
             "RegisterResetMidTraffic",
             "LaneRuleMinus100ppm",
             "LaneRuleNominal",
@@ -412,6 +414,7 @@ MUTANT_BENCHES = [
         "params": {"LANES": 4},
         "testcases": [
             "RegisterResetValues",
+            "FreqAliasStepByRegister",
             "RegisterErrors",
             "CommitCheckRandom",
             "TapWindowAccess",
@@ -425,6 +428,15 @@ MUTANT_BENCHES = [
             "StaleExpectationAfterOutage",
         ],
         "opt": "-O1",
+    },
+    {
+        # The register cases on the reduced build, with the datasheet map
+        # first, for the mutants of the register blocks
+        "name": "top_lanes4_regs",
+        "model": "top_lanes4",
+        "module": "test_regs",
+        "testcases": ["RegisterMapAgainstDatasheet"]
+        + [case for case in REGISTER_CASES if case != "RegisterMapAgainstDatasheet"],
     },
 ]
 

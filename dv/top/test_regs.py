@@ -499,6 +499,51 @@ class TapWindowAccess(RegisterTest):
         self.drop_objection()
 
 
+# =============================================================================
+# Alias step by register
+# =============================================================================
+FREQ_STEP_BASE = 0x0123
+STEP_ALIAS = 1 << 4
+STEP_DOWN = 1 << 5
+STEP_FIELD = (1 << 24) - 1
+
+
+@pyuvm.test()
+class FreqAliasStepByRegister(RegisterTest):
+    """FREQ_CTRL.STEP_ALIAS moves FREQ_STATUS.STEP by one alias, 2^24/P rounded, each way.
+
+    The sequencer stays in MANUAL and ACQUIRE and LOOP stay 0, so only the
+    written FREQ_STEP and the requested steps move the NCO step.
+    """
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        alias = round(2**24 / beat.Settings().p)
+        base = FREQ_STEP_BASE << 8
+        await self.expect("FREQ_STATUS", 0, STEP_FIELD)
+        await self.write("FREQ_STEP", FREQ_STEP_BASE)
+        await self.expect("FREQ_STATUS", base, STEP_FIELD)
+
+        aliases = 0
+        for down in (False, False, True, True, True):
+            await self.write("FREQ_CTRL", regs.FREQ_CTRL_RESET | STEP_ALIAS | (STEP_DOWN if down else 0))
+            aliases += -1 if down else 1
+            expected = (base + aliases * alias) & STEP_FIELD
+            await self.expect("FREQ_STATUS", expected, STEP_FIELD)
+            await self.expect("FREQ_CTRL", regs.FREQ_CTRL_RESET | (STEP_DOWN if down else 0))
+
+        # a write without STEP_ALIAS leaves the step alone
+        await self.write("FREQ_CTRL", regs.FREQ_CTRL_RESET)
+        await self.cycles(8)
+        await self.expect("FREQ_STATUS", (base - alias) & STEP_FIELD, STEP_FIELD)
+
+        await self.write("FREQ_STEP", 0)
+        await self.expect("FREQ_STATUS", 0, STEP_FIELD)
+        self.drop_objection()
+
+
 @pyuvm.test()
 class AcceptedSetAfterDatapathReset(RegisterTest):
     """After aresetn the banks hold the last accepted set, never a refused or uncommitted one."""
@@ -531,6 +576,88 @@ class AcceptedSetAfterDatapathReset(RegisterTest):
         await self.cycles(ENGINE_CYCLES)
         for name, value in self.active_words(accepted).items():
             await self.expect(name, value)
+        self.drop_objection()
+
+
+# =============================================================================
+# Datapath reset at the end of a check
+# =============================================================================
+# Offsets of the aresetn cycle after the first access cycle of the COMMIT
+# write, from inside the check to past the cycle that writes the bank (a + 29)
+RESET_OFFSETS = range(20, 35)
+BOOT_HOLD_CYCLES = 8
+
+
+@pyuvm.test()
+class CommitDatapathResetInCheck(RegisterTest):
+    """aresetn for one cycle at each offset around the end of a check, the set applied exactly once.
+
+    A reset before the check ends abandons it, and the request is checked again
+    after the release, so COMMIT_ACCEPTED is set only after the boot hold. A
+    reset after the accepted check loads both banks from the accepted set.
+    Either way the set becomes active, COMMIT_ACCEPTED rises once and nothing
+    stays pending, and the sweep must show both cases.
+    """
+
+    max_cycles = 100_000
+
+    async def restart(self):
+        self.env.scoreboard.mark("presetn")
+        self.env.scoreboard.mark("aresetn")
+        self.dut.aresetn.value = 0
+        self.dut.presetn.value = 0
+        await self.cycles(8)
+        self.dut.aresetn.value = 1
+        self.dut.presetn.value = 1
+        await self.cycles(2)
+        await self.settle()
+
+    async def reset_after_write(self, offset, commit, stamps):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if (int(dut.psel.value) and int(dut.penable.value) and not int(dut.pready.value)
+                    and int(dut.pwrite.value) and int(dut.paddr.value) == commit):
+                break
+        await self.cycles(offset)
+        stamps["reset"] = self.env.counter.count
+        await self.reset_datapath(cycles=1)
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        commit = self.env.registers.offset("COMMIT")
+        settings = beat.Settings(p=64, m=32, k=3, format=1).with_recip()
+        outcomes = []
+        for offset in RESET_OFFSETS:
+            if outcomes:
+                await self.restart()
+            await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_ACCEPTED)
+            await self.program(settings)
+            watch = PinWatch(self, commit)
+            watcher = cocotb.start_soon(watch.run())
+            stamps = {}
+            resetter = cocotb.start_soon(self.reset_after_write(offset, commit, stamps))
+            await self.write("COMMIT", 1)
+            await resetter
+            await self.cycles(2 * ENGINE_CYCLES)
+            watcher.cancel()
+
+            where = f"aresetn {stamps['reset'] - watch.writes[0]} cycles after the COMMIT write"
+            assert len(watch.irq_rises) == 1, f"{where}: COMMIT_ACCEPTED rose {len(watch.irq_rises)} times"
+            rechecked = watch.irq_rises[0] > stamps["reset"] + BOOT_HOLD_CYCLES
+            outcomes.append(rechecked)
+            for name, value in self.active_words(settings).items():
+                await self.expect(name, value)
+            await self.expect("COMMIT_STATUS", 0, regs.STATUS_PENDING)
+            await self.expect("COMMIT_ERROR", 0)
+            self.logger.info(f"{where}: {'checked again after the release' if rechecked else 'accepted before it'}")
+
+        # rechecked at the early offsets, accepted before the reset at the late ones
+        switches = sum(1 for early, late in zip(outcomes, outcomes[1:]) if early != late)
+        assert outcomes[0] and not outcomes[-1] and switches == 1, f"outcomes by offset {outcomes}"
         self.drop_objection()
 
 
