@@ -20,6 +20,9 @@ from pkdmodel import channel, regs
 SETTLE, CMA, RDE, FRAME, FINE, LOCKED, MANUAL = 0, 1, 2, 3, 4, 5, 7
 UNIT = regs.SEQ_TIMEOUT_UNIT
 TIMEOUT_LIMIT = 4000
+ACQ_COUNT_SHIFT = 28
+ACQ_COUNT_FIELD = 0xF << ACQ_COUNT_SHIFT
+ENGINE_SETTLE = 300
 
 
 class Recorder:
@@ -456,6 +459,33 @@ class SequencerAliasSpentInLocked(SequencerTest):
         await self.walk_to_fine()
         await self.expect("SEQ_STATUS", FINE, 0xF07)
         await self.spent_verdict(restarts + 1, 1, regs.IRQ_SEQ_TIMEOUT)
+        self.drop_objection()
+
+
+@pyuvm.test()
+class FreqAcquisitionCount(SequencerTest):
+    """FREQ_STATUS.ACQ_COUNT counts the freq_acq_done pulses modulo 16 and restarts at aresetn.
+
+    The sequencer stays in MANUAL with FREQ_CTRL.ACQUIRE at 0, so no training
+    estimate of the real unit adds to the forced pulses.
+    """
+
+    seed = 509
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.expect("FREQ_STATUS", 0, ACQ_COUNT_FIELD)
+        applied = 0
+        for count in (3, 14):
+            for _ in range(count):
+                await self.pulse([("freq_acq_done", 1)])
+            applied += count
+            await self.cycles(2)
+            await self.expect("FREQ_STATUS", (applied % 16) << ACQ_COUNT_SHIFT, ACQ_COUNT_FIELD)
+        await self.reset_datapath()
+        await self.cycles(ENGINE_SETTLE)
+        await self.expect("FREQ_STATUS", 0, ACQ_COUNT_FIELD)
         self.drop_objection()
 
 
