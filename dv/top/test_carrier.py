@@ -21,8 +21,9 @@ GMI_MARGIN = 0.05
 LATENCY_SLACK = 200
 
 # Frame sync counts a commit from the beats at its input 3 cycles before
-# commit_pending rises, which is 29 cycles after the COMMIT access. Those beats
-# entered 22 cycles earlier, through conditioning, timing and the equalizer.
+# commit_pending rises, which is 29 cycles after the first access cycle of the
+# COMMIT write. Those beats entered 22 cycles earlier, through conditioning,
+# timing and the equalizer.
 COMMIT_COUNT_DELAY = 29 - 3
 FRONT_LATENCY = 5 + 10 + 7
 
@@ -205,7 +206,9 @@ class CarrierTest(TrafficTest):
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            if (int(dut.psel.value) and not int(dut.penable.value) and int(dut.pwrite.value)
+            # The setup cycle has penable low, so the first access cycle is the
+            # first with both psel and penable high.
+            if (int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value)
                     and int(dut.paddr.value) == address):
                 box.append(self.env.counter.count)
                 return
@@ -231,7 +234,7 @@ class CarrierTest(TrafficTest):
         self.env.scoreboard.markers.append(Marker("commit", self.beats_before(first_counted), record))
         return box[0], record
 
-    async def live_n0(self, value, pilot_delay=54):
+    async def live_n0(self, value, pilot_delay=55):
         """Write N0_DEFAULT during traffic, taken by pilots of beats from the write on."""
         box = []
         watcher = cocotb.start_soon(
