@@ -26,11 +26,16 @@ def locate(lines, row):
 
 
 def design_script(folder, top, parameters):
-    """Top file alone, with the modules below it read from their own files."""
+    """Top file alone, with the modules below it read from their own files.
+
+    Case tables come out of prep as read-only memories, which the
+    combinational strategy does not take, so they are mapped back to logic.
+    """
     chparam = "".join(f" -chparam {name} {value}" for name, value in parameters.items())
     return (f"read_verilog -sv -I{folder} {folder / (top + '.v')}\n"
             f"hierarchy -top {top} -libdir {folder}{chparam}\n"
-            f"prep -top {top}\n")
+            f"prep -top {top}\n"
+            f"memory_map\n")
 
 
 def match_section(unmatched):
@@ -48,7 +53,7 @@ def strategy_section(depth):
     return f"[strategy sby]\nuse sby\ndepth {depth}\nengine smtbmc yices\n"
 
 
-def prove(row, top, parameters, unmatched=(), depth=None):
+def prove(row, top, parameters, unmatched=(), depth=None, jobs=1):
     work = WORK / f"m{int(row['id']):03d}"
     if work.exists():
         shutil.rmtree(work)
@@ -76,7 +81,7 @@ def prove(row, top, parameters, unmatched=(), depth=None):
                       + match_section(unmatched) + strategy_section(depth))
     log = work / "eqy.log"
     with open(log, "w") as handle:
-        process = subprocess.Popen(["eqy", "-f", "-d", str(work / "run"), str(config)],
+        process = subprocess.Popen(["eqy", "-f", "-j", str(jobs), "-d", str(work / "run"), str(config)],
                                    stdout=handle, stderr=subprocess.STDOUT, cwd=work,
                                    start_new_session=True)
         try:
@@ -98,8 +103,9 @@ def main():
     parser.add_argument("--id", type=int, action="append", required=True)
     parser.add_argument("--top", help="module to compare, the row's own module unless given")
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
-    parser.add_argument("--unmatched", action="append", default=[], help="register left unmatched")
+    parser.add_argument("--unmatched", action="append", default=[], help="signal left unmatched, by name or pattern")
     parser.add_argument("--depth", type=int, help="induction depth, for a proof across unmatched registers")
+    parser.add_argument("--jobs", type=int, default=1, help="partitions proved side by side")
     args = parser.parse_args()
     parameters = dict(item.split("=", 1) for item in args.param)
 
@@ -109,7 +115,7 @@ def main():
     for number in args.id:
         row = rows[number]
         top = args.top or Path(row["file"]).stem
-        verdict = prove(row, top, parameters, args.unmatched, args.depth)
+        verdict = prove(row, top, parameters, args.unmatched, args.depth, args.jobs)
         shown = " ".join(f"{name}={value}" for name, value in parameters.items())
         print(f"m{number:03d} {row['file']}:{row['line']} as {top} {shown}: {verdict}", flush=True)
         failed += verdict != "equivalent"
