@@ -25,17 +25,20 @@ def locate(lines, row):
     return found[0] if len(found) == 1 else None
 
 
-def design_script(folder, top, parameters):
+def design_script(folder, top, parameters, flat=False):
     """Top file alone, with the modules below it read from their own files.
 
     Case tables come out of prep as read-only memories, which the
     combinational strategy does not take, so they are mapped back to logic.
+    A signal that reaches a submodule port stays matched at that port, so a
+    proof that leaves it unmatched flattens the top first.
     """
     chparam = "".join(f" -chparam {name} {value}" for name, value in parameters.items())
     return (f"read_verilog -sv -I{folder} {folder / (top + '.v')}\n"
             f"hierarchy -top {top} -libdir {folder}{chparam}\n"
             f"prep -top {top}\n"
-            f"memory_map\n")
+            + ("flatten\nopt_clean\n" if flat else "")
+            + "memory_map\n")
 
 
 def match_section(unmatched):
@@ -91,14 +94,14 @@ def run_limited(command, log, cwd):
             return None
 
 
-def prove(row, top, parameters, unmatched=(), depth=None, jobs=1):
+def prove(row, top, parameters, unmatched=(), depth=None, jobs=1, flat=False):
     copies = mutant_copies(row)
     if copies is None:
         return "line gone"
     work, gold, gate = copies
     config = work / "equiv.eqy"
-    config.write_text("[gold]\n" + design_script(gold, top, parameters) + "\n"
-                      "[gate]\n" + design_script(gate, top, parameters) + "\n"
+    config.write_text("[gold]\n" + design_script(gold, top, parameters, flat) + "\n"
+                      "[gate]\n" + design_script(gate, top, parameters, flat) + "\n"
                       + match_section(unmatched) + strategy_section(depth))
     log = work / "eqy.log"
     returncode = run_limited(["eqy", "-f", "-j", str(jobs), "-d", str(work / "run"), str(config)], log, work)
@@ -160,6 +163,7 @@ def main():
     parser.add_argument("--unmatched", action="append", default=[], help="signal left unmatched, by name or pattern")
     parser.add_argument("--depth", type=int, help="induction depth, for a proof across unmatched registers")
     parser.add_argument("--jobs", type=int, default=1, help="partitions proved side by side")
+    parser.add_argument("--flatten", action="store_true", help="flatten the top before matching")
     parser.add_argument("--from-reset", action="store_true",
                         help="compare from one arbitrary state with reset held in the first cycle")
     parser.add_argument("--reset", action="append", help="reset input held in the first cycle (aresetn unless given)")
@@ -177,7 +181,7 @@ def main():
         if args.from_reset:
             verdict = prove_from_reset(row, top, parameters, args.reset or ["aresetn"], args.define, args.bound)
         else:
-            verdict = prove(row, top, parameters, args.unmatched, args.depth, args.jobs)
+            verdict = prove(row, top, parameters, args.unmatched, args.depth, args.jobs, args.flatten)
         shown = " ".join(f"{name}={value}" for name, value in parameters.items())
         print(f"m{number:03d} {row['file']}:{row['line']} as {top} {shown}: {verdict}", flush=True)
         failed += not verdict.startswith("equivalent")
