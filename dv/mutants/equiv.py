@@ -14,7 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 WORK = ROOT / "build" / "mutants" / "equiv"
-TIME_LIMIT_SECONDS = 1200
+TIME_LIMIT_SECONDS = 2400
 
 
 def locate(lines, row):
@@ -25,12 +25,20 @@ def locate(lines, row):
     return found[0] if len(found) == 1 else None
 
 
-def design_script(folder, top, parameters):
-    """Top file alone, with the modules below it read from their own files."""
+def design_script(folder, top, parameters, flat=False):
+    """Top file alone, with the modules below it read from their own files.
+
+    Case tables come out of prep as read-only memories, which the
+    combinational strategy does not take, so they are mapped back to logic.
+    A signal that reaches a submodule port stays matched at that port, so a
+    proof that leaves it unmatched flattens the top first.
+    """
     chparam = "".join(f" -chparam {name} {value}" for name, value in parameters.items())
     return (f"read_verilog -sv -I{folder} {folder / (top + '.v')}\n"
             f"hierarchy -top {top} -libdir {folder}{chparam}\n"
-            f"prep -top {top}\n")
+            f"prep -top {top}\n"
+            + ("flatten\nopt_clean\n" if flat else "")
+            + "memory_map\n")
 
 
 def match_section(unmatched):
@@ -95,7 +103,7 @@ def equiv_pass_script(gold, gate, top, parameters):
     script = ""
     for name, folder in (("gold", gold), ("gate", gate)):
         script += design_script(folder, top, parameters)
-        script += f"flatten\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
+        script += f"flatten\nmemory_map\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
     script += ("design -copy-from gold -as gold gold\n"
                "design -copy-from gate -as gate gate\n"
                "equiv_make gold gate equiv\n"
@@ -121,7 +129,7 @@ def prove_equiv_passes(work, gold, gate, top, parameters):
     return f"no verdict, exit {returncode}"
 
 
-def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy"):
+def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy", jobs=1, flat=False):
     copies = mutant_copies(row)
     if copies is None:
         return "line gone"
@@ -129,11 +137,11 @@ def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy"):
     if engine == "equiv":
         return prove_equiv_passes(work, gold, gate, top, parameters)
     config = work / "equiv.eqy"
-    config.write_text("[gold]\n" + design_script(gold, top, parameters) + "\n"
-                      "[gate]\n" + design_script(gate, top, parameters) + "\n"
+    config.write_text("[gold]\n" + design_script(gold, top, parameters, flat) + "\n"
+                      "[gate]\n" + design_script(gate, top, parameters, flat) + "\n"
                       + match_section(unmatched) + strategy_section(depth))
     log = work / "eqy.log"
-    returncode = run_limited(["eqy", "-f", "-d", str(work / "run"), str(config)], log, work)
+    returncode = run_limited(["eqy", "-f", "-j", str(jobs), "-d", str(work / "run"), str(config)], log, work)
     if returncode is None:
         return "no verdict, time-out"
     text = log.read_text()
@@ -189,8 +197,10 @@ def main():
     parser.add_argument("--id", type=int, action="append", required=True)
     parser.add_argument("--top", help="module to compare, the row's own module unless given")
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
-    parser.add_argument("--unmatched", action="append", default=[], help="register left unmatched")
+    parser.add_argument("--unmatched", action="append", default=[], help="signal left unmatched, by name or pattern")
     parser.add_argument("--depth", type=int, help="induction depth, for a proof across unmatched registers")
+    parser.add_argument("--jobs", type=int, default=1, help="partitions proved side by side")
+    parser.add_argument("--flatten", action="store_true", help="flatten the top before matching")
     parser.add_argument("--from-reset", action="store_true",
                         help="compare from one arbitrary state with reset held in the first cycle")
     parser.add_argument("--reset", action="append", help="reset input held in the first cycle (aresetn unless given)")
@@ -212,7 +222,8 @@ def main():
         if args.from_reset:
             verdict = prove_from_reset(row, top, parameters, args.reset or ["aresetn"], args.define, args.bound)
         else:
-            verdict = prove(row, top, parameters, args.unmatched, args.depth, args.engine)
+            verdict = prove(row, top, parameters, args.unmatched, args.depth, args.engine, args.jobs,
+                            args.flatten)
         shown = " ".join(f"{name}={value}" for name, value in parameters.items())
         if args.engine != "eqy":
             shown = (shown + f" engine={args.engine}").strip()
