@@ -12,7 +12,7 @@ from pyosys import libyosys as ys
 ID = ys.IdString
 TOP = os.environ["PROOF_TOP"]
 RESETS = os.environ["PROOF_RESETS"].split(",")
-PARAMS = " ".join(f"-chparam {item.replace('=', ' ', 1)}" for item in os.environ.get("PROOF_PARAMS", "").split())
+PARAMS = [item.split("=", 1) for item in os.environ.get("PROOF_PARAMS", "").split()]
 DEFINES = " ".join(f"-D{item}" for item in os.environ.get("PROOF_DEFINES", "").split())
 OUT = os.environ["PROOF_OUT"]
 
@@ -20,7 +20,12 @@ OUT = os.environ["PROOF_OUT"]
 def flat(folder):
     design = ys.Design()
     ys.run_pass(f"read_verilog -sv {DEFINES} -I{folder} {folder}/{TOP}.v", design)
-    ys.run_pass(f"hierarchy -top {TOP} -libdir {folder} {PARAMS}", design)
+    # The parameters are set on the top before hierarchy runs. With
+    # hierarchy -chparam, a top that is derived again once its submodules
+    # arrive from -libdir fails an internal check (pkd_timing_rec at LANES = 4).
+    for name, value in PARAMS:
+        ys.run_pass(f"chparam -set {name} {value} {TOP}", design)
+    ys.run_pass(f"hierarchy -top {TOP} -libdir {folder}", design)
     ys.run_pass("proc; flatten; opt_clean; memory_map; opt_clean; async2sync; dffunmap; opt_clean", design)
     return design
 
