@@ -167,6 +167,7 @@ class TimingLoopTest(uvm_test):
     seed = 1
     ppm = 100.0
     start_offset = 0.25
+    idle_data = False
 
     def segments(self):
         return [Segment(beats=2400)]
@@ -240,6 +241,8 @@ class TimingLoopTest(uvm_test):
                     done += 1
                 else:
                     dut.s_valid.value = 0
+                    if self.idle_data:
+                        dut.s_data.value = int.from_bytes(rng.bytes(len(dut.s_data) // 8), "little")
                 await FallingEdge(dut.clk)
             dut.s_valid.value = 0
             for _ in range(segment.idle):
@@ -351,6 +354,18 @@ class GapsInInput(TimingLoopTest):
 
     def segments(self):
         return [Segment(beats=2400, valid_fraction=0.7)]
+
+
+@pyuvm.test()
+class GapsWithIdleData(TimingLoopTest):
+    """Beats in 70 % of cycles with random data in the idle cycles, which no
+    output may follow."""
+
+    seed = 15
+    idle_data = True
+
+    def segments(self):
+        return [Segment(beats=600, valid_fraction=0.7)]
 
 
 @pyuvm.test()
