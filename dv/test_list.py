@@ -61,6 +61,14 @@ BENCHES = [
         "module": "test_em",
         "opt": "-O1",
     },
+    # The macro tiling of the RAM wrapper, which the other benches do not build
+    {
+        "name": "ram_macros",
+        "top": "pkd_ram_bench",
+        "filelists": ["dv/bench/ram/ram.f"],
+        "module": "test_ram",
+        "defines": ["PKD_RAM_MACROS"],
+    },
     # The reduced build, whose model the next three benches share
     {
         "name": "top_lanes4",

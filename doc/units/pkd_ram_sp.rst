@@ -42,11 +42,19 @@ The table below gives the tilings used by the block.
 =================================  =======  =====  ======  =======  ======
 Use                                WIDTH    DEPTH  Across  Down     Macros
 =================================  =======  =====  ======  =======  ======
-Lookahead store rows, LANES = 16   1,694    64     7       1        7
-Lookahead store rows, LANES = 4    542      64     3       1        3
-Record FIFO, LANES = 16            444      128    2       2        4
-Record FIFO, LANES = 4             444      32     2       1        2
+Lookahead store rows, LANES = 16   2,448    64     10      1        10
+Lookahead store rows, LANES = 4    1,296    64     6       1        6
+Record FIFO, LANES = 16            464      64     2       1        2
+Record FIFO, LANES = 4             464      32     2       1        2
+Training beats, LANES = 16         768      8      3       1        3
+Training beats, LANES = 4          192      32     1       1        1
+Output FIFO bank, LANES = 16       1,321    8      6       1        6
 =================================  =======  =====  ======  =======  ======
+
+The output FIFO has two banks of the size given, so it takes 12 macros at
+LANES = 16. At LANES = 4 each of its banks (361 by 8) is built from flops. No
+RAM of the block is deeper than one macro, so only the bench below uses the
+row select.
 
 Macro model
 ~~~~~~~~~~~
@@ -57,3 +65,15 @@ rd_out (256 bits). On a rising edge of clk with ce_in high it writes wd_in
 when we_in is high and otherwise drives rd_out with the addressed word. A
 write drives rd_out to X, which makes a user that samples rdata after a write
 fail in simulation.
+
+Bench
+~~~~~
+
+The unit and top-level benches do not define PKD_RAM_MACROS, so the tiling
+is simulated by a bench of its own (ram_macros in the test list). It builds
+the wrapper with the define at every tiling of the table above and at 300 by
+256, which takes four rows of macros. The bench writes every address, reads
+them back and then runs 2,000 cycles of random reads, writes and idle cycles
+with the same address and data at every instance. Each read is compared in
+the next cycle with the last word that the bench wrote to that address. A read
+of an address that has not been written is not compared.
