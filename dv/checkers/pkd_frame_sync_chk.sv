@@ -59,10 +59,22 @@ module pkd_frame_sync_chk #(
   wire [3:0] sf_lane = m_tag[`PKD_TAG_SF_LANE];
   wire grid = m_tag[`PKD_TAG_GRID];
   wire [3:0] grid_lane = m_tag[`PKD_TAG_GRID_LANE];
+  wire [1:0] grid_sym_x = m_tag[`PKD_TAG_GRID_SYM_X];
+  wire [1:0] grid_sym_y = m_tag[`PKD_TAG_GRID_SYM_Y];
   wire [7:0] block_ofs = m_tag[`PKD_TAG_BLOCK_OFS];
   wire [9:0] block_seq = m_tag[`PKD_TAG_BLOCK_SEQ];
   wire epoch = m_tag[`PKD_TAG_EPOCH];
   wire [8:0] spacing = epoch ? cfg_bank1[`PKD_CFG_P] : cfg_bank0[`PKD_CFG_P];
+
+  // Tag without the fields that a beat outside frame lock defines
+  reg [`PKD_TAG_W-1:0] unsynced_rest;
+  always @* begin
+    unsynced_rest                      = m_tag;
+    unsynced_rest[`PKD_TAG_LANE_VALID] = 16'd0;
+    unsynced_rest[`PKD_TAG_HEAD_LANE]  = 4'd0;
+    unsynced_rest[`PKD_TAG_EPOCH]      = 1'b0;
+    unsynced_rest[`PKD_TAG_GEN]        = 3'd0;
+  end
 
   // Symbol index of each output beat, counted at m_valid.
   reg [19:0] out_symbol_reg;
@@ -158,6 +170,19 @@ module pkd_frame_sync_chk #(
   a_grid_lane_valid :
   assert property (@(posedge clk) disable iff (!aresetn)
       (m_valid && tag_sync && grid) |-> lane_valid[grid_lane]);
+
+  // Fields of a symbol that the beat does not hold are zero
+  a_sf_lane_absent :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      (m_valid && tag_sync && !sf_start) |-> (sf_lane == 4'd0));
+
+  a_grid_fields_absent :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      (m_valid && tag_sync && !grid) |-> (grid_lane == 4'd0 && grid_sym_x == 2'd0 && grid_sym_y == 2'd0));
+
+  a_unsynced_fields_zero :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      (m_valid && !tag_sync) |-> (unsynced_rest == {`PKD_TAG_W{1'b0}}));
 
   a_superframe_on_grid :
   assert property (@(posedge clk) disable iff (!aresetn)
