@@ -14,6 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 WORK = ROOT / "build" / "mutants" / "equiv"
+MACRO_MODEL = ROOT / "dv" / "sim_models" / "fakeram7_64x256.v"
 TIME_LIMIT_SECONDS = 1200
 
 
@@ -25,10 +26,17 @@ def locate(lines, row):
     return found[0] if len(found) == 1 else None
 
 
-def design_script(folder, top, parameters):
-    """Top file alone, with the modules below it read from their own files."""
+def design_script(folder, top, parameters, defines=()):
+    """Top file alone, with the modules below it read from their own files.
+
+    The SRAM macro that the RAM wrapper places under PKD_RAM_MACROS is read
+    as a black box, so the proof compares the pins that drive it and the use
+    of its read data.
+    """
     chparam = "".join(f" -chparam {name} {value}" for name, value in parameters.items())
-    return (f"read_verilog -sv -I{folder} {folder / (top + '.v')}\n"
+    options = "".join(f" -D{name}" for name in defines)
+    return (f"read_verilog -lib {MACRO_MODEL}\n"
+            f"read_verilog -sv{options} -I{folder} {folder / (top + '.v')}\n"
             f"hierarchy -top {top} -libdir {folder}{chparam}\n"
             f"prep -top {top}\n")
 
@@ -86,14 +94,14 @@ def run_limited(command, log, cwd):
             return None
 
 
-def prove(row, top, parameters, unmatched=(), depth=None):
+def prove(row, top, parameters, unmatched=(), depth=None, defines=()):
     copies = mutant_copies(row)
     if copies is None:
         return "line gone"
     work, gold, gate = copies
     config = work / "equiv.eqy"
-    config.write_text("[gold]\n" + design_script(gold, top, parameters) + "\n"
-                      "[gate]\n" + design_script(gate, top, parameters) + "\n"
+    config.write_text("[gold]\n" + design_script(gold, top, parameters, defines) + "\n"
+                      "[gate]\n" + design_script(gate, top, parameters, defines) + "\n"
                       + match_section(unmatched) + strategy_section(depth))
     log = work / "eqy.log"
     returncode = run_limited(["eqy", "-f", "-d", str(work / "run"), str(config)], log, work)
@@ -171,7 +179,7 @@ def main():
         if args.from_reset:
             verdict = prove_from_reset(row, top, parameters, args.reset or ["aresetn"], args.define, args.bound)
         else:
-            verdict = prove(row, top, parameters, args.unmatched, args.depth)
+            verdict = prove(row, top, parameters, args.unmatched, args.depth, args.define)
         shown = " ".join(f"{name}={value}" for name, value in parameters.items())
         print(f"m{number:03d} {row['file']}:{row['line']} as {top} {shown}: {verdict}", flush=True)
         failed += not verdict.startswith("equivalent")
