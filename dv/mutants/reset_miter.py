@@ -6,45 +6,26 @@
 # PROOF_PARAMS (NAME=VALUE ...), PROOF_DEFINES, PROOF_RESETS (input names) and
 # PROOF_OUT (folder of gold.aig and gate.aig).
 import os
-import re
-from pathlib import Path
 
 from pyosys import libyosys as ys
 
 ID = ys.IdString
 TOP = os.environ["PROOF_TOP"]
 RESETS = os.environ["PROOF_RESETS"].split(",")
-PARAMS = " ".join(f"-chparam {item.replace('=', ' ', 1)}" for item in os.environ.get("PROOF_PARAMS", "").split())
+PARAMS = [item.split("=", 1) for item in os.environ.get("PROOF_PARAMS", "").split()]
 DEFINES = " ".join(f"-D{item}" for item in os.environ.get("PROOF_DEFINES", "").split())
 OUT = os.environ["PROOF_OUT"]
-INSTANCE = re.compile(r"^\s*(pkd_\w+)\s*(?:#\s*\([^;]*?\))?\s*u_\w+\s*\(", re.MULTILINE)
-
-
-def sources_below_first(folder):
-    """The top's file and the files of the modules under it, each after the ones it places.
-
-    The front end fails when it has to derive a module with parameters again
-    because a module below it was loaded later, so every module is read
-    before its parent.
-    """
-    order = []
-
-    def visit(name):
-        path = Path(folder) / f"{name}.v"
-        if path in order or not path.exists():
-            return
-        for child in INSTANCE.findall(path.read_text()):
-            visit(child)
-        order.append(path)
-
-    visit(TOP)
-    return " ".join(str(path) for path in order)
 
 
 def flat(folder):
     design = ys.Design()
-    ys.run_pass(f"read_verilog -sv {DEFINES} -I{folder} {sources_below_first(folder)}", design)
-    ys.run_pass(f"hierarchy -top {TOP} -libdir {folder} {PARAMS}", design)
+    ys.run_pass(f"read_verilog -sv {DEFINES} -I{folder} {folder}/{TOP}.v", design)
+    # The top's parameters are set before the hierarchy is built, because the
+    # front end fails when it derives the top again with -chparam after a
+    # module below it was loaded from the library folder.
+    for name, value in PARAMS:
+        ys.run_pass(f"chparam -set {name} {value} {TOP}", design)
+    ys.run_pass(f"hierarchy -top {TOP} -libdir {folder}", design)
     ys.run_pass("proc; flatten; opt_clean; memory_map; opt_clean; async2sync; dffunmap; opt_clean", design)
     return design
 
