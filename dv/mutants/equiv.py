@@ -34,9 +34,10 @@ def design_script(folder, top, parameters, defines=()):
     of its read data.
     """
     chparam = "".join(f" -chparam {name} {value}" for name, value in parameters.items())
-    options = "".join(f" -D{name}" for name in defines)
-    return (f"read_verilog -lib {MACRO_MODEL}\n"
-            f"read_verilog -sv{options} -I{folder} {folder / (top + '.v')}\n"
+    # Set for every file, also the ones that the hierarchy loads from the folder
+    options = "".join(f"verilog_defines -D{name}\n" for name in defines)
+    return (f"{options}read_verilog -lib {MACRO_MODEL}\n"
+            f"read_verilog -sv -I{folder} {folder / (top + '.v')}\n"
             f"hierarchy -top {top} -libdir {folder}{chparam}\n"
             f"prep -top {top}\n")
 

@@ -19,7 +19,10 @@ OUT = os.environ["PROOF_OUT"]
 
 def flat(folder):
     design = ys.Design()
-    ys.run_pass(f"read_verilog -sv {DEFINES} -I{folder} {folder}/{TOP}.v", design)
+    # Set for every file, also the ones that the hierarchy loads from the folder
+    if DEFINES:
+        ys.run_pass(f"verilog_defines {DEFINES}", design)
+    ys.run_pass(f"read_verilog -sv -I{folder} {folder}/{TOP}.v", design)
     # The top's parameters are set before the hierarchy is built, because the
     # front end fails when it derives the top again with -chparam after a
     # module below it was loaded from the library folder.
