@@ -14,6 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 WORK = ROOT / "build" / "mutants" / "equiv"
+MACRO_MODEL = ROOT / "dv" / "sim_models" / "fakeram7_64x256.v"
 TIME_LIMIT_SECONDS = 2400
 
 
@@ -25,16 +26,22 @@ def locate(lines, row):
     return found[0] if len(found) == 1 else None
 
 
-def design_script(folder, top, parameters, flat=False):
+def design_script(folder, top, parameters, flat=False, defines=()):
     """Top file alone, with the modules below it read from their own files.
 
+    The SRAM macro that the RAM wrapper places under PKD_RAM_MACROS is read
+    as a black box, so the proof compares the pins that drive it and the use
+    of its read data. Defines are set for every file, also the ones that the
+    hierarchy loads from the folder.
     Case tables come out of prep as read-only memories, which the
     combinational strategy does not take, so they are mapped back to logic.
     A signal that reaches a submodule port stays matched at that port, so a
     proof that leaves it unmatched flattens the top first.
     """
     chparam = "".join(f" -chparam {name} {value}" for name, value in parameters.items())
-    return (f"read_verilog -sv -I{folder} {folder / (top + '.v')}\n"
+    options = "".join(f"verilog_defines -D{name}\n" for name in defines)
+    return (f"{options}read_verilog -lib {MACRO_MODEL}\n"
+            f"read_verilog -sv -I{folder} {folder / (top + '.v')}\n"
             f"hierarchy -top {top} -libdir {folder}{chparam}\n"
             f"prep -top {top}\n"
             + ("flatten\nopt_clean\n" if flat else "")
@@ -129,7 +136,7 @@ def prove_equiv_passes(work, gold, gate, top, parameters):
     return f"no verdict, exit {returncode}"
 
 
-def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy", jobs=1, flat=False):
+def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy", jobs=1, flat=False, defines=()):
     copies = mutant_copies(row)
     if copies is None:
         return "line gone"
@@ -137,8 +144,8 @@ def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy", jobs=1, 
     if engine == "equiv":
         return prove_equiv_passes(work, gold, gate, top, parameters)
     config = work / "equiv.eqy"
-    config.write_text("[gold]\n" + design_script(gold, top, parameters, flat) + "\n"
-                      "[gate]\n" + design_script(gate, top, parameters, flat) + "\n"
+    config.write_text("[gold]\n" + design_script(gold, top, parameters, flat, defines) + "\n"
+                      "[gate]\n" + design_script(gate, top, parameters, flat, defines) + "\n"
                       + match_section(unmatched) + strategy_section(depth))
     log = work / "eqy.log"
     returncode = run_limited(["eqy", "-f", "-j", str(jobs), "-d", str(work / "run"), str(config)], log, work)
@@ -223,7 +230,7 @@ def main():
             verdict = prove_from_reset(row, top, parameters, args.reset or ["aresetn"], args.define, args.bound)
         else:
             verdict = prove(row, top, parameters, args.unmatched, args.depth, args.engine, args.jobs,
-                            args.flatten)
+                            args.flatten, args.define)
         shown = " ".join(f"{name}={value}" for name, value in parameters.items())
         if args.engine != "eqy":
             shown = (shown + f" engine={args.engine}").strip()

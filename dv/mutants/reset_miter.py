@@ -19,7 +19,10 @@ OUT = os.environ["PROOF_OUT"]
 
 def flat(folder):
     design = ys.Design()
-    ys.run_pass(f"read_verilog -sv {DEFINES} -I{folder} {folder}/{TOP}.v", design)
+    # Set for every file, also the ones that the hierarchy loads from the folder
+    if DEFINES:
+        ys.run_pass(f"verilog_defines {DEFINES}", design)
+    ys.run_pass(f"read_verilog -sv -I{folder} {folder}/{TOP}.v", design)
     # The parameters are set on the top before hierarchy runs. With
     # hierarchy -chparam, a top that is derived again once its submodules
     # arrive from -libdir fails an internal check (pkd_timing_rec at LANES = 4).
