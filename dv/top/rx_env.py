@@ -454,6 +454,7 @@ class RxBaseTest(uvm_test):
 
     async def reset_registers(self, cycles=RESET_CYCLES):
         self.env.scoreboard.mark("presetn")
+        COVERAGE.sample_register_reset(self.initial_settings)
         self.dut.presetn.value = 0
         await self.cycles(cycles)
         self.dut.presetn.value = 1
@@ -505,11 +506,20 @@ class RxBaseTest(uvm_test):
         record = {"settings": settings}
         self.env.scoreboard.mark("commit", record)
         await self.write("COMMIT", 1)
-        if not regs.commit_errors(settings, self.committed_settings, self.lanes):
-            COVERAGE.sample_commit(self.committed_settings, settings)
-            self.committed_settings = settings
+        self.note_commit(settings, at_once=self.idle_since_reset())
         await self.cycles(wait_cycles)
         return record
+
+    def idle_since_reset(self):
+        """No input beat taken since the last aresetn, so frame sync is out of lock."""
+        resets = [marker.beats_before for marker in self.env.scoreboard.markers if marker.kind == "aresetn"]
+        return len(self.env.input.accepted) == max(resets, default=0)
+
+    def note_commit(self, settings, at_once=False):
+        """Track the last accepted set, and tell the coverage of an accepted commit."""
+        if not regs.commit_errors(settings, self.committed_settings, self.lanes):
+            COVERAGE.sample_commit(self.committed_settings, settings, at_once)
+            self.committed_settings = settings
 
     async def write_tap(self, output, source, tap, real, imag):
         await self.drain_input()

@@ -224,6 +224,7 @@ class CarrierTest(TrafficTest):
         watcher = cocotb.start_soon(self.first_access_cycle(regs.register_map(self.lanes)["COMMIT"].offset, box))
         await self.write("COMMIT", 1)
         await watcher
+        self.note_commit(settings)
         record = {"settings": settings}
         first_counted = box[0] + COMMIT_COUNT_DELAY - FRONT_LATENCY
         while self.env.counter.count <= first_counted:

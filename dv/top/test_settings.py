@@ -158,6 +158,7 @@ class SettingsTest(CarrierTest):
         watcher = cocotb.start_soon(self.first_access_cycle(regs.register_map(self.lanes)["COMMIT"].offset, box))
         await self.write("COMMIT", 1)
         await watcher
+        self.note_commit(settings)
         self.commit_cycle = box[0]
         self.held_cycles = 0
         self.held_end = None
