@@ -151,7 +151,7 @@ BENCHES = [
         "name": "top_lanes4_adapt",
         "model": "top_lanes4",
         "module": "test_adaptation",
-        "testcases": ["AdaptationLock64Qam"],
+        "testcases": ["DecisionDirectedRowTerms", "AdaptationLock64Qam"],
     },
     {
         "name": "top_lanes4_adapt_dd",
@@ -279,7 +279,7 @@ BENCHES = [
         "name": "top_lanes16_adapt",
         "model": "top_lanes16",
         "module": "test_adaptation",
-        "testcases": ["AdaptationLock64Qam"],
+        "testcases": ["DecisionDirectedRowTerms", "AdaptationLock64Qam"],
     },
     {
         "name": "top_lanes16_adapt_dd",
@@ -408,7 +408,7 @@ MUTANT_BENCHES = [
         "name": "top_lanes4_quick",
         "top": "pkd_rx",
         "filelists": ["dv/sim_rx.f"],
-        "module": TOP_MODULES + ",test_sync",
+        "module": TOP_MODULES + ",test_sync,test_adaptation",
         "params": {"LANES": 4},
         "testcases": [
             "RegisterResetValues",
@@ -416,6 +416,7 @@ MUTANT_BENCHES = [
             "CommitCheckRandom",
             "TapWindowAccess",
             "DatapathResetMidTraffic",
+            "DecisionDirectedRowTerms",
             "LockSwappedConjugated",
             "ConfirmFailsOnYPilots",
             "LockMissOnYTraining",

@@ -7,13 +7,14 @@ import numpy as np
 import pyuvm
 
 from top.rx_env import Marker, TrafficTest, always_ready, default_controls
-from top.test_carrier import (BER_MARGIN, GMI_MARGIN, channel_superframes, delivered_superframes, match_superframe,
-                              n0_at, pn_var_at, tape_superframes)
+from top.test_carrier import (BER_MARGIN, GMI_MARGIN, TAPE, CarrierTest, channel_superframes, delivered_superframes,
+                              match_superframe, n0_at, pn_var_at, tape_superframes)
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, demap, frame, metrics, twin, twin_eq
 from pkdmodel.beat import Settings
 from pkdmodel.eq_adapt import CMA, DD, EQ_BLOCK_RESET, EQ_DD_RESET, EQ_STEP_RESET, RDE, inverse_rows
-from pkdmodel.store import StoreModel
+from pkdmodel.phase_out import PhaseOutModel
+from pkdmodel.store import StoreModel, beat_symbols
 
 # The sequencer is not used, so the modes are forced through EQ_CTRL. The
 # training rule is left off because frame sync's same-training pulse is not
@@ -360,3 +361,151 @@ class DecisionDirectedStill(DecisionDirectedTracking):
     """DD and pilot LMS after lock with the polarization held still, against the same twins."""
 
     sop_rate = 0.0
+
+
+# =============================================================================
+# DD terms of the store's row regressors
+# =============================================================================
+DD_ROWS = []
+
+
+class RowRecordingPhaseOut(PhaseOutModel):
+    """Phase output that notes the tag of every row it releases, with the input beat it came in."""
+
+    def row(self, em_row, banks):
+        out = super().row(em_row, banks)
+        for phase_row in out:
+            DD_ROWS.append((len(TAPE) - 1, phase_row.tag))
+        return out
+
+
+def row_key(gen, block, offset):
+    return gen, block, offset
+
+
+def rows_with_regressor(tape, lanes):
+    """Regressor validity of every row formed from the taped beats, by its lane 0 symbol.
+
+    A beat gives the regressor of its lane λ, the grid lane when it holds a
+    grid point and lane LANES - 1 otherwise, when that lane is valid. The
+    regressor symbol of a row is its grid point, or its lane LANES - 1 symbol
+    when it holds none, and the row's regressor is valid only when that symbol
+    was its beat's lane λ.
+    """
+    rows = {}
+    current = None
+    for sym_beat in tape:
+        tag = sym_beat.tag
+        if tag is None or not tag.sync:
+            current = None
+            continue
+        regressor_lane = tag.grid_lane if tag.grid else lanes - 1
+        has_regressor = bool((tag.lane_valid >> regressor_lane) & 1)
+        symbols = beat_symbols(sym_beat, lanes)
+        for lane in sorted(symbols, key=lambda item: (item - tag.head_lane) % lanes):
+            symbol = symbols[lane]
+            if lane == 0:
+                key = row_key(symbol.gen, symbol.block, symbol.offset)
+                assert key not in rows, f"row {key} formed twice"
+                current = {"grid": None, "given": set()}
+                rows[key] = current
+            if current is None:
+                continue
+            if symbol.grid:
+                current["grid"] = lane
+            if has_regressor and lane == regressor_lane:
+                current["given"].add(lane)
+    return {key: (lanes - 1 if row["grid"] is None else row["grid"]) in row["given"] for key, row in rows.items()}
+
+
+@pyuvm.test()
+class DecisionDirectedRowTerms(CarrierTest):
+    """DD with one term a block: UPDATES rises by the rows that leave with a valid regressor.
+
+    The input stops while the registers are read, so every row that can
+    leave has left and the count is exact. Rows without a grid point whose
+    lane LANES - 1 came in a beat whose grid point is in the next row carry no
+    regressor and give no term. The LLRs are not compared, because the chain
+    model does not time the DD terms, and only the beats that reach the store
+    are taken from it. The model's row release is the same either way.
+    """
+
+    seed = 721
+    snr_db = 24.0
+    linewidth = 1e-5
+    frame = Settings(format=2, p=32, m=32, k=2, pn_var=pn_var_at(1e-5))
+    symbols = 19_000
+    dd_from_symbol = 14_000
+    dd_symbols = 3_000
+    quiet_cycles = 400
+    compare_output = False
+    measure = False
+    min_superframes = 0
+
+    # Superframes start on stream symbol 513, which puts every grid point of
+    # P = 32 in a low lane (4 at LANES = 16, 0 at LANES = 4), so that a beat
+    # that wraps from lane LANES - 1 can hold it.
+    first_start = 513
+
+    def channel_config(self):
+        config = super().channel_config()
+        config.frame_offset = self.frame.length - self.first_start
+        return config
+
+    def start_of_simulation_phase(self):
+        super().start_of_simulation_phase()
+        DD_ROWS.clear()
+        self.saved_phase_out = chain_module.PhaseOutModel
+        chain_module.PhaseOutModel = RowRecordingPhaseOut
+
+    def final_phase(self):
+        super().final_phase()
+        chain_module.PhaseOutModel = self.saved_phase_out
+
+    async def quiet_updates(self):
+        await self.env.input.wait_sent()
+        await self.cycles(self.quiet_cycles)
+        status = await self.read("EQ_STATUS")
+        return status, len(self.env.input.accepted)
+
+    async def traffic(self):
+        beats = self.traffic_output.beats
+        first = self.beat_of_symbol(self.dd_from_symbol)
+        second = self.beat_of_symbol(self.dd_from_symbol + self.dd_symbols)
+        self.send(beats[:first])
+        await self.env.input.wait_sent()
+        await self.cycles(self.quiet_cycles)
+        sync_status = await self.read("SYNC_STATUS")
+        assert sync_status & 0x3 == 2, f"SYNC_STATUS {sync_status:#x} before DD, expected lock"
+        await self.write("EQ_BLOCK", 0)
+        await self.write("EQ_CTRL", DD)
+        self.before, self.first_beat = await self.quiet_updates()
+        self.send(beats[first:second])
+        self.after, self.second_beat = await self.quiet_updates()
+        self.send(beats[second:])
+        await self.env.input.wait_sent()
+        await self.cycles(self.drain_cycles)
+
+    async def after_traffic(self):
+        await super().after_traffic()
+        self.lof_count = await self.read("LOF_COUNT")
+
+    def check_phase(self):
+        super().check_phase()
+        assert self.lof_count == 0, f"LOF_COUNT {self.lof_count}"
+        assert self.before & 0x3 == DD and self.after & 0x3 == DD, (
+            f"EQ_STATUS {self.before:#x} and {self.after:#x}, mode is not DD")
+        self.env.scoreboard.run_model()
+        valid = rows_with_regressor(TAPE, self.lanes)
+        left = [tag for index, tag in DD_ROWS if self.first_beat <= index < self.second_beat]
+        keys = [row_key(tag.gen, tag.block_seq, tag.block_ofs) for tag in left]
+        missing = [key for key in keys if key not in valid]
+        assert not missing, f"{len(missing)} released rows not formed from the taped beats, first {missing[0]}"
+        expected = sum(valid[key] for key in keys)
+        updates = ((self.after >> 16) - (self.before >> 16)) & 0xFFFF
+        self.logger.info(f"{len(keys)} rows left phase output between the reads, {expected} with a valid "
+                         f"regressor; UPDATES rose by {updates}")
+        grid_lanes = sorted({sym_beat.tag.grid_lane for sym_beat in TAPE if sym_beat.tag.sync and sym_beat.tag.grid})
+        self.logger.info(f"grid points in lanes {grid_lanes}")
+        assert expected < len(keys), "every row had a valid regressor, so the case does not occur"
+        assert updates == expected, f"UPDATES rose by {updates}, {expected} rows with a valid regressor"
