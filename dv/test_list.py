@@ -203,6 +203,25 @@ BENCHES = [
         "module": "test_settings",
         "testcases": SETTINGS_CASES,
     },
+    # Every format and EM iteration count of one candidate set each, committed in traffic
+    {
+        "name": "em_modes_lanes4_cand1",
+        "model": "top_lanes4",
+        "module": "test_settings",
+        "testcases": ["EmModesOnePoint"],
+    },
+    {
+        "name": "em_modes_lanes4_cand4",
+        "model": "top_lanes4",
+        "module": "test_settings",
+        "testcases": ["EmModesFourPoints"],
+    },
+    {
+        "name": "em_modes_lanes4_cand9",
+        "model": "top_lanes4",
+        "module": "test_settings",
+        "testcases": ["EmModesNinePoints"],
+    },
     {
         # store signals forced into the fault paths, with the no-loss
         # assertions of the store checker left out
@@ -383,6 +402,24 @@ FULL_BENCHES = [
             "TimingPlus100ppmInputGaps",
             "FrequencyPlus250MHzInputGaps",
         ],
+    },
+    {
+        "name": "em_modes_lanes16_cand1",
+        "model": "top_lanes16",
+        "module": "test_settings",
+        "testcases": ["EmModesOnePoint"],
+    },
+    {
+        "name": "em_modes_lanes16_cand4",
+        "model": "top_lanes16",
+        "module": "test_settings",
+        "testcases": ["EmModesFourPoints"],
+    },
+    {
+        "name": "em_modes_lanes16_cand9",
+        "model": "top_lanes16",
+        "module": "test_settings",
+        "testcases": ["EmModesNinePoints"],
     },
     # DD accuracy with the polarization held still, a measurement beside the tracking case
     {

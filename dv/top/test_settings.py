@@ -29,6 +29,8 @@ SYNC_LOCK = 2
 # would be taken on m_axis (specification, section Commit and epochs)
 HELD_BEFORE_ROW = 11
 READ_CYCLES = 3
+# beats of input that pass while the programmed registers are written
+COMMIT_LEAD_BEATS = 16
 
 # Store occupancy by epoch after every beat, in step with TAPE
 HELD = []
@@ -655,3 +657,136 @@ class LatencyP256K2(LatencyPoint):
 class LatencyP256K4(LatencyPoint):
     seed = 319
     frame = latency_frame(256, 4)
+
+
+# =============================================================================
+# EM modes in traffic
+# =============================================================================
+class EmModeSweep(SettingsTest):
+    """Every format and EM iteration count of one candidate set, one commit each.
+
+    The transmitter keeps 64-QAM, and the LLRs of every mode are checked
+    against the model. Consecutive sets differ in format, so that the stream
+    shows where each takes effect. Each commit is written half a superframe
+    after a superframe start at the input, once the previous set has reached
+    m_axis, which keeps the flip away from a superframe edge and the commit
+    free of a hold.
+    """
+
+    frame = Settings(format=2, p=32, m=32, k=1)
+    em_cand = None
+    snr_db = 24.0
+    min_superframes = 16
+    drain_cycles = 600
+
+    def modes(self):
+        return [replace(self.frame, format=fmt, em_cand=self.em_cand, em_iter=iterations,
+                        pn_var=pn_var_at(self.linewidth)).with_recip()
+                for iterations in range(4) for fmt in (3, 0, 1, 2)]
+
+    def step_symbols(self):
+        """Input symbols from one commit to the next.
+
+        A commit half a superframe after a start flips at the first start
+        8,192 symbols on, and the next commit waits for the first
+        mid-superframe point after the new set's first beat on m_axis, at
+        most the latency limit and the training after the flip.
+        """
+        length = self.frame.length
+        latency = latency_limit(self.frame) * self.lanes * 15 / 16
+        to_flip = -(-(length // 2 + FLIP_SYMBOLS) // length)
+        to_commit = max(0, -(-(latency + TRAIN_LEN + COMMIT_LEAD_BEATS * self.lanes - length // 2) // length))
+        return int(to_flip + to_commit) * length
+
+    def channel_config(self):
+        config = super().channel_config()
+        length = self.frame.length
+        self.first_start = (length - config.frame_offset % length) % length
+        lock = FLIP_SYMBOLS + 4 * length
+        config.symbols = lock + len(self.modes()) * self.step_symbols() + 3 * length
+        return config
+
+    def commit_beat_after(self, beats):
+        """Input beat of the first mid-superframe point after input beat `beats`."""
+        config = self.traffic_output.config
+        length = self.frame.length
+        ordinal = 0
+        while True:
+            beat_number = channel.beat_of_symbol(config, self.first_start + ordinal * length + length // 2)
+            if beat_number > beats:
+                return beat_number
+            ordinal += 1
+
+    async def wait_format_start(self, settings, after_cycle):
+        """Wait for a superframe start of the set's format on m_axis after a cycle."""
+        received = self.env.output.received
+        checked = 0
+        while True:
+            for item in received[checked:]:
+                if (item is not None and item.cycle > after_cycle and item.llr_beat.tuser.sf_start
+                        and item.llr_beat.tuser.format == settings.format):
+                    return item.cycle
+            checked = len(received)
+            assert len(self.env.input.accepted) < len(self.traffic_output.beats), (
+                f"format {settings.format} never reached m_axis")
+            await self.cycles(16)
+
+    async def traffic(self):
+        self.send(self.traffic_output.beats)
+        sync_status = 0
+        while sync_status & SYNC_STATE_MASK != SYNC_LOCK:
+            sync_status = await self.read("SYNC_STATUS")
+            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "frame sync did not lock"
+        await self.wait_format_start(self.frame, 0)
+        self.mode_cycles = []
+        for settings in self.modes():
+            at_beat = self.commit_beat_after(len(self.env.input.accepted) + COMMIT_LEAD_BEATS)
+            await self.observed_commit(settings, at_beat)
+            assert self.held_cycles == 0, f"the commit of {settings} was held for {self.held_cycles} cycles"
+            commit_cycle = self.commit_cycle
+            seen = await self.wait_format_start(settings, commit_cycle)
+            self.mode_cycles.append((settings, commit_cycle, seen))
+        await self.env.input.wait_sent()
+        await self.cycles(self.drain_cycles)
+
+    async def after_traffic(self):
+        await super().after_traffic()
+        self.lof_count = await self.read("LOF_COUNT")
+        self.accept_count = await self.read("COMMIT_ACCEPT_COUNT")
+        self.active_mode = await self.read("ACTIVE_MODE")
+
+    def check_phase(self):
+        super().check_phase()
+        modes = self.modes()
+        assert self.lof_count == 0, f"LOF_COUNT {self.lof_count}"
+        assert self.accept_count == len(modes) + 1, f"COMMIT_ACCEPT_COUNT {self.accept_count}"
+        assert self.active_mode == regs.mode_word(modes[-1]), f"ACTIVE_MODE {self.active_mode:#x}"
+
+        # a whole superframe of every mode, sent after its format first reached m_axis
+        ends = [seen for _, _, seen in self.mode_cycles[1:]] + [None]
+        found = delivered(self.env.output.received)
+        for (settings, commit_cycle, seen), end in zip(self.mode_cycles, ends):
+            whole = [item for item in found if item.beats[0].cycle >= seen and item.fmt == settings.format
+                     and (end is None or item.beats[-1].cycle < end)]
+            self.logger.info(f"format {settings.format}, EM_CAND {settings.em_cand}, EM_ITER "
+                             f"{settings.em_iter}: committed at cycle {commit_cycle}, first on m_axis at "
+                             f"{seen}, {len(whole)} whole superframes")
+            assert whole, f"no whole superframe of {settings} on m_axis"
+
+
+@pyuvm.test()
+class EmModesOnePoint(EmModeSweep):
+    seed = 321
+    em_cand = 0
+
+
+@pyuvm.test()
+class EmModesFourPoints(EmModeSweep):
+    seed = 322
+    em_cand = 1
+
+
+@pyuvm.test()
+class EmModesNinePoints(EmModeSweep):
+    seed = 323
+    em_cand = 2
