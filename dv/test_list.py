@@ -159,7 +159,7 @@ BENCHES = [
         "name": "top_lanes4_adapt",
         "model": "top_lanes4",
         "module": "test_adaptation",
-        "testcases": ["AdaptationLock64Qam"],
+        "testcases": ["DecisionDirectedRowTerms", "AdaptationLock64Qam"],
     },
     {
         "name": "top_lanes4_adapt_dd",
@@ -210,6 +210,25 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_settings",
         "testcases": SETTINGS_CASES,
+    },
+    # Every format and EM iteration count of one candidate set each, committed in traffic
+    {
+        "name": "em_modes_lanes4_cand1",
+        "model": "top_lanes4",
+        "module": "test_settings",
+        "testcases": ["EmModesOnePoint"],
+    },
+    {
+        "name": "em_modes_lanes4_cand4",
+        "model": "top_lanes4",
+        "module": "test_settings",
+        "testcases": ["EmModesFourPoints"],
+    },
+    {
+        "name": "em_modes_lanes4_cand9",
+        "model": "top_lanes4",
+        "module": "test_settings",
+        "testcases": ["EmModesNinePoints"],
     },
     {
         # store signals forced into the fault paths, with the no-loss
@@ -287,7 +306,7 @@ BENCHES = [
         "name": "top_lanes16_adapt",
         "model": "top_lanes16",
         "module": "test_adaptation",
-        "testcases": ["AdaptationLock64Qam"],
+        "testcases": ["DecisionDirectedRowTerms", "AdaptationLock64Qam"],
     },
     {
         "name": "top_lanes16_adapt_dd",
@@ -394,6 +413,24 @@ FULL_BENCHES = [
             "FrequencyPlus250MHzInputGaps",
         ],
     },
+    {
+        "name": "em_modes_lanes16_cand1",
+        "model": "top_lanes16",
+        "module": "test_settings",
+        "testcases": ["EmModesOnePoint"],
+    },
+    {
+        "name": "em_modes_lanes16_cand4",
+        "model": "top_lanes16",
+        "module": "test_settings",
+        "testcases": ["EmModesFourPoints"],
+    },
+    {
+        "name": "em_modes_lanes16_cand9",
+        "model": "top_lanes16",
+        "module": "test_settings",
+        "testcases": ["EmModesNinePoints"],
+    },
     # DD accuracy with the polarization held still, a measurement beside the tracking case
     {
         "name": "top_lanes4_adapt_still",
@@ -418,7 +455,7 @@ MUTANT_BENCHES = [
         "name": "top_lanes4_quick",
         "top": "pkd_rx",
         "filelists": ["dv/sim_rx.f"],
-        "module": TOP_MODULES + ",test_sync",
+        "module": TOP_MODULES + ",test_sync,test_adaptation",
         "params": {"LANES": 4},
         "testcases": [
             "RegisterResetValues",
@@ -427,6 +464,7 @@ MUTANT_BENCHES = [
             "CommitCheckRandom",
             "TapWindowAccess",
             "DatapathResetMidTraffic",
+            "DecisionDirectedRowTerms",
             "LockSwappedConjugated",
             "ConfirmFailsOnYPilots",
             "LockMissOnYTraining",
