@@ -69,6 +69,22 @@ BENCHES = [
         "module": "test_ram",
         "defines": ["PKD_RAM_MACROS"],
     },
+    # Hard decisions and DD error of the phase output, which the top level
+    # does not compare bit for bit
+    {
+        "name": "phase_dd_lanes4",
+        "top": "pkd_phase_dd_bench",
+        "filelists": ["dv/bench/phase_dd/phase_dd.f"],
+        "module": "test_phase_dd",
+        "params": {"LANES": 4},
+    },
+    {
+        "name": "phase_dd_lanes16",
+        "top": "pkd_phase_dd_bench",
+        "filelists": ["dv/bench/phase_dd/phase_dd.f"],
+        "module": "test_phase_dd",
+        "params": {"LANES": 16},
+    },
     # The reduced build, whose model the next three benches share
     {
         "name": "top_lanes4",
