@@ -33,6 +33,7 @@ def design_script(folder, top, parameters, flat=False, defines=()):
     as a black box, so the proof compares the pins that drive it and the use
     of its read data. Defines are set for every file, also the ones that the
     hierarchy loads from the folder.
+
     Case tables come out of prep as read-only memories, which the
     combinational strategy does not take, so they are mapped back to logic.
     A signal that reaches a submodule port stays matched at that port, so a
@@ -101,7 +102,7 @@ def run_limited(command, log, cwd):
             return None
 
 
-def equiv_pass_script(gold, gate, top, parameters):
+def equiv_pass_script(gold, gate, top, parameters, defines):
     """Both designs flattened into one Yosys run and matched signal by signal.
 
     Each pair is proved on its cone back to the matched signals, and the
@@ -109,8 +110,8 @@ def equiv_pass_script(gold, gate, top, parameters):
     """
     script = ""
     for name, folder in (("gold", gold), ("gate", gate)):
-        script += design_script(folder, top, parameters)
-        script += f"flatten\nmemory_map\nopt_clean\nrename {top} {name}\ndesign -stash {name}\n"
+        script += design_script(folder, top, parameters, flat=True, defines=defines)
+        script += f"rename {top} {name}\ndesign -stash {name}\n"
     script += ("design -copy-from gold -as gold gold\n"
                "design -copy-from gate -as gate gate\n"
                "equiv_make gold gate equiv\n"
@@ -121,9 +122,9 @@ def equiv_pass_script(gold, gate, top, parameters):
     return script
 
 
-def prove_equiv_passes(work, gold, gate, top, parameters):
+def prove_equiv_passes(work, gold, gate, top, parameters, defines):
     script = work / "equiv.ys"
-    script.write_text(equiv_pass_script(gold, gate, top, parameters))
+    script.write_text(equiv_pass_script(gold, gate, top, parameters, defines))
     log = work / "yosys.log"
     returncode = run_limited(["yosys", "-q", "-l", str(log), str(script)], work / "yosys.out", work)
     if returncode is None:
@@ -142,7 +143,7 @@ def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy", jobs=1, 
         return "line gone"
     work, gold, gate = copies
     if engine == "equiv":
-        return prove_equiv_passes(work, gold, gate, top, parameters)
+        return prove_equiv_passes(work, gold, gate, top, parameters, defines)
     config = work / "equiv.eqy"
     config.write_text("[gold]\n" + design_script(gold, top, parameters, flat, defines) + "\n"
                       "[gate]\n" + design_script(gate, top, parameters, flat, defines) + "\n"
