@@ -47,7 +47,7 @@ def build_environment():
         "CCACHE_BASEDIR": str(ROOT / "build" / "mutants"),
         "CCACHE_NOHASHDIR": "1",
         "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
-        "CCACHE_MAXSIZE": "8G",
+        "CCACHE_MAXSIZE": "2G",
     })
     return env
 
@@ -63,10 +63,15 @@ def locate(lines, row):
 
 def run_row(row, hint, proof):
     started = time.monotonic()
-    if proof is not None:
-        verdict = run_proof(row, proof)
-    else:
-        row, verdict = judge_row(row, hint)
+    try:
+        if proof is not None:
+            verdict = run_proof(row, proof)
+        else:
+            row, verdict = judge_row(row, hint)
+    except OSError as error:
+        # A full disk or a lost file gives the row no verdict; the run goes
+        # on, so that its summary and exit status still count the row.
+        verdict = f"no verdict, the runner failed: {error}"
     return row, verdict, time.monotonic() - started
 
 
@@ -82,6 +87,23 @@ def run_proof(row, arguments):
     if result.returncode == 0 and outcome.startswith("equivalent"):
         return f"proved {outcome}"
     return f"no verdict, the proof gave {outcome}"
+
+
+def prune(work):
+    """Remove a finished copy but its log, which --write-hints reads.
+
+    A row's copy and model take about 220 MB, so the whole table kept on disk
+    would need tens of gigabytes.
+    """
+    if not work.exists():
+        return
+    for entry in work.iterdir():
+        if entry.name == "run.log":
+            continue
+        if entry.is_dir() and not entry.is_symlink():
+            shutil.rmtree(entry, ignore_errors=True)
+        else:
+            entry.unlink(missing_ok=True)
 
 
 def copy_sources(work):
@@ -101,23 +123,31 @@ def run_baseline(bench_name):
     """
     started = time.monotonic()
     work = ROOT / "build" / "mutants" / f"base_{bench_name}"
-    copy_sources(work)
-    verdict = run_steps(work, bench_name)
+    try:
+        copy_sources(work)
+        verdict = run_steps(work, bench_name)
+    except OSError as error:
+        verdict = f"no verdict, the runner failed: {error}"
+    finally:
+        prune(work)
     return bench_name, verdict, time.monotonic() - started
 
 
 def judge_row(row, hint):
     work = ROOT / "build" / "mutants" / f"m{int(row['id']):03d}"
-    copy_sources(work)
-    target = work / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = locate(lines, row)
-    if index is None:
-        return row, "line gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    return row, run_steps(work, row["test"], hint)
+    try:
+        copy_sources(work)
+        target = work / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        index = locate(lines, row)
+        if index is None:
+            return row, "line gone"
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+        return row, run_steps(work, row["test"], hint)
+    finally:
+        prune(work)
 
 
 def run_steps(work, bench_name, hint=None):
