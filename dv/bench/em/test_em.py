@@ -8,30 +8,20 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pyuvm
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotb.utils import get_sim_time
-from pyuvm import (ConfigDB, uvm_analysis_port, uvm_component, uvm_driver, uvm_env,
-                   uvm_sequence, uvm_sequence_item, uvm_sequencer, uvm_test)
+from pyuvm import uvm_sequence_item
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from bench_common import (PairScoreboard, PlanEnv, PlanTest, TopDriver, TopMonitor, cycle_now,  # noqa: E402
+                          n0_at, pn_var_at)
 from pkdmodel import beat, channel, em, frame, kalman  # noqa: E402
 from pkdmodel.beat import Record, Settings, SymBeat, Tag  # noqa: E402
 
-CLOCK_NS = 3.0
 RESET_CYCLES = 5
 LANES = 16
 DRAIN_CYCLES = em.LATENCY + 8
-MAX_REPORTED = 10
-
-
-def cycle_now():
-    return int(round(get_sim_time("ns") / CLOCK_NS))
-
-
-def n0_at(snr_db):
-    return int(round(512**2 / 10 ** (snr_db / 10.0)))
 
 
 # =============================================================================
@@ -151,27 +141,10 @@ def random_rows(settings, rows, rng, epoch=0, gen=0):
     return items
 
 
-class PlanSequence(uvm_sequence):
-    def __init__(self, name, plan):
-        super().__init__(name)
-        self.plan = plan
-
-    async def body(self):
-        for item in self.plan:
-            await self.start_item(item)
-            await self.finish_item(item)
-
-
 # =============================================================================
 # Driver, monitor and scoreboard
 # =============================================================================
-class RowDriver(uvm_driver):
-    def build_phase(self):
-        self.ap = uvm_analysis_port("ap", self)
-
-    def start_of_simulation_phase(self):
-        self.dut = cocotb.top
-
+class RowDriver(TopDriver):
     async def run_phase(self):
         dut = self.dut
         while True:
@@ -200,13 +173,7 @@ class RowDriver(uvm_driver):
             self.seq_item_port.item_done()
 
 
-class RowMonitor(uvm_component):
-    def build_phase(self):
-        self.ap = uvm_analysis_port("ap", self)
-
-    def start_of_simulation_phase(self):
-        self.dut = cocotb.top
-
+class RowMonitor(TopMonitor):
     async def run_phase(self):
         dut = self.dut
         while True:
@@ -222,24 +189,17 @@ class RowMonitor(uvm_component):
                 })
 
 
-class EmScoreboard(uvm_component):
+class EmScoreboard(PairScoreboard):
     def build_phase(self):
-        self.driven = pyuvm.uvm_tlm_analysis_fifo("driven", self)
-        self.seen = pyuvm.uvm_tlm_analysis_fifo("seen", self)
-        self.driven_export = self.driven.analysis_export
-        self.seen_export = self.seen.analysis_export
+        super().build_phase()
         self.model = em.EmModel(LANES)
         self.banks = (Settings().with_recip(), Settings().with_recip())
-        self.failures = []
         self.compared = 0
         self.combinations = set()
 
     def check_phase(self):
         expected = []
-        while True:
-            ok, item = self.driven.try_get()
-            if not ok:
-                break
+        for item in self.drain(self.driven):
             if item.banks is not None:
                 self.banks = item.banks
             if item.row is not None:
@@ -247,12 +207,7 @@ class EmScoreboard(uvm_component):
                 settings = self.banks[item.row.tag.epoch]
                 self.combinations.add((settings.format, settings.em_cand, settings.em_iter))
                 expected.append((item.cycle + em.LATENCY, item, out))
-        seen = []
-        while True:
-            ok, entry = self.seen.try_get()
-            if not ok:
-                break
-            seen.append(entry)
+        seen = self.drain(self.seen)
         if len(seen) != len(expected):
             self.fail(f"{len(seen)} rows left, {len(expected)} entered")
         for (cycle, item, out), got in zip(expected, seen):
@@ -275,26 +230,14 @@ class EmScoreboard(uvm_component):
             self.compared += 1
         self.logger.info(f"{self.compared} rows compared, {len(self.combinations)} setting combinations")
 
-    def fail(self, message):
-        self.failures.append(message)
-        if len(self.failures) <= MAX_REPORTED:
-            self.logger.error(message)
+
+class EmEnv(PlanEnv):
+    driver_class = RowDriver
+    monitor_class = RowMonitor
+    scoreboard_class = EmScoreboard
 
 
-class EmEnv(uvm_env):
-    def build_phase(self):
-        self.sequencer = uvm_sequencer("sequencer", self)
-        self.driver = RowDriver("driver", self)
-        self.monitor = RowMonitor("monitor", self)
-        self.scoreboard = EmScoreboard("scoreboard", self)
-
-    def connect_phase(self):
-        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
-        self.driver.ap.connect(self.scoreboard.driven_export)
-        self.monitor.ap.connect(self.scoreboard.seen_export)
-
-
-class EmTest(uvm_test):
+class EmTest(PlanTest):
     minimum_rows = 1
     required_combinations = 1
 
@@ -321,19 +264,12 @@ class EmTest(uvm_test):
     def make_plan(self, rng):
         raise NotImplementedError
 
-    async def run_phase(self):
-        self.raise_objection()
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
-        await self.reset()
-        rng = np.random.default_rng(int(cocotb.RANDOM_SEED))
-        plan = self.make_plan(rng) + [RowItem(idle=DRAIN_CYCLES)]
-        await PlanSequence("plan", plan).start(self.env.sequencer)
-        self.drop_objection()
+    def full_plan(self, rng):
+        return self.make_plan(rng) + [RowItem(idle=DRAIN_CYCLES)]
 
     def check_phase(self):
         scoreboard = self.env.scoreboard
-        if scoreboard.failures:
-            raise AssertionError(f"{len(scoreboard.failures)} mismatches, first: {scoreboard.failures[0]}")
+        scoreboard.raise_failures()
         if scoreboard.compared < self.minimum_rows:
             raise AssertionError(f"only {scoreboard.compared} rows compared")
         if len(scoreboard.combinations) < self.required_combinations:
@@ -341,8 +277,8 @@ class EmTest(uvm_test):
 
 
 def bank(fmt, p, m, cand, iterations, k=2, linewidth=1e-4):
-    pn_var = int(round(2.0 * np.pi * linewidth * 2**32))
-    return Settings(format=fmt, p=p, m=m, k=k, em_iter=iterations, em_cand=cand, pn_var=pn_var).with_recip()
+    return Settings(format=fmt, p=p, m=m, k=k, em_iter=iterations, em_cand=cand,
+                    pn_var=pn_var_at(linewidth)).with_recip()
 
 
 OPERATING_SNR = {0: 8.0, 1: 14.0, 2: 14.0, 3: 24.0}

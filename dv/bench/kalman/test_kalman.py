@@ -8,33 +8,23 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pyuvm
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-from cocotb.utils import get_sim_time
-from pyuvm import (ConfigDB, uvm_analysis_port, uvm_component, uvm_driver, uvm_env,
-                   uvm_sequence, uvm_sequence_item, uvm_sequencer, uvm_test)
+from pyuvm import ConfigDB, uvm_sequence_item
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from bench_common import (PairScoreboard, PlanEnv, PlanTest, TopDriver, TopMonitor, cycle_now,  # noqa: E402
+                          n0_at, pn_var_at)
 from pkdmodel import kalman, twin  # noqa: E402
 from pkdmodel.beat import Record, Settings  # noqa: E402
 
-CLOCK_NS = 3.0
 RESET_CYCLES = 5
 ENGINE_LIMIT = 250
 SETTLE_CYCLES = 260
 DRAIN_CYCLES = 80
 TWIN_LIMIT_RAD = 0.01
 N0_14DB = 10436
-MAX_REPORTED = 10
-
-
-def n0_at(snr_db):
-    return int(round(512**2 / 10 ** (snr_db / 10.0)))
-
-
-def pn_var_at(linewidth):
-    return int(round(2.0 * np.pi * linewidth * 2**32))
 
 
 # =============================================================================
@@ -137,32 +127,11 @@ class PilotPlan:
         return items, phases
 
 
-class PlanSequence(uvm_sequence):
-    def __init__(self, name, plan):
-        super().__init__(name)
-        self.plan = plan
-
-    async def body(self):
-        for item in self.plan:
-            await self.start_item(item)
-            await self.finish_item(item)
-
-
 # =============================================================================
 # Driver and monitor
 # =============================================================================
-def cycle_now():
-    return int(round(get_sim_time("ns") / CLOCK_NS))
-
-
-class KalmanDriver(uvm_driver):
+class KalmanDriver(TopDriver):
     """Applies one item per call, each for its own number of cycles."""
-
-    def build_phase(self):
-        self.ap = uvm_analysis_port("ap", self)
-
-    def start_of_simulation_phase(self):
-        self.dut = cocotb.top
 
     async def run_phase(self):
         dut = self.dut
@@ -212,13 +181,10 @@ class KalmanDriver(uvm_driver):
             self.seq_item_port.item_done()
 
 
-class RecordMonitor(uvm_component):
+class RecordMonitor(TopMonitor):
     def build_phase(self):
-        self.ap = uvm_analysis_port("ap", self)
+        super().build_phase()
         self.longest_busy = 0
-
-    def start_of_simulation_phase(self):
-        self.dut = cocotb.top
 
     async def run_phase(self):
         dut = self.dut
@@ -240,14 +206,11 @@ class RecordMonitor(uvm_component):
 # =============================================================================
 # Scoreboard
 # =============================================================================
-class KalmanScoreboard(uvm_component):
+class KalmanScoreboard(PairScoreboard):
     """Predicts records and their cycles from the driven items."""
 
     def build_phase(self):
-        self.driven = pyuvm.uvm_tlm_analysis_fifo("driven", self)
-        self.seen = pyuvm.uvm_tlm_analysis_fifo("seen", self)
-        self.driven_export = self.driven.analysis_export
-        self.seen_export = self.seen.analysis_export
+        super().build_phase()
         self.n0_value = N0_14DB
         self.feedback = 0
         self.model = kalman.KalmanModel(n0_default=self.n0_value)
@@ -255,7 +218,6 @@ class KalmanScoreboard(uvm_component):
         self.last_launch = -1
         self.gen_changes = []
         self.twin_truth = ConfigDB().get(self, "", "TWIN") if ConfigDB().exists(self, "", "TWIN") else {}
-        self.failures = []
 
     def predict(self, item):
         if item.kind == "commit":
@@ -282,17 +244,9 @@ class KalmanScoreboard(uvm_component):
                 self.expected.append((launch + kalman.LATENCY, record))
 
     def check_phase(self):
-        while True:
-            ok, item = self.driven.try_get()
-            if not ok:
-                break
+        for item in self.drain(self.driven):
             self.predict(item)
-        seen = []
-        while True:
-            ok, entry = self.seen.try_get()
-            if not ok:
-                break
-            seen.append(entry)
+        seen = self.drain(self.seen)
 
         # records that a later change of lock_gen may void
         expected = []
@@ -340,29 +294,17 @@ class KalmanScoreboard(uvm_component):
                     f"{error_smooth:.4f} rad"
                 )
 
-    def fail(self, message):
-        self.failures.append(message)
-        if len(self.failures) <= MAX_REPORTED:
-            self.logger.error(message)
-
 
 # =============================================================================
 # Environment
 # =============================================================================
-class KalmanEnv(uvm_env):
-    def build_phase(self):
-        self.sequencer = uvm_sequencer("sequencer", self)
-        self.driver = KalmanDriver("driver", self)
-        self.monitor = RecordMonitor("monitor", self)
-        self.scoreboard = KalmanScoreboard("scoreboard", self)
-
-    def connect_phase(self):
-        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
-        self.driver.ap.connect(self.scoreboard.driven_export)
-        self.monitor.ap.connect(self.scoreboard.seen_export)
+class KalmanEnv(PlanEnv):
+    driver_class = KalmanDriver
+    monitor_class = RecordMonitor
+    scoreboard_class = KalmanScoreboard
 
 
-class KalmanTest(uvm_test):
+class KalmanTest(PlanTest):
     """Resets the unit, plays the plan of make_plan and checks the records."""
 
     minimum_records = 1
@@ -416,21 +358,18 @@ class KalmanTest(uvm_test):
     def make_plan(self, rng):
         raise NotImplementedError
 
-    async def run_phase(self):
-        self.raise_objection()
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
-        await self.reset()
-        rng = np.random.default_rng(int(cocotb.RANDOM_SEED))
-        plan = [idle(SETTLE_CYCLES)] + self.make_plan(rng) + [idle(DRAIN_CYCLES)]
-        await PlanSequence("plan", plan).start(self.env.sequencer)
-        self.drop_objection()
+    def full_plan(self, rng):
+        return [idle(SETTLE_CYCLES)] + self.make_plan(rng) + [idle(DRAIN_CYCLES)]
 
-    def check_phase(self):
+    def check_records(self):
         scoreboard = self.env.scoreboard
-        if scoreboard.failures:
-            raise AssertionError(f"{len(scoreboard.failures)} mismatches, first: {scoreboard.failures[0]}")
+        scoreboard.raise_failures()
         if scoreboard.seen_count < self.minimum_records:
             raise AssertionError(f"only {scoreboard.seen_count} records seen")
+
+    def check_phase(self):
+        self.check_records()
+        scoreboard = self.env.scoreboard
         if self.env.monitor.longest_busy > ENGINE_LIMIT:
             raise AssertionError(f"gains_busy high for {self.env.monitor.longest_busy} cycles")
         worst = getattr(scoreboard, "worst_twin", None)

@@ -1,13 +1,10 @@
 # =============================================================================
 # test_kalman_runs.py : pilot register runs and traffic from reset
 # =============================================================================
-import cocotb
-import numpy as np
 import pyuvm
-from cocotb.clock import Clock
 
-from test_kalman import (CLOCK_NS, DRAIN_CYCLES, SETTLE_CYCLES, KalmanTest, PilotPlan, PlanSequence, commit, idle,
-                         n0_at, pn_var_at, reset_pulse, set_lock_gen, set_n0)
+from test_kalman import (DRAIN_CYCLES, SETTLE_CYCLES, KalmanTest, PilotPlan, commit, idle, n0_at, pn_var_at,
+                         reset_pulse, set_lock_gen, set_n0)
 from pkdmodel.beat import Settings
 from pkdmodel.kalman import job_cycles
 
@@ -80,14 +77,8 @@ class RestartWithinGenerationK4(KalmanTest):
 class FromReset(KalmanTest):
     """Plays the plan from the first cycle after the release of aresetn, without the settling idle."""
 
-    async def run_phase(self):
-        self.raise_objection()
-        cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
-        await self.reset()
-        rng = np.random.default_rng(int(cocotb.RANDOM_SEED))
-        plan = self.make_plan(rng) + [idle(DRAIN_CYCLES)]
-        await PlanSequence("plan", plan).start(self.env.sequencer)
-        self.drop_objection()
+    def full_plan(self, rng):
+        return self.make_plan(rng) + [idle(DRAIN_CYCLES)]
 
 
 @pyuvm.test()
@@ -152,11 +143,7 @@ class CommitFromReset(FromReset):
     def check_phase(self):
         # gains_busy stays high from the release through the bank 0 job and
         # the commit's job that waits for it, so two jobs are allowed
-        scoreboard = self.env.scoreboard
-        if scoreboard.failures:
-            raise AssertionError(f"{len(scoreboard.failures)} mismatches, first: {scoreboard.failures[0]}")
-        if scoreboard.seen_count < self.minimum_records:
-            raise AssertionError(f"only {scoreboard.seen_count} records seen")
+        self.check_records()
         busy = self.env.monitor.longest_busy
         self.logger.info(f"gains_busy high for at most {busy} cycles in a row")
         if busy > 2 * JOB_LIMIT:
