@@ -4,24 +4,17 @@
 import sys
 from pathlib import Path
 
-import cocotb
 import numpy as np
 import pyuvm
-from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
-from pyuvm import ConfigDB, uvm_env, uvm_sequencer, uvm_subscriber, uvm_test
+from pyuvm import ConfigDB
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from eq_agents import CycleItem, EqDriver, EqMonitor, PlanSequence, tap_address  # noqa: E402
+from eq_agents import OUTPUT_DELAY, CycleItem, EqBenchTest, EqScoreboardBase, tap_address, tap_word  # noqa: E402
 from pkdmodel import beat  # noqa: E402
 from pkdmodel.eq_adapt import TapBank, window_mask  # noqa: E402
 from pkdmodel.mimo import MimoEq  # noqa: E402
-
-CLOCK_NS = 3.0
-OUTPUT_DELAY = 7
-RESET_CYCLES = 5
-MAX_REPORTED = 10
 
 
 # =============================================================================
@@ -43,28 +36,17 @@ def random_half_beat(rng, lanes, head_lane, amplitude=511):
 def random_tap_word(rng, scale):
     real = int(np.clip(rng.normal(0, scale), -32768, 32767))
     imag = int(np.clip(rng.normal(0, scale), -32768, 32767))
-    return (real & 0xFFFF) | ((imag & 0xFFFF) << 16)
+    return tap_word(real, imag)
 
 
 # =============================================================================
 # Scoreboard
 # =============================================================================
-class EqScoreboard(uvm_subscriber):
+class EqScoreboard(EqScoreboardBase):
     def build_phase(self):
         super().build_phase()
-        self.lanes = ConfigDB().get(self, "", "LANES")
-        self.samples = {}
-        self.errors = []
         self.compared_beats = 0
         self.compared_cycles = 0
-
-    def write(self, sample):
-        self.samples[sample["cycle"]] = sample
-
-    def error(self, text):
-        self.errors.append(text)
-        if len(self.errors) <= MAX_REPORTED:
-            self.logger.error(text)
 
     def evaluate(self, plan, taps_count):
         bank = TapBank(taps_count)
@@ -88,16 +70,7 @@ class EqScoreboard(uvm_subscriber):
             if sample is None:
                 self.error(f"cycle {cycle} was not sampled")
                 continue
-            tap_i, tap_q = bank.bus(cycle)
-            if sample["taps"] != beat.pack_taps(tap_i, tap_q):
-                got_i, got_q = beat.unpack_taps(sample["taps"])
-                where = np.argwhere((got_i != tap_i) | (got_q != tap_q))
-                self.error(f"cycle {cycle}: tap bus differs at [output, input, tap] {where[:4].tolist()}")
-            if sample["taps_load"] != bank.taps_load(cycle):
-                self.error(f"cycle {cycle}: taps_load {sample['taps_load']}, model {bank.taps_load(cycle)}")
-            expected_read = bank.read_data(cycle)
-            if expected_read is not None and sample["tap_rdata"] != expected_read:
-                self.error(f"cycle {cycle}: tap_rdata {sample['tap_rdata']:#010x}, model {expected_read:#010x}")
+            self.compare_taps(cycle, sample, bank)
             self.compared_cycles += 1
 
         # each beat uses the bus of the latest load at or before its own cycle
@@ -112,28 +85,7 @@ class EqScoreboard(uvm_subscriber):
                     model.load(*bank.bus(cycle))
             loaded_at = item.cycle
             expected[item.cycle + OUTPUT_DELAY] = model.step(item.half_beat)
-
-        for cycle in range(1, last_cycle + 1):
-            sample = self.samples[cycle]
-            want = expected.get(cycle)
-            if want is None:
-                if sample["m_valid"]:
-                    self.error(f"cycle {cycle}: m_valid without a beat")
-                continue
-            if not sample["m_valid"]:
-                self.error(f"cycle {cycle}: beat missing at m_valid")
-                continue
-            if sample["m_lane_valid"] != want.lane_valid or sample["m_head_lane"] != want.head_lane:
-                self.error(f"cycle {cycle}: lanes {sample['m_lane_valid']:#06x}/{sample['m_head_lane']}, "
-                           f"model {want.lane_valid:#06x}/{want.head_lane}")
-            got = beat.SymBeat.unpack(sample["m_data"], lanes=self.lanes)
-            if not (np.array_equal(got.i, want.i) and np.array_equal(got.q, want.q)):
-                where = np.argwhere((got.i != want.i) | (got.q != want.q))
-                self.error(f"cycle {cycle}: symbols differ at [pol, lane] {where[:4].tolist()}")
-            self.compared_beats += 1
-        pending = [cycle for cycle in expected if cycle > last_cycle]
-        if pending:
-            self.error(f"{len(pending)} beats still expected after the last sampled cycle")
+        self.compared_beats += self.compare_beats(expected, last_cycle)
 
     def check_phase(self):
         test = ConfigDB().get(self, "", "TEST")
@@ -144,79 +96,14 @@ class EqScoreboard(uvm_subscriber):
 
 
 # =============================================================================
-# Environment
+# Base test
 # =============================================================================
-class EqEnv(uvm_env):
-    def build_phase(self):
-        self.sequencer = uvm_sequencer("sequencer", self)
-        self.driver = EqDriver("driver", self)
-        self.monitor = EqMonitor("monitor", self)
-        self.scoreboard = EqScoreboard("scoreboard", self)
-
-    def connect_phase(self):
-        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
-        self.monitor.port.connect(self.scoreboard.analysis_export)
-
-
-class EqBaseTest(uvm_test):
-    seed = 1
-    taps_count = 15
+class EqBaseTest(EqBenchTest):
+    scoreboard_class = EqScoreboard
 
     def build_phase(self):
-        self.dut = cocotb.top
-        self.lanes = len(self.dut.s_data) // 80
-        self.rng = np.random.default_rng(self.seed)
-        ConfigDB().set(None, "*", "DUT", self.dut)
-        ConfigDB().set(None, "*", "LANES", self.lanes)
-        ConfigDB().set(None, "*", "COUNTER", [0])
-        ConfigDB().set(None, "*", "TEST", self)
-        ConfigDB().set(None, "*", "FORMAT", beat.Settings().format)
-        self.env = EqEnv("env", self)
+        super().build_phase()
         self.head_lane = 0
-        self.plan = []
-
-    def settings(self):
-        return beat.Settings(eq_taps=self.taps_count).with_recip()
-
-    async def reset(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-        dut.aresetn.value = 0
-        dut.s_valid.value = 0
-        dut.s_lane_valid.value = 0
-        dut.s_head_lane.value = 0
-        dut.s_data.value = 0
-        dut.cfg_active.value = self.settings().pack()
-        dut.tap_addr.value = 0
-        dut.tap_wdata.value = 0
-        dut.tap_write.value = 0
-        dut.row_shift.value = 0
-        dut.row_shift_symbols.value = 0
-        dut.row_reload.value = 0
-        dut.bank_reset.value = 0
-        # adaptation frozen in MANUAL, as after presetn
-        dut.seq_state.value = 7
-        dut.seq_restart.value = 0
-        dut.eq_ctrl.value = 0
-        dut.eq_step.value = 0x02090504
-        dut.eq_block.value = 15
-        dut.eq_sing.value = 0x8083
-        dut.eq_dd_track.value = 8
-        dut.eq_dd_settle.value = 10
-        dut.sync_same_training.value = 0
-        dut.dd_valid.value = 0
-        dut.dd_pilot.value = 0
-        dut.dd_error.value = 0
-        dut.dd_regressor.value = 0
-        dut.st_valid.value = 0
-        dut.st_tag.value = 0
-        for _ in range(RESET_CYCLES):
-            await RisingEdge(dut.clk)
-        dut.aresetn.value = 1
-
-    def idle(self, count=1):
-        for _ in range(count):
-            self.plan.append(CycleItem())
 
     def beats(self, count, gap_probability=0.0, **extra):
         for _ in range(count):
@@ -235,23 +122,6 @@ class EqBaseTest(uvm_test):
                     word = random_tap_word(self.rng, scale)
                     self.plan.append(CycleItem(tap_write=(tap_address(output, source, tap), word)))
                     self.idle(spacing - 1)
-
-    def read_all_taps(self):
-        for output in range(2):
-            for source in range(2):
-                for tap in range(16):
-                    self.plan.append(CycleItem(tap_read=tap_address(output, source, tap)))
-
-    def build_plan(self):
-        raise NotImplementedError
-
-    async def run_phase(self):
-        self.raise_objection()
-        await self.reset()
-        self.build_plan()
-        self.idle(OUTPUT_DELAY + 14)
-        await PlanSequence("plan", self.plan).start(self.env.sequencer)
-        self.drop_objection()
 
 
 # =============================================================================

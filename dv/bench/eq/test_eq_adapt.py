@@ -7,26 +7,20 @@ from pathlib import Path
 import cocotb
 import numpy as np
 import pyuvm
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from pyuvm import uvm_test
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from eq_agents import START_CONTROLS, hold_reset, release_reset, tap_address, tap_word  # noqa: E402
 from pkdmodel import beat  # noqa: E402
 from pkdmodel.channel import random_jones, root_raised_cosine  # noqa: E402
 
-CLOCK_NS = 3.0
-RESET_CYCLES = 5
-
-# EQ_CTRL, EQ_SING and EQ_STATUS fields
+# EQ_CTRL and EQ_SING fields
 MODE_CMA = 1
 MODE_RDE = 2
-EQ_STEP_RESET = 4 | (5 << 8) | (9 << 16) | (2 << 24)
-TRACK_SHIFT_RESET = 8
-SETTLE_RESET = 10
 EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
-SEQ_MANUAL = 7
 
 # Conditioned samples at the AGC target of 91 per component
 INPUT_RMS = 91.0 * np.sqrt(2.0)
@@ -153,46 +147,15 @@ class AdaptBase(uvm_test):
         self.dd_mapping = None
 
     async def reset(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-        dut.aresetn.value = 0
-        dut.s_valid.value = 0
-        dut.s_lane_valid.value = 0
-        dut.s_head_lane.value = 0
-        dut.s_data.value = 0
-        dut.cfg_active.value = beat.Settings(eq_taps=self.taps_count, format=self.format).with_recip().pack()
-        dut.tap_addr.value = 0
-        dut.tap_wdata.value = 0
-        dut.tap_write.value = 0
-        dut.row_shift.value = 0
-        dut.row_shift_symbols.value = 0
-        dut.row_reload.value = 0
-        dut.bank_reset.value = 0
-        dut.seq_state.value = SEQ_MANUAL
-        dut.seq_restart.value = 0
-        dut.eq_ctrl.value = 0
-        dut.eq_step.value = EQ_STEP_RESET
-        dut.eq_block.value = 15
-        dut.eq_sing.value = self.eq_sing
-        dut.eq_dd_track.value = TRACK_SHIFT_RESET
-        dut.eq_dd_settle.value = SETTLE_RESET
-        dut.sync_same_training.value = 0
-        dut.dd_valid.value = 0
-        dut.dd_pilot.value = 0
-        dut.dd_error.value = 0
-        dut.dd_regressor.value = 0
-        dut.st_valid.value = 0
-        dut.st_tag.value = 0
-        for _ in range(RESET_CYCLES):
-            await RisingEdge(dut.clk)
-        dut.aresetn.value = 1
-        await RisingEdge(dut.clk)
+        settings = beat.Settings(eq_taps=self.taps_count, format=self.format).with_recip()
+        hold_reset(self.dut, settings, dict(START_CONTROLS, eq_sing=self.eq_sing))
+        await release_reset(self.dut)
+        await RisingEdge(self.dut.clk)
 
     async def write_tap(self, output, source, tap, value):
         dut = self.dut
-        word = (int(value.real) & 0xFFFF) | ((int(value.imag) & 0xFFFF) << 16)
-        dut.tap_addr.value = (output << 5) | (source << 4) | tap
-        dut.tap_wdata.value = word
+        dut.tap_addr.value = tap_address(output, source, tap)
+        dut.tap_wdata.value = tap_word(value.real, value.imag)
         dut.tap_write.value = 1
         await RisingEdge(dut.clk)
         dut.tap_write.value = 0
@@ -315,44 +278,9 @@ class CmaRotation(AdaptBase):
         return dual_pol_samples(self.rng, self.sent, dgd, jones_in, jones_out)
 
 
-@pyuvm.test()
-class CmaRotationSeed1(CmaRotation):
-    seed = 1
-
-
-@pyuvm.test()
-class CmaRotationSeed2(CmaRotation):
-    seed = 2
-
-
-@pyuvm.test()
-class CmaRotationSeed3(CmaRotation):
-    seed = 3
-
-
-@pyuvm.test()
-class CmaRotationSeed4(CmaRotation):
-    seed = 4
-
-
-@pyuvm.test()
-class CmaRotationSeed5(CmaRotation):
-    seed = 5
-
-
-@pyuvm.test()
-class CmaRotationSeed6(CmaRotation):
-    seed = 6
-
-
-@pyuvm.test()
-class CmaRotationSeed7(CmaRotation):
-    seed = 7
-
-
-@pyuvm.test()
-class CmaRotationSeed8(CmaRotation):
-    seed = 8
+for _seed in range(1, 9):
+    _name = f"CmaRotationSeed{_seed}"
+    globals()[_name] = pyuvm.test()(type(_name, (CmaRotation,), {"seed": _seed}))
 
 
 # =============================================================================

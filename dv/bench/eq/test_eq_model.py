@@ -4,36 +4,26 @@
 import sys
 from pathlib import Path
 
-import cocotb
 import numpy as np
 import pyuvm
-from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
-from pyuvm import ConfigDB, uvm_env, uvm_sequencer, uvm_subscriber, uvm_test
+from pyuvm import ConfigDB
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from eq_agents import CycleItem, EqDriver, EqMonitor, PlanSequence, has_store_ports, tap_address  # noqa: E402
+from eq_agents import (OUTPUT_DELAY, SEQ_MANUAL, CycleItem, EqBenchTest, EqScoreboardBase,  # noqa: E402
+                       has_store_ports, tap_address, tap_word)
 from pkdmodel import beat, channel  # noqa: E402
 from pkdmodel import eq_adapt  # noqa: E402
 from pkdmodel.chain import front_half_beats  # noqa: E402
 from pkdmodel.eq_adapt import CMA, DD, FROZEN, RDE, EqAdapt, window_mask  # noqa: E402
 
-CLOCK_NS = 3.0
-OUTPUT_DELAY = 7
-RESET_CYCLES = 5
-MAX_REPORTED = 10
-SEQ_MANUAL = 7
 QUIET_TAIL = 40
 
 
 # =============================================================================
 # Stimulus
 # =============================================================================
-def tap_word(real, imag):
-    return (int(real) & 0xFFFF) | ((int(imag) & 0xFFFF) << 16)
-
-
 def sing_word(enable=1, training=1, log_terms=8, threshold=128):
     return enable | (training << 1) | (log_terms << 4) | (threshold << 8)
 
@@ -45,21 +35,10 @@ def step_word(cma=4, rde=5, dd=7, pilot_gain=0):
 # =============================================================================
 # Scoreboard
 # =============================================================================
-class AdaptScoreboard(uvm_subscriber):
+class AdaptScoreboard(EqScoreboardBase):
     def build_phase(self):
         super().build_phase()
-        self.lanes = ConfigDB().get(self, "", "LANES")
-        self.samples = {}
-        self.errors = []
         self.counts = {"cycles": 0, "beats": 0, "updates": 0, "pulses": 0, "regressors": 0, "status": 0}
-
-    def write(self, sample):
-        self.samples[sample["cycle"]] = sample
-
-    def error(self, text):
-        self.errors.append(text)
-        if len(self.errors) <= MAX_REPORTED:
-            self.logger.error(text)
 
     def build_model(self, test):
         model = EqAdapt(self.lanes, test.taps_count, test.format)
@@ -107,18 +86,7 @@ class AdaptScoreboard(uvm_subscriber):
             if sample is None:
                 self.error(f"cycle {cycle} was not sampled")
                 continue
-            tap_i, tap_q = model.bus(cycle)
-            if sample["taps"] != beat.pack_taps(tap_i, tap_q):
-                got_i, got_q = beat.unpack_taps(sample["taps"])
-                where = np.argwhere((got_i != tap_i) | (got_q != tap_q))
-                self.error(f"cycle {cycle}: tap bus differs at [output, input, tap] {where[:4].tolist()}, "
-                           f"first {int(got_i[tuple(where[0])])}/{int(got_q[tuple(where[0])])} against "
-                           f"{int(tap_i[tuple(where[0])])}/{int(tap_q[tuple(where[0])])}")
-            if sample["taps_load"] != model.taps_load(cycle):
-                self.error(f"cycle {cycle}: taps_load {sample['taps_load']}, model {model.taps_load(cycle)}")
-            expected_read = model.read_data(cycle)
-            if expected_read is not None and sample["tap_rdata"] != expected_read:
-                self.error(f"cycle {cycle}: tap_rdata {sample['tap_rdata']:#010x}, model {expected_read:#010x}")
+            self.compare_taps(cycle, sample, model)
             if sample["sing_restart"] != model.sing_restart(cycle):
                 self.error(f"cycle {cycle}: sing_restart {sample['sing_restart']}, model {model.sing_restart(cycle)}")
             self.counts["pulses"] += sample["sing_restart"]
@@ -128,7 +96,7 @@ class AdaptScoreboard(uvm_subscriber):
         self.model_stores = stores
 
         self.compare_status(model, last_cycle)
-        self.compare_beats(expected, last_cycle)
+        self.counts["beats"] += self.compare_beats(expected, last_cycle)
         self.compare_store(stores)
 
     def compare_status(self, model, last_cycle):
@@ -144,28 +112,6 @@ class AdaptScoreboard(uvm_subscriber):
             if sample["eq_converged"] != want:
                 self.error(f"cycle {cycle}: eq_converged {sample['eq_converged']}, model {want}")
             self.counts["status"] += 1
-
-    def compare_beats(self, expected, last_cycle):
-        for cycle in range(1, last_cycle + 1):
-            sample = self.samples[cycle]
-            want = expected.get(cycle)
-            if want is None:
-                if sample["m_valid"]:
-                    self.error(f"cycle {cycle}: m_valid without a beat")
-                continue
-            if not sample["m_valid"]:
-                self.error(f"cycle {cycle}: beat missing at m_valid")
-                continue
-            got = beat.SymBeat.unpack(sample["m_data"], lanes=self.lanes)
-            if sample["m_lane_valid"] != want.lane_valid or sample["m_head_lane"] != want.head_lane:
-                self.error(f"cycle {cycle}: lanes {sample['m_lane_valid']:#06x}, model {want.lane_valid:#06x}")
-            if not (np.array_equal(got.i, want.i) and np.array_equal(got.q, want.q)):
-                where = np.argwhere((got.i != want.i) | (got.q != want.q))
-                self.error(f"cycle {cycle}: symbols differ at [pol, lane] {where[:4].tolist()}")
-            self.counts["beats"] += 1
-        pending = [cycle for cycle in expected if cycle > last_cycle]
-        if pending:
-            self.error(f"{len(pending)} beats still expected after the last sampled cycle")
 
     def compare_store(self, stores):
         # st_reg_valid and st_regressor follow st_valid and st_tag combinationally,
@@ -203,26 +149,14 @@ class AdaptScoreboard(uvm_subscriber):
 
 
 # =============================================================================
-# Environment and base test
+# Base test
 # =============================================================================
-class AdaptEnv(uvm_env):
-    def build_phase(self):
-        self.sequencer = uvm_sequencer("sequencer", self)
-        self.driver = EqDriver("driver", self)
-        self.monitor = EqMonitor("monitor", self)
-        self.scoreboard = AdaptScoreboard("scoreboard", self)
-
-    def connect_phase(self):
-        self.driver.seq_item_port.connect(self.sequencer.seq_item_export)
-        self.monitor.port.connect(self.scoreboard.analysis_export)
-
-
-class AdaptBaseTest(uvm_test):
+class AdaptBaseTest(EqBenchTest):
     """Channel T/2 beats through the filter with adaptation forced by EQ_CTRL."""
 
-    seed = 1
     format = 2
-    taps_count = 15
+    tail_cycles = QUIET_TAIL
+    scoreboard_class = AdaptScoreboard
     mode = CMA
     eq_step = step_word()
     eq_block = 15
@@ -237,16 +171,7 @@ class AdaptBaseTest(uvm_test):
     min_updates = 1
 
     def build_phase(self):
-        self.dut = cocotb.top
-        self.lanes = len(self.dut.s_data) // 80
-        self.rng = np.random.default_rng(self.seed)
-        ConfigDB().set(None, "*", "DUT", self.dut)
-        ConfigDB().set(None, "*", "LANES", self.lanes)
-        ConfigDB().set(None, "*", "COUNTER", [0])
-        ConfigDB().set(None, "*", "TEST", self)
-        ConfigDB().set(None, "*", "FORMAT", self.format)
-        self.env = AdaptEnv("env", self)
-        self.plan = []
+        super().build_phase()
         self.channel_output = None
         self.half_beats = []
 
@@ -254,28 +179,6 @@ class AdaptBaseTest(uvm_test):
         return {"eq_ctrl": 0, "eq_step": self.eq_step, "eq_block": self.eq_block, "eq_sing": self.eq_sing,
                 "eq_conv": self.eq_conv, "eq_dd_track": self.track_shift, "eq_dd_settle": self.settle,
                 "seq_state": SEQ_MANUAL}
-
-    async def reset(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
-        dut.aresetn.value = 0
-        for name in ("s_valid", "s_lane_valid", "s_head_lane", "s_data", "tap_addr", "tap_wdata", "tap_write",
-                     "row_shift", "row_shift_symbols", "row_reload", "bank_reset", "seq_restart",
-                     "sync_same_training", "dd_valid", "dd_pilot", "dd_error", "dd_regressor"):
-            getattr(dut, name).value = 0
-        if has_store_ports(dut):
-            dut.st_valid.value = 0
-            dut.st_tag.value = 0
-        dut.cfg_active.value = beat.Settings(format=self.format, eq_taps=self.taps_count).with_recip().pack()
-        for name, value in self.initial_controls().items():
-            getattr(dut, name).value = value
-        self.drive_reset_bus()
-        for _ in range(RESET_CYCLES):
-            await RisingEdge(dut.clk)
-        dut.aresetn.value = 1
-
-    def drive_reset_bus(self):
-        """Values on the T/2 bus while aresetn is low, all zero by default."""
 
     # -------------------------------------------------------------------------
     # Plan helpers
@@ -290,10 +193,6 @@ class AdaptBaseTest(uvm_test):
         self.channel_output = channel.generate(config)
         self.half_beats = front_half_beats(self.channel_output.beats, self.lanes)
         self.next_beat = 0
-
-    def idle(self, count=1, **extra):
-        for _ in range(count):
-            self.plan.append(CycleItem(**extra))
 
     def beats(self, count, gap_probability=0.0, **extra):
         for _ in range(count):
@@ -315,12 +214,6 @@ class AdaptBaseTest(uvm_test):
                     word = tap_word(tap_i[output, source, tap], tap_q[output, source, tap])
                     self.plan.append(CycleItem(tap_write=(tap_address(output, source, tap), word)))
 
-    def read_all_taps(self):
-        for output in range(2):
-            for source in range(2):
-                for tap in range(15):
-                    self.plan.append(CycleItem(tap_read=tap_address(output, source, tap)))
-
     def build_plan(self):
         self.channel_beats()
         self.idle(4)
@@ -334,14 +227,6 @@ class AdaptBaseTest(uvm_test):
         """The run must have exercised what it is about."""
         assert scoreboard.counts["updates"] >= self.min_updates, \
             f"only {scoreboard.counts['updates']} updates in the model, {self.min_updates} needed"
-
-    async def run_phase(self):
-        self.raise_objection()
-        await self.reset()
-        self.build_plan()
-        self.idle(QUIET_TAIL)
-        await PlanSequence("plan", self.plan).start(self.env.sequencer)
-        self.drop_objection()
 
 
 # =============================================================================
