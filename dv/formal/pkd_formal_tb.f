@@ -5,6 +5,7 @@
 ../../rtl/pkd_gearbox.v
 ../../rtl/pkd_seq_div.v
 ../../rtl/pkd_ctrl_commit.v
+pkd_fifo_track_formal.sv
 pkd_pair_fifo_formal.sv
 pkd_out_fifo_formal.sv
 pkd_gearbox_formal.sv

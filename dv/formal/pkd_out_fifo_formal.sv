@@ -27,7 +27,7 @@ module pkd_out_fifo_formal #(
   wire [COUNT_W-1:0] count;
   wire               m_valid;
   wire [  WIDTH-1:0] m_data;
-  reg  [  WIDTH-1:0] in_seq_reg;
+  wire [  WIDTH-1:0] in_seq;
 
   pkd_out_fifo #(
       .WIDTH(WIDTH),
@@ -36,7 +36,7 @@ module pkd_out_fifo_formal #(
       .clk    (clk),
       .aresetn(aresetn),
       .s_valid(s_valid),
-      .s_data (in_seq_reg),
+      .s_data (in_seq),
       .count  (count),
       .m_valid(m_valid),
       .m_data (m_data),
@@ -44,52 +44,49 @@ module pkd_out_fifo_formal #(
   );
 
   // ==========================================================================
-  // Sequence numbers
+  // Beat numbers
   // ==========================================================================
-  // Beats carry their own arrival number modulo 2^WIDTH, which is distinct
-  // over the DEPTH beats the FIFO can hold. The FIFO never looks at the data.
-  reg  [  WIDTH-1:0] out_seq_reg;
-  reg  [COUNT_W-1:0] in_flight_reg;
-  reg  [ WAIT_W-1:0] wait_reg;
-  reg                held_reg;
-  reg  [  WIDTH-1:0] held_data_reg;
-  reg                reset_done_reg = 1'b0;
-  reg                first_reg = 1'b1;
+  // Beats are numbered modulo 2^WIDTH, which is distinct over the DEPTH beats
+  // the FIFO can hold.
+  wire [  WIDTH-1:0] out_seq;
+  wire [COUNT_W-1:0] in_flight;
+  wire [ WAIT_W-1:0] wait_count;
+  wire               first;
+  wire               checking;
   wire               pop = m_valid && m_ready;
 
+  pkd_fifo_track_formal #(
+      .WIDTH  (WIDTH),
+      .COUNT_W(COUNT_W),
+      .POP_W  (1),
+      .WAIT_W (WAIT_W)
+  ) track (
+      .clk       (clk),
+      .aresetn   (aresetn),
+      .flush     (1'b0),
+      .accept    (s_valid),
+      .pop       (pop),
+      .present   (m_valid),
+      .in_seq    (in_seq),
+      .out_seq   (out_seq),
+      .in_flight (in_flight),
+      .wait_count(wait_count),
+      .first     (first),
+      .checking  (checking)
+  );
+
+  // Stalled beat
+  reg             held_reg;
+  reg [WIDTH-1:0] held_data_reg;
+
   always @(posedge clk) begin
-    first_reg <= 1'b0;
     held_data_reg <= m_data;
     if (!aresetn) begin
-      reset_done_reg <= 1'b1;
-      in_seq_reg     <= {WIDTH{1'b0}};
-      out_seq_reg    <= {WIDTH{1'b0}};
-      in_flight_reg  <= {COUNT_W{1'b0}};
-      wait_reg       <= {WAIT_W{1'b0}};
-      held_reg       <= 1'b0;
+      held_reg <= 1'b0;
     end else begin
-      in_seq_reg <= in_seq_reg + {{(WIDTH - 1) {1'b0}}, s_valid};
-      out_seq_reg <= out_seq_reg + {{(WIDTH - 1) {1'b0}}, pop};
-      in_flight_reg <= in_flight_reg + {{(COUNT_W - 1) {1'b0}}, s_valid} -
-          {{(COUNT_W - 1) {1'b0}}, pop};
       held_reg <= m_valid && !m_ready;
-      if ((in_flight_reg != {COUNT_W{1'b0}}) && !m_valid) begin
-        wait_reg <= wait_reg + 1'b1;
-      end else begin
-        wait_reg <= {WAIT_W{1'b0}};
-      end
     end
   end
-
-  // Checks start one cycle after the first reset cycle, so that a concurrent
-  // check never samples the values from before reset.
-  reg checking_reg = 1'b0;
-
-  always @(posedge clk) begin
-    checking_reg <= reset_done_reg;
-  end
-
-  wire checking = checking_reg;
 
   // ==========================================================================
   // Writer rule of the output stage
@@ -100,7 +97,7 @@ module pkd_out_fifo_formal #(
   // harness.
 `ifdef FORMAL
   always @* begin
-    if (first_reg) begin
+    if (first) begin
       assume (!aresetn);
     end
     if (s_valid) begin
@@ -114,15 +111,15 @@ module pkd_out_fifo_formal #(
   always @* begin
     if (checking) begin
       if (m_valid) begin
-        assert (m_data == out_seq_reg);
+        assert (m_data == out_seq);
       end
       if (held_reg) begin
         assert (m_valid);
         assert (m_data == held_data_reg);
       end
-      assert (count == in_flight_reg);
+      assert (count == in_flight);
       assert (count <= CAPACITY);
-      assert (wait_reg < WAIT_LIMIT);
+      assert (wait_count < WAIT_LIMIT);
     end
   end
 
@@ -134,7 +131,7 @@ module pkd_out_fifo_formal #(
   assume property (@(posedge clk) disable iff (!checking) s_valid |-> count < CAPACITY);
 
   beat_in_order :
-  assert property (@(posedge clk) disable iff (!checking) m_valid |-> m_data == out_seq_reg);
+  assert property (@(posedge clk) disable iff (!checking) m_valid |-> m_data == out_seq);
 
   beat_held_while_stalled :
   assert property (@(posedge clk) disable iff (!checking || !aresetn)
@@ -143,14 +140,14 @@ module pkd_out_fifo_formal #(
   ));
 
   count_counts_beats :
-  assert property (@(posedge clk) disable iff (!checking) count == in_flight_reg);
+  assert property (@(posedge clk) disable iff (!checking) count == in_flight);
 
   count_bounded :
   assert property (@(posedge clk) disable iff (!checking) count <= CAPACITY);
 
   beat_reaches_output :
   assert property (@(posedge clk) disable iff (!checking || !aresetn)
-      (in_flight_reg != 0) && !m_valid |-> ##[1:WAIT_LIMIT] m_valid);
+      (in_flight != 0) && !m_valid |-> ##[1:WAIT_LIMIT] m_valid);
 `endif
 
 endmodule

@@ -9,11 +9,12 @@ timeout 1200
 abc pdr
 
 [script]
-read_slang -D FORMAL --top pkd_pair_fifo_formal pkd_defines.vh pkd_ram_sp.v pkd_pair_fifo.v pkd_pair_fifo_formal.sv
+read_slang -D FORMAL --top pkd_pair_fifo_formal pkd_defines.vh pkd_ram_sp.v pkd_pair_fifo.v pkd_fifo_track_formal.sv pkd_pair_fifo_formal.sv
 prep -top pkd_pair_fifo_formal
 
 [files]
 ../../rtl/pkd_defines.vh
 ../../rtl/pkd_ram_sp.v
 ../../rtl/pkd_pair_fifo.v
+pkd_fifo_track_formal.sv
 pkd_pair_fifo_formal.sv

@@ -31,7 +31,7 @@ module pkd_pair_fifo_formal #(
   wire [            2:0] m_count;
   wire [      PTR_W-1:0] occupancy;
   wire [      PTR_W-1:0] unread;
-  reg  [      WIDTH-1:0] in_seq_reg;
+  wire [      WIDTH-1:0] in_seq;
 
   pkd_pair_fifo #(
       .WIDTH(WIDTH),
@@ -42,7 +42,7 @@ module pkd_pair_fifo_formal #(
       .aresetn  (aresetn),
       .flush    (flush),
       .s_valid  (s_valid),
-      .s_data   (in_seq_reg),
+      .s_data   (in_seq),
       .m_queue  (m_queue),
       .m_count  (m_count),
       .pop      (pop),
@@ -51,53 +51,33 @@ module pkd_pair_fifo_formal #(
   );
 
   // ==========================================================================
-  // Sequence numbers
+  // Entry numbers
   // ==========================================================================
-  // Entries carry their own arrival number, so a lost, repeated or reordered
-  // entry shows as a wrong number at the queue. The FIFO never looks at the
-  // data, so distinct numbers over every entry in flight are enough.
-  reg  [ WIDTH-1:0] out_seq_reg;
-  reg  [ PTR_W-1:0] in_flight_reg;
-  reg  [WAIT_W-1:0] wait_reg;
-  reg               reset_done_reg = 1'b0;
-  reg               first_reg = 1'b1;
-  wire              accept = s_valid && !flush;
+  wire [ WIDTH-1:0] out_seq;
+  wire [ PTR_W-1:0] in_flight;
+  wire [WAIT_W-1:0] wait_count;
+  wire              first;
+  wire              checking;
 
-  always @(posedge clk) begin
-    first_reg <= 1'b0;
-    if (!aresetn) begin
-      reset_done_reg <= 1'b1;
-      in_seq_reg     <= {WIDTH{1'b0}};
-      out_seq_reg    <= {WIDTH{1'b0}};
-      in_flight_reg  <= {PTR_W{1'b0}};
-      wait_reg       <= {WAIT_W{1'b0}};
-    end else begin
-      in_seq_reg <= in_seq_reg + {{(WIDTH - 1) {1'b0}}, accept};
-      if (flush) begin
-        out_seq_reg   <= in_seq_reg;
-        in_flight_reg <= {PTR_W{1'b0}};
-      end else begin
-        out_seq_reg <= out_seq_reg + {{(WIDTH - 2) {1'b0}}, pop};
-        in_flight_reg <= in_flight_reg + {{(PTR_W - 1) {1'b0}}, accept} -
-            {{(PTR_W - 2) {1'b0}}, pop};
-      end
-      if ((in_flight_reg != {PTR_W{1'b0}}) && (m_count == 3'd0) && !flush) begin
-        wait_reg <= wait_reg + 1'b1;
-      end else begin
-        wait_reg <= {WAIT_W{1'b0}};
-      end
-    end
-  end
-
-  // Checks start one cycle after the first reset cycle, so that a concurrent
-  // check never samples the values from before reset.
-  reg checking_reg = 1'b0;
-
-  always @(posedge clk) begin
-    checking_reg <= reset_done_reg;
-  end
-
-  wire checking = checking_reg;
+  pkd_fifo_track_formal #(
+      .WIDTH  (WIDTH),
+      .COUNT_W(PTR_W),
+      .POP_W  (2),
+      .WAIT_W (WAIT_W)
+  ) track (
+      .clk       (clk),
+      .aresetn   (aresetn),
+      .flush     (flush),
+      .accept    (s_valid && !flush),
+      .pop       (pop),
+      .present   (m_count != 3'd0),
+      .in_seq    (in_seq),
+      .out_seq   (out_seq),
+      .in_flight (in_flight),
+      .wait_count(wait_count),
+      .first     (first),
+      .checking  (checking)
+  );
 
   // ==========================================================================
   // Writer and reader rules of the store
@@ -107,7 +87,7 @@ module pkd_pair_fifo_formal #(
   // also sees the values between two register updates of one clock edge.
 `ifdef FORMAL
   always @* begin
-    if (first_reg) begin
+    if (first) begin
       assume (!aresetn);
     end
     assume (pop <= m_count);
@@ -126,14 +106,14 @@ module pkd_pair_fifo_formal #(
     if (checking) begin
       for (index = 0; index < QUEUE; index = index + 1) begin
         if (index < m_count) begin
-          assert (m_queue[index*WIDTH+:WIDTH] == out_seq_reg + index[WIDTH-1:0]);
+          assert (m_queue[index*WIDTH+:WIDTH] == out_seq + index[WIDTH-1:0]);
         end
       end
-      assert (occupancy == in_flight_reg);
+      assert (occupancy == in_flight);
       assert (occupancy <= FULL);
       assert (unread <= FULL);
       assert (m_count <= QUEUE);
-      assert (wait_reg < WAIT_LIMIT);
+      assert (wait_count < WAIT_LIMIT);
     end
   end
 
@@ -151,7 +131,7 @@ module pkd_pair_fifo_formal #(
   genvar slot;
   generate
     for (slot = 0; slot < QUEUE; slot = slot + 1) begin : g_order
-      wire [WIDTH-1:0] expected = out_seq_reg + slot;
+      wire [WIDTH-1:0] expected = out_seq + slot;
 
       queue_in_order :
       assert property (@(posedge clk) disable iff (!checking)
@@ -160,7 +140,7 @@ module pkd_pair_fifo_formal #(
   endgenerate
 
   occupancy_counts_entries :
-  assert property (@(posedge clk) disable iff (!checking) occupancy == in_flight_reg);
+  assert property (@(posedge clk) disable iff (!checking) occupancy == in_flight);
 
   occupancy_bounded :
   assert property (@(posedge clk) disable iff (!checking) occupancy <= FULL && unread <= FULL);
@@ -170,7 +150,7 @@ module pkd_pair_fifo_formal #(
 
   entry_reaches_queue :
   assert property (@(posedge clk) disable iff (!checking || !aresetn || flush)
-      (in_flight_reg != 0) && (m_count == 0) |-> ##[1:WAIT_LIMIT] (m_count != 0) || flush);
+      (in_flight != 0) && (m_count == 0) |-> ##[1:WAIT_LIMIT] (m_count != 0) || flush);
 `endif
 
 endmodule
