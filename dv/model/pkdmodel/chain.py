@@ -22,7 +22,7 @@ from .phase_out import PhaseOutModel
 from .regs import commit_errors
 from .store import StoreModel
 from .sync import LOCK, FrameSync, SyncControls
-from .timing import STEP_NOMINAL, TIM_KI_RESET, TIM_KP_RESET, U_W, GardnerLoop, TimingRec, saturate
+from .timing import SMOOTH_SHIFT, STEP_NOMINAL, TIM_KI_RESET, TIM_KP_RESET, U_W, GardnerLoop, TimingRec, saturate
 
 
 # =============================================================================
@@ -359,6 +359,7 @@ TIM_LOCK_DELAY = 19
 COND_STATUS_DELAY = EQ_AT
 TIM_UPDATE_DELAY = 17
 TIM_NCO_CLEARED = 4
+TIM_OUTPUT_EDGE = 18
 TIM_RESULT_DELAY = 22
 KALMAN_RECORD_DELAY = 24
 ROW_FROM_BEAT = 8
@@ -496,12 +497,13 @@ class SequencedChain(Chain):
         timing_cycle = accepted + TIMING_AT
         loop = self.tim_loop
         # After a restart in cycle r the NCO takes tim_step from beats entering
-        # in r + 4, and drops the results of beats updated before the clear.
+        # in r + 4. A beat whose u falls at the edge of the clear loses it,
+        # and every u written after that edge reaches the NCO.
         while self.restarts_applied < len(self.restart_cycles) \
                 and self.restart_cycles[self.restarts_applied] + TIM_NCO_CLEARED <= timing_cycle:
             restart = self.restart_cycles[self.restarts_applied]
             loop.pending = deque(item for item in loop.pending
-                                 if item[0] > restart + TIM_RESULT_DELAY - TIM_UPDATE_DELAY)
+                                 if item[0] - TIM_RESULT_DELAY + TIM_OUTPUT_EDGE > restart)
             loop.loop_output = 0
             self.restarts_applied += 1
         cond_beat = self.cond.step(in_beat, self.controls.cond)
@@ -521,9 +523,11 @@ class SequencedChain(Chain):
     def _loop_update(self, cycle, half_beat, timing_cycle, running):
         """The loop takes a beat's detector terms when F takes its update, so a restart clears the state first."""
         loop = self.tim_loop
-        # The clear in cycle r wins over the updates made at that edge: F of
-        # the beat that enters in r - 16 is lost, while its I and averages,
-        # made an edge later, start from zero.
+        # The clear at the edge that ends cycle r wins over the updates made
+        # at that edge. F of the beat that enters in r - 16 is lost, while its
+        # I and averages, made an edge later, start from zero. The beat that
+        # enters in r - 17 keeps its F update, loses its I and averages, and
+        # forms u from its own e_p and the cleared I.
         after = [restart for restart in self.restart_cycles if restart < cycle]
         lose_f = False
         if len(after) > self.loop_restarts_applied:
@@ -542,6 +546,10 @@ class SequencedChain(Chain):
         if lose_f and running:
             loop.smoothed = 0
             loop.output = saturate(loop.integrator >> 16, U_W)
+            loop.pending[-1] = (loop.pending[-1][0], loop.output)
+        elif cycle in self.restart_cycles and running:
+            proportional = (loop.smoothed >> (SMOOTH_SHIFT + loop.lanes_shift)) >> self.controls.tim_kp_shift
+            loop.output = saturate(proportional, U_W)
             loop.pending[-1] = (loop.pending[-1][0], loop.output)
         lock_cycle = timing_cycle + TIM_LOCK_DELAY
         cleared = any(restart < lock_cycle for restart in self.restart_cycles[self.loop_restarts_applied:])
@@ -604,6 +612,10 @@ class SequencedChain(Chain):
             self._push(self.last_release, self._row, row)
 
     def _row(self, cycle, row):
+        # A change of lock_gen flushes the store, so a row still to leave then
+        # is dropped. A row at the output in the cycle of the change has left.
+        if row.tag.gen != self.gen_level.at(cycle - 1):
+            return
         while self.alias_restarts and self.alias_restarts[0] <= cycle:
             self.alias_restarts.pop(0)
             if self.alias.running:

@@ -7,7 +7,7 @@ import numpy as np
 
 from pkdmodel import channel
 from pkdmodel.beat import InputBeat, Settings
-from pkdmodel.chain import EQ_OUT_AT, Controls, SequencedChain
+from pkdmodel.chain import EQ_OUT_AT, TIMING_AT, Controls, SequencedChain
 from pkdmodel.cond import CondControls
 from pkdmodel.sequencer import (CMA, FINE, FRAME, LOCKED, RDE, SETTLE, TIMER_UNIT, Sequencer, SequencerInputs)
 from pkdmodel.sync import SyncControls
@@ -159,6 +159,96 @@ def test_chain_acquires_from_reset_to_locked():
     assert chain.freq.estimates and chain.freq.estimates[0][2]
     assert chain.alias.verdicts and not chain.alias.verdicts[-1].false_lock
     assert lock_cycle < chain.now
+
+
+def spec_loop_steps(beats, restarts, tim_step, lanes, kp_shift=1, ki_shift=13):
+    """NCO step of every beat by the loop rule, each register taking its update at its own edge.
+
+    beats holds (cycle the beat enters timing recovery, T/2 beat). seq_restart
+    high in cycle r clears F, I and u at the edge that ends r, over the updates
+    that fall there, and the detector terms of the beats inside are kept.
+    """
+    entering = {cycle: half for cycle, half in beats}
+    last = max(entering) + 1
+    previous = np.zeros((2, 4), dtype=np.int64)
+    terms = {}
+    for cycle in sorted(entering):
+        half = entering[cycle]
+        order = [(half.head_lane + offset) % lanes for offset in range(lanes)
+                 if (half.lane_valid >> ((half.head_lane + offset) % lanes)) & 1]
+        total = 0
+        for lane in order:
+            for pol in range(2):
+                a_i, a_q = int(half.i[pol, lane, 0]), int(half.q[pol, lane, 0])
+                b_i, b_q = int(half.i[pol, lane, 1]), int(half.q[pol, lane, 1])
+                total += (previous[pol, 0] - a_i) * previous[pol, 2] + (previous[pol, 1] - a_q) * previous[pol, 3]
+                previous[pol] = (a_i, a_q, b_i, b_q)
+        terms[cycle] = int(total)
+
+    smoothed = integral = output = 0
+    proportional = {}
+    output_at = {}
+    cleared = set(restarts)
+    lanes_shift = lanes.bit_length() - 1
+    for edge in range(min(entering), last):
+        # values written at the edge that ends this cycle
+        new_smoothed, new_integral, new_output = smoothed, integral, output
+        if edge - 16 in terms:
+            value = smoothed + terms[edge - 16] - (smoothed >> 3)
+            value = ((value + (1 << 29)) % (1 << 30)) - (1 << 29)
+            new_smoothed = value
+        if edge - 17 in terms:
+            value = integral + ((terms[edge - 17] << 16) >> ki_shift)
+            new_integral = min(max(value, -(1 << 31)), (1 << 31) - 1)
+            proportional[edge - 17] = (smoothed >> (3 + lanes_shift)) >> kp_shift
+        if edge - 18 in terms:
+            new_output = min(max(proportional[edge - 18] + (integral >> 16), -32768), 32767)
+        if edge in cleared:
+            new_smoothed = new_integral = new_output = 0
+        smoothed, integral, output = new_smoothed, new_integral, new_output
+        output_at[edge + 1] = output
+
+    steps = {}
+    for cycle in entering:
+        # u shows in cycle e - 3 for the step of the beat that enters in e
+        shown = output_at.get(cycle - 3, 0)
+        steps[cycle] = min(max(tim_step + shown, 0x43C000), 0x44C000)
+    return steps
+
+
+def test_chain_timing_loop_restart_with_beats_in_flight():
+    lanes = 4
+    frame = Settings(format=2, p=32, m=32, k=2)
+    config = channel.ChannelConfig(fmt=2, p=32, m=32, symbols=6_000, frame_offset=300, seed=13, snr_db=16.0,
+                                   timing_offset=15 / 16 + 0.3, lanes=lanes, ppm=40.0)
+    chain = sequenced_chain(lanes, frame, timeouts={SETTLE: 2})
+    seen = []
+    interpolate = chain.timing.step
+
+    def recorded(cond_beat, step):
+        half = interpolate(cond_beat, step)
+        seen.append((half, step))
+        return half
+
+    chain.timing.step = recorded
+    start = 100
+    for index, in_beat in enumerate(channel.generate(config).beats):
+        chain.step(in_beat, start + index)
+    chain.finish()
+    restarts = chain.restart_cycles
+    entering = [start + index + TIMING_AT for index in range(len(seen))]
+    near = [cycle for cycle in entering if any(restart - 30 < cycle < restart + 30 for restart in restarts)]
+    assert len(restarts) >= 2 and near, f"restarts {restarts}"
+
+    expected = spec_loop_steps([(cycle, half) for cycle, (half, _) in zip(entering, seen)], restarts,
+                               chain.controls.tim_step, lanes)
+    differ = [(cycle, hex(step), hex(expected[cycle])) for cycle, (_, step) in zip(entering, seen)
+              if step != expected[cycle]]
+    assert not differ, differ[:4]
+    # the loop ran up to every restart, and the beat four cycles on takes tim_step
+    for restart in restarts:
+        assert expected[restart + 4] == chain.controls.tim_step
+        assert expected[restart + 3] != chain.controls.tim_step
 
 
 # =============================================================================
