@@ -145,9 +145,10 @@ class FrameSync:
     A hunt row is decided when the next row is complete, and the peak check of
     a row when the row itself is complete. Loss of frame clears TAG_SYNC from
     the third beat after the one that completed the row, which is the cycle
-    rule of the unit for a stream without gaps. Rows decided while a
-    confirmation runs, up to CONFIRM_BLIND rows past the last pilot, are
-    ignored.
+    rule of the unit for a stream without gaps. The lock control is in hunt
+    before the decision of the row whose check declared it, so that row and
+    every later one are decided in hunt. Rows decided while a confirmation
+    runs, up to CONFIRM_BLIND rows past the last pilot, are ignored.
     """
 
     def __init__(self, lanes=16, banks=None, lof_delay_beats=3):
@@ -177,6 +178,7 @@ class FrameSync:
         self.misses = 0
         self.pending_checks = []
         self.lof_at_beat = None
+        self.hunt_from_row = None
         self.commit_count = None
         self.commit_seen_low = True
         self.beats = 0
@@ -223,7 +225,10 @@ class FrameSync:
             self.rows_decided += 1
             first = row * self.lanes
             last = first + self.lanes - 1
-            if self.state == HUNT and self.lock_start is None and controls.enable:
+            if self.hunt_from_row is not None and row >= self.hunt_from_row:
+                self._end_lock()
+            hunting = self.lock_start is None or self.lof_at_beat is not None
+            if self.state == HUNT and hunting and controls.enable:
                 self._hunt_row(first, last, controls)
             elif self.state == CONFIRM and row >= self.confirmation["decide_row"]:
                 self._finish_confirmation(controls)
@@ -335,19 +340,26 @@ class FrameSync:
                 limit = controls.miss_limit or 1
                 if self.misses >= limit and self.lof_at_beat is None:
                     self.lof_at_beat = self.beats + self.lof_delay_beats
+                    self.hunt_from_row = row_last // self.lanes
             self.events.append(SyncEvent("peak" if found else "miss", peak))
         self.pending_checks = remaining
 
-    def _loss_of_frame(self):
-        self.lock_gen = (self.lock_gen + 1) % GEN_MOD
+    def _end_lock(self):
+        """Loss of frame in the lock control, which hunts from then on."""
         self.state = HUNT
+        self.pending_checks = []
+        self.misses = 0
+        self.commit_count = None
+        self.hunt_from_row = None
+
+    def _loss_of_frame(self):
+        if self.state == LOCK or self.hunt_from_row is not None:
+            self._end_lock()
+        self.lock_gen = (self.lock_gen + 1) % GEN_MOD
         self.lock_start = None
         self.tagging = False
         self.position = None
-        self.pending_checks = []
         self.lof_at_beat = None
-        self.misses = 0
-        self.commit_count = None
         self.events.append(SyncEvent("lof", self.history.size, {"lock_gen": self.lock_gen}))
 
     # -------------------------------------------------------------------------
@@ -393,7 +405,8 @@ class FrameSync:
                     self.commit_seen_low = False
                     tag.epoch = self.epoch
                 self._begin_superframe()
-                self.pending_checks.append(symbol + WINDOW)
+                if self.state == LOCK:
+                    self.pending_checks.append(symbol + WINDOW)
                 tag.sf_start = 1
                 tag.sf_lane = lane
             elif self.position % self.sf_p == 0:

@@ -186,3 +186,25 @@ def test_freq_pilot_phase():
     assert pilot.block_seq == 0 and pilot.epoch == 1 and pilot.gen == 2
     assert abs(beat.to_signed(pilot.phase_x, 16) - 0.3 * 65536 / (2 * math.pi)) <= 3
     assert abs(beat.to_signed(pilot.phase_y, 16) + 0.2 * 65536 / (2 * math.pi)) <= 3
+
+
+def test_sync_row_of_a_missed_peak_is_decided_in_hunt():
+    result, rx = impaired_stream(0, seed=41, symbols=30000)
+    # Y two symbols late from the sixth superframe on, well after lock
+    starts = np.flatnonzero(result["positions"] == 0)
+    cut = starts[6] - 200
+    rx[1, cut:] = np.roll(rx[1, cut:], 2)
+    model = FrameSync(16, banks=[SETTINGS, SETTINGS])
+    controls = SyncControls(miss_limit=1)
+    for sym_beat, _ in symbol_beats(rx, np.random.default_rng(7)):
+        model.step(sym_beat, controls)
+    kinds = [event.kind for event in model.events]
+    assert "lock" in kinds and "lof" in kinds
+    miss = next(event for event in model.events if event.kind == "miss")
+    assert miss.symbol == starts[6] + 63
+    # loss of frame comes before the decision of the row that holds the
+    # missed peak, so that row already gives the offset event
+    after = model.events[kinds.index("miss"):]
+    offset = next(event for event in after if event.kind == "offset")
+    assert offset.symbol == miss.symbol and offset.detail["delta"] == 2
+    assert model.xy_offset == 2 and model.state != LOCK
