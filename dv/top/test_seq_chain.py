@@ -259,14 +259,19 @@ class SequencedAcquisition(TrafficTest):
 
         assert self.start_status & 0x7 == SETTLE, f"SEQ_STATUS {self.start_status:#x} after ENABLE"
         # A restart from SETTLE shows in the reads only through the counts, and
-        # a state of a few cycles only as the model's.
+        # a state of a few cycles only as the model's. A return to the state
+        # read last through such short states shows no change in the reads.
         late = []
         index = 1
-        for low, high, state in seen[1:]:
+        for (_, _, previous), (low, high, state) in zip(seen, seen[1:]):
+            skipped = False
             while index < len(model_entries) and model_entries[index][1] != state:
                 following = model_entries[index + 1][0] if index + 1 < len(model_entries) else None
-                assert following is not None and following - model_entries[index][0] < UNSEEN_CYCLES, \
+                short = following is not None and following - model_entries[index][0] < UNSEEN_CYCLES
+                hidden = skipped and model_entries[index][1] == previous
+                assert short or hidden, \
                     f"{names[model_entries[index][1]]} at {model_entries[index][0]} in the model was not read"
+                skipped = short
                 index += 1
             assert index < len(model_entries), f"{names[state]} read between {low} and {high}, not in the model"
             cycle = model_entries[index][0]
