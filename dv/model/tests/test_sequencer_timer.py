@@ -4,6 +4,7 @@
 from dataclasses import replace
 
 import numpy as np
+import pytest
 
 from pkdmodel import channel
 from pkdmodel.beat import InputBeat, Settings
@@ -216,10 +217,10 @@ def spec_loop_steps(beats, restarts, tim_step, lanes, kp_shift=1, ki_shift=13):
     return steps
 
 
-def test_chain_timing_loop_restart_with_beats_in_flight():
-    lanes = 4
+@pytest.mark.parametrize("lanes", [4, 16])
+def test_chain_timing_loop_restart_with_beats_in_flight(lanes):
     frame = Settings(format=2, p=32, m=32, k=2)
-    config = channel.ChannelConfig(fmt=2, p=32, m=32, symbols=6_000, frame_offset=300, seed=13, snr_db=16.0,
+    config = channel.ChannelConfig(fmt=2, p=32, m=32, symbols=1_500 * lanes, frame_offset=300, seed=13, snr_db=16.0,
                                    timing_offset=15 / 16 + 0.3, lanes=lanes, ppm=40.0)
     chain = sequenced_chain(lanes, frame, timeouts={SETTLE: 2})
     seen = []
