@@ -343,6 +343,18 @@ BENCHES = [
         "testcases": ["SeqLock64Qam"],
     },
     {
+        "name": "top_lanes16_seq_xy",
+        "model": "top_lanes16",
+        "module": "test_seq_chain",
+        "testcases": ["SeqXyShift"],
+    },
+    {
+        "name": "top_lanes16_seq_timeout",
+        "model": "top_lanes16",
+        "module": "test_seq_chain",
+        "testcases": ["SeqSettleTimeout"],
+    },
+    {
         "name": "top_lanes16_accuracy",
         "model": "top_lanes16",
         "module": "test_accuracy",

@@ -260,18 +260,24 @@ class SequencedAcquisition(TrafficTest):
         assert self.start_status & 0x7 == SETTLE, f"SEQ_STATUS {self.start_status:#x} after ENABLE"
         # A restart from SETTLE shows in the reads only through the counts, and
         # a state of a few cycles only as the model's. A return to the state
-        # read last through such short states shows no change in the reads.
+        # read last through such short states shows in the reads only as the
+        # timer starting again.
         late = []
+        returns = []
         index = 1
         for (_, _, previous), (low, high, state) in zip(seen, seen[1:]):
-            skipped = False
+            left = None
             while index < len(model_entries) and model_entries[index][1] != state:
                 following = model_entries[index + 1][0] if index + 1 < len(model_entries) else None
                 short = following is not None and following - model_entries[index][0] < UNSEEN_CYCLES
-                hidden = skipped and model_entries[index][1] == previous
+                hidden = left is not None and model_entries[index][1] == previous
                 assert short or hidden, \
                     f"{names[model_entries[index][1]]} at {model_entries[index][0]} in the model was not read"
-                skipped = short
+                if hidden:
+                    returns.append((left, model_entries[index][0], previous))
+                    left = None
+                elif left is None:
+                    left = model_entries[index][0]
                 index += 1
             assert index < len(model_entries), f"{names[state]} read between {low} and {high}, not in the model"
             cycle = model_entries[index][0]
@@ -280,6 +286,13 @@ class SequencedAcquisition(TrafficTest):
             index += 1
         assert index == len(model_entries), f"the reads end before {names[model_entries[index][1]]} of the model"
         assert not late, late[:4]
+        for left, back, state in returns:
+            before = [value >> 16 for cycle, value in self.status_reads if cycle < left - ENTRY_SLACK_CYCLES]
+            after = [value >> 16 for cycle, value in self.status_reads if cycle > back + ENTRY_SLACK_CYCLES]
+            self.logger.info(f"{names[state]} entered again at {back} through states of a few cycles from {left}, "
+                             f"TIMER read {before[-1:]} before and {after[:1]} after")
+            assert before and after and after[0] < before[-1], \
+                f"{names[state]} entered again at {back} in the model, TIMER read {before[-1:]} then {after[:1]}"
         assert model_entries and model_entries[-1][1] == LOCKED, "the model did not end in LOCKED"
         fixes = sum("ALIAS_FIX" in events for _, _, _, events in chain.seq_events)
         assert self.restart_count == chain.sequencer.restarts, "ACQ_RESTART_COUNT differs from the model"
