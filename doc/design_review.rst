@@ -139,7 +139,7 @@ gives the fix and the run that covers it in the same form as above.
      - 1,500 symbols of zero input, then signal. SETTLE ended on the timing lock while the AGC still overdrove the input about tenfold, and CMA never converged.
      - Medium
      - SETTLE ends on the timing lock and AGC_SETTLED, which input conditioning sets after 128 updates in a row within a quarter of the target power.
-     - test_sequencer SequencerSettleWaitsForAgc passes. test_seq_chain SeqSettleTimeout reaches LOCKED with every state equal to the model, and fails on a gap of the chain model (Known issues).
+     - test_sequencer SequencerSettleWaitsForAgc passes. test_seq_chain SeqSettleTimeout reaches LOCKED with every state, register and LLR equal to the sequenced chain model, and passes at both builds.
    * - L3
      - A noiseless channel at LANES = 4. The DC and AGC loops, stepping once a beat at their reset gains, put the receiver's noise at −27 dB, above the interpolator's −33 dB, and the SNR monitor read 20 dB low by up to 0.94 dB.
      - Medium
