@@ -148,6 +148,12 @@ estimate is applied. While the estimate of a collected training is being
 formed, no other training is collected, so a training that starts in that
 time is taken only if the estimate in flight is dropped.
 
+An estimate that stops being pending drops the training being collected and
+the estimate being formed. This holds whatever ends it, even a condition of
+section Modes that is false for one cycle, as when the sequencer leaves FRAME
+and enters it again, so the next estimate takes a training that starts after
+the estimate is pending again.
+
 For training symbol t (0 to 63) of polarization p, with y its derotated
 symbol and {q, i} its training code, u_p(t) is formed as in section Pilot
 phases. The estimate then takes two passes over the stored symbols.

@@ -178,6 +178,14 @@ zero, and the NCO step is tim_step itself, with the timing of the previous
 sections. A pulse on seq_restart clears F, I, u, the averages and tim_lock in
 the same way, and the loop continues from there with the next beat.
 
+The clear of a pulse in cycle r acts at the edge that ends cycle r and wins
+over the updates made at that edge. It does not empty the pipeline, so beats
+already inside keep their detector terms and e_p. The beat that enters in
+cycle r − 17 keeps its F update, loses its I and average updates, and gives
+u = sat16(e_p). The beat that enters in cycle r − 16 loses its F update, and
+its I and averages start from zero. Later beats run the loop from the
+cleared state.
+
 Lock indicator
 ~~~~~~~~~~~~~~
 
