@@ -446,18 +446,25 @@ class RxBaseTest(uvm_test):
         for _ in range(count):
             await RisingEdge(self.dut.clk)
 
-    async def reset_datapath(self, cycles=RESET_CYCLES):
-        self.env.scoreboard.mark("aresetn")
-        self.dut.aresetn.value = 0
+    async def hold_resets(self, datapath=True, registers=False, cycles=RESET_CYCLES):
+        """Hold aresetn, presetn or both low for a number of cycles; the model and the coverage reset with them."""
+        if registers:
+            self.env.scoreboard.mark("presetn")
+            COVERAGE.sample_register_reset(self.initial_settings)
+        if datapath:
+            self.env.scoreboard.mark("aresetn")
+        held = [net for net, chosen in ((self.dut.aresetn, datapath), (self.dut.presetn, registers)) if chosen]
+        for net in held:
+            net.value = 0
         await self.cycles(cycles)
-        self.dut.aresetn.value = 1
+        for net in held:
+            net.value = 1
+
+    async def reset_datapath(self, cycles=RESET_CYCLES):
+        await self.hold_resets(cycles=cycles)
 
     async def reset_registers(self, cycles=RESET_CYCLES):
-        self.env.scoreboard.mark("presetn")
-        COVERAGE.sample_register_reset(self.initial_settings)
-        self.dut.presetn.value = 0
-        await self.cycles(cycles)
-        self.dut.presetn.value = 1
+        await self.hold_resets(datapath=False, registers=True, cycles=cycles)
 
     # -------------------------------------------------------------------------
     # Stream helpers
@@ -483,6 +490,17 @@ class RxBaseTest(uvm_test):
     async def write(self, name, value, strb=-1, error=False):
         await self.env.registers.write(name, value, strb, error)
 
+    async def expect(self, name, value, mask=0xFFFFFFFF):
+        got = await self.read(name)
+        assert got & mask == value & mask, f"{name}: read {got:#010x}, expected {value & mask:#010x}"
+        return got
+
+    async def program(self, settings):
+        """Write a set to the programmed registers, CFG_FRAME, CFG_MODE and CFG_PN_VAR."""
+        await self.write("CFG_FRAME", regs.frame_word(settings))
+        await self.write("CFG_MODE", regs.mode_word(settings))
+        await self.write("CFG_PN_VAR", settings.pn_var)
+
     async def apply_controls(self, controls):
         """Write every live control while the input is idle and tell the model."""
         await self.drain_input()
@@ -500,9 +518,7 @@ class RxBaseTest(uvm_test):
     async def commit(self, settings, wait_cycles=DRAIN_CYCLES):
         """Write a set and commit it while the input is idle; the model checks it too."""
         await self.drain_input()
-        await self.write("CFG_FRAME", regs.frame_word(settings))
-        await self.write("CFG_MODE", regs.mode_word(settings))
-        await self.write("CFG_PN_VAR", settings.pn_var)
+        await self.program(settings)
         record = {"settings": settings}
         self.env.scoreboard.mark("commit", record)
         await self.write("COMMIT", 1)
@@ -527,6 +543,44 @@ class RxBaseTest(uvm_test):
         await self.write("TAP_DATA", (real & 0xFFFF) | ((imag & 0xFFFF) << 16))
         self.env.scoreboard.mark("tap", (output, source, tap, real, imag))
         await self.cycles(4)
+
+    # -------------------------------------------------------------------------
+    # APB and irq pins
+    # -------------------------------------------------------------------------
+    def write_access(self, name, waiting=False):
+        """The current cycle, sampled in ReadOnly, is an access cycle of a write to a register.
+
+        The setup cycle has penable low, so an access cycle has both psel and
+        penable high. With waiting, pready must also be low, as in the wait
+        state that every transfer starts its access phase with.
+        """
+        dut = self.dut
+        return bool(int(dut.psel.value) and int(dut.penable.value)
+                    and not (waiting and int(dut.pready.value))
+                    and int(dut.pwrite.value) and int(dut.paddr.value) == self.env.registers.offset(name))
+
+    async def first_access_cycle(self, name, waiting=False):
+        """Wait for the first access cycle of the next write to a register and return its cycle count."""
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            if self.write_access(name, waiting):
+                return self.env.counter.count
+
+    async def timed_write(self, name, value):
+        """Write a register and return the cycle count of the write's first access cycle."""
+        watcher = cocotb.start_soon(self.first_access_cycle(name))
+        await self.write(name, value)
+        return await watcher
+
+    async def irq_level(self):
+        """irq two cycles on, sampled in ReadOnly, then one more cycle."""
+        await RisingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+        await ReadOnly()
+        level = int(self.dut.irq.value)
+        await RisingEdge(self.dut.clk)
+        return level
 
 
 def default_controls(**changes):

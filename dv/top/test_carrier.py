@@ -201,51 +201,35 @@ class CarrierTest(TrafficTest):
     # -------------------------------------------------------------------------
     # Live writes at a chosen point of the stream
     # -------------------------------------------------------------------------
-    async def first_access_cycle(self, address, box):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            # The setup cycle has penable low, so the first access cycle is the
-            # first with both psel and penable high.
-            if (int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value)
-                    and int(dut.paddr.value) == address):
-                box.append(self.env.counter.count)
-                return
-
     def beats_before(self, cycle):
         return sum(1 for accepted_cycle, _ in self.env.input.accepted if accepted_cycle < cycle)
 
-    async def live_commit(self, settings, at_beat=None):
-        """Commit during traffic; the model takes it where frame sync starts counting."""
-        await self.write("CFG_FRAME", regs.frame_word(settings))
-        await self.write("CFG_MODE", regs.mode_word(settings))
-        await self.write("CFG_PN_VAR", settings.pn_var)
+    async def commit_at_beat(self, settings, at_beat=None):
+        """Program a set, write COMMIT once at_beat input beats are taken, and return the write's first access cycle."""
+        await self.program(settings)
         if at_beat is not None:
             await self.wait_beats(at_beat)
-        box = []
-        watcher = cocotb.start_soon(self.first_access_cycle(regs.register_map(self.lanes)["COMMIT"].offset, box))
-        await self.write("COMMIT", 1)
-        await watcher
+        cycle = await self.timed_write("COMMIT", 1)
         self.note_commit(settings)
+        return cycle
+
+    async def live_commit(self, settings, at_beat=None):
+        """Commit during traffic; the model takes it where frame sync starts counting."""
+        cycle = await self.commit_at_beat(settings, at_beat)
         record = {"settings": settings}
-        first_counted = box[0] + COMMIT_COUNT_DELAY - FRONT_LATENCY
+        first_counted = cycle + COMMIT_COUNT_DELAY - FRONT_LATENCY
         while self.env.counter.count <= first_counted:
             await RisingEdge(self.dut.clk)
         self.env.scoreboard.markers.append(Marker("commit", self.beats_before(first_counted), record))
-        return box[0], record
+        return cycle, record
 
     async def live_n0(self, value, pilot_delay=55):
         """Write N0_DEFAULT during traffic, taken by pilots of beats from the write on."""
-        box = []
-        watcher = cocotb.start_soon(
-            self.first_access_cycle(regs.register_map(self.lanes)["N0_DEFAULT"].offset, box))
-        await self.write("N0_DEFAULT", value)
-        await watcher
+        cycle = await self.timed_write("N0_DEFAULT", value)
         self.live_controls = replace(self.live_controls, n0_default=value)
         self.env.scoreboard.markers.append(
-            Marker("controls", self.beats_before(box[0] - pilot_delay), replace(self.live_controls)))
-        return box[0]
+            Marker("controls", self.beats_before(cycle - pilot_delay), replace(self.live_controls)))
+        return cycle
 
     # -------------------------------------------------------------------------
     # Accuracy and latency against the twin

@@ -32,11 +32,6 @@ class RegisterTest(RxBaseTest):
         # the release of aresetn starts the gain engine on bank 0, which holds commits
         await self.cycles(ENGINE_CYCLES)
 
-    async def expect(self, name, value, mask=0xFFFFFFFF):
-        got = await self.read(name)
-        assert got & mask == value & mask, f"{name}: read {got:#010x}, expected {value & mask:#010x}"
-        return got
-
     async def wait_commit_done(self, limit=2000):
         for _ in range(limit // 3):
             if not (await self.read("COMMIT_STATUS")) & regs.STATUS_PENDING:
@@ -50,19 +45,6 @@ class RegisterTest(RxBaseTest):
             "ACTIVE_PN_VAR": settings.pn_var,
             "ACTIVE_RECIP_P": settings.with_recip().recip_p,
         }
-
-    async def irq_level(self):
-        await RisingEdge(self.dut.clk)
-        await RisingEdge(self.dut.clk)
-        await ReadOnly()
-        level = int(self.dut.irq.value)
-        await RisingEdge(self.dut.clk)
-        return level
-
-    async def program(self, settings):
-        await self.write("CFG_FRAME", regs.frame_word(settings))
-        await self.write("CFG_MODE", regs.mode_word(settings))
-        await self.write("CFG_PN_VAR", settings.pn_var)
 
 
 # =============================================================================
@@ -388,13 +370,18 @@ class CommitCapacityEdges(RegisterTest):
 
 
 class PinWatch:
-    """Stamps the first access cycle of writes to one offset and the rises of irq."""
+    """Stamps the first access cycle of writes to one register and the rises of irq."""
 
-    def __init__(self, test, offset):
+    def __init__(self, test, name):
         self.test = test
-        self.offset = offset
+        self.name = name
         self.writes = []
         self.irq_rises = []
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self.run())
+        return self
 
     async def run(self):
         dut = self.test.dut
@@ -403,8 +390,7 @@ class PinWatch:
             await RisingEdge(dut.clk)
             await ReadOnly()
             count = self.test.env.counter.count
-            if (int(dut.psel.value) and int(dut.penable.value) and not int(dut.pready.value)
-                    and int(dut.pwrite.value) and int(dut.paddr.value) == self.offset):
+            if self.test.write_access(self.name, waiting=True):
                 if not self.writes or self.writes[-1] != count - 1:
                     self.writes.append(count)
             level = int(dut.irq.value)
@@ -428,8 +414,7 @@ class CommitFlipBeforeLock(RegisterTest):
         self.raise_objection()
         await self.start()
         await self.settle()
-        watch = PinWatch(self, self.env.registers.offset("COMMIT"))
-        cocotb.start_soon(watch.run())
+        watch = PinWatch(self, "COMMIT").start()
 
         # accepted set, seen through EPOCH_FLIP
         await self.write("IRQ_ENABLE", regs.IRQ_EPOCH_FLIP)
@@ -570,9 +555,7 @@ class AcceptedSetAfterDatapathReset(RegisterTest):
         await self.program(beat.Settings(p=128, m=16, k=1, format=3))
 
         # datapath reset alone
-        self.dut.aresetn.value = 0
-        await self.cycles(8)
-        self.dut.aresetn.value = 1
+        await self.reset_datapath()
         await self.cycles(ENGINE_CYCLES)
         for name, value in self.active_words(accepted).items():
             await self.expect(name, value)
@@ -602,24 +585,12 @@ class CommitDatapathResetInCheck(RegisterTest):
     max_cycles = 100_000
 
     async def restart(self):
-        self.env.scoreboard.mark("presetn")
-        self.env.scoreboard.mark("aresetn")
-        self.dut.aresetn.value = 0
-        self.dut.presetn.value = 0
-        await self.cycles(8)
-        self.dut.aresetn.value = 1
-        self.dut.presetn.value = 1
+        await self.hold_resets(registers=True)
         await self.cycles(2)
         await self.settle()
 
-    async def reset_after_write(self, offset, commit, stamps):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if (int(dut.psel.value) and int(dut.penable.value) and not int(dut.pready.value)
-                    and int(dut.pwrite.value) and int(dut.paddr.value) == commit):
-                break
+    async def reset_after_write(self, offset, stamps):
+        await self.first_access_cycle("COMMIT", waiting=True)
         await self.cycles(offset)
         stamps["reset"] = self.env.counter.count
         await self.reset_datapath(cycles=1)
@@ -628,7 +599,6 @@ class CommitDatapathResetInCheck(RegisterTest):
         self.raise_objection()
         await self.start()
         await self.settle()
-        commit = self.env.registers.offset("COMMIT")
         settings = beat.Settings(p=64, m=32, k=3, format=1).with_recip()
         outcomes = []
         for offset in RESET_OFFSETS:
@@ -636,14 +606,13 @@ class CommitDatapathResetInCheck(RegisterTest):
                 await self.restart()
             await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_ACCEPTED)
             await self.program(settings)
-            watch = PinWatch(self, commit)
-            watcher = cocotb.start_soon(watch.run())
+            watch = PinWatch(self, "COMMIT").start()
             stamps = {}
-            resetter = cocotb.start_soon(self.reset_after_write(offset, commit, stamps))
+            resetter = cocotb.start_soon(self.reset_after_write(offset, stamps))
             await self.write("COMMIT", 1)
             await resetter
             await self.cycles(2 * ENGINE_CYCLES)
-            watcher.cancel()
+            watch.task.cancel()
 
             where = f"aresetn {stamps['reset'] - watch.writes[0]} cycles after the COMMIT write"
             assert len(watch.irq_rises) == 1, f"{where}: COMMIT_ACCEPTED rose {len(watch.irq_rises)} times"
@@ -676,8 +645,7 @@ class CommitAcceptedIrq(RegisterTest):
         self.raise_objection()
         await self.start()
         await self.settle()
-        watch = PinWatch(self, self.env.registers.offset("COMMIT"))
-        cocotb.start_soon(watch.run())
+        watch = PinWatch(self, "COMMIT").start()
         await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_ACCEPTED)
         assert await self.irq_level() == 0
         await self.program(beat.Settings(p=32, m=48, k=2).with_recip())

@@ -3,7 +3,6 @@
 # =============================================================================
 from dataclasses import dataclass, field, replace
 
-import cocotb
 import numpy as np
 import pyuvm
 
@@ -152,16 +151,7 @@ class SettingsTest(CarrierTest):
         before the check delays it, and the model takes the commit where frame
         sync starts counting, 3 cycles before commit_pending.
         """
-        await self.write("CFG_FRAME", regs.frame_word(settings))
-        await self.write("CFG_MODE", regs.mode_word(settings))
-        await self.write("CFG_PN_VAR", settings.pn_var)
-        await self.wait_beats(at_beat)
-        box = []
-        watcher = cocotb.start_soon(self.first_access_cycle(regs.register_map(self.lanes)["COMMIT"].offset, box))
-        await self.write("COMMIT", 1)
-        await watcher
-        self.note_commit(settings)
-        self.commit_cycle = box[0]
+        self.commit_cycle = await self.commit_at_beat(settings, at_beat)
         self.held_cycles = 0
         self.held_end = None
         rise = None
