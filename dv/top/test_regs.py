@@ -32,6 +32,11 @@ class RegisterTest(RxBaseTest):
         # the release of aresetn starts the gain engine on bank 0, which holds commits
         await self.cycles(ENGINE_CYCLES)
 
+    async def expect_all(self, values):
+        """Read every register of a name-to-value table and check it."""
+        for name, value in values.items():
+            await self.expect(name, value)
+
     async def wait_commit_done(self, limit=2000):
         for _ in range(limit // 3):
             if not (await self.read("COMMIT_STATUS")) & regs.STATUS_PENDING:
@@ -45,6 +50,21 @@ class RegisterTest(RxBaseTest):
             "ACTIVE_PN_VAR": settings.pn_var,
             "ACTIVE_RECIP_P": settings.with_recip().recip_p,
         }
+
+    async def program_and_commit(self, settings, cycles=None):
+        """Program a set and write COMMIT, then wait the cycles given, or for the check to end."""
+        await self.program(settings)
+        await self.write("COMMIT", 1)
+        if cycles is None:
+            await self.wait_commit_done()
+        else:
+            await self.cycles(cycles)
+
+    async def expect_centre_spike_bank(self):
+        """TAP_DATA reads the centre-spike bank through TAP_INDEX."""
+        for number in range(60):
+            await self.write("TAP_INDEX", tap_index(number))
+            await self.expect("TAP_DATA", 16384 if number in (7, 52) else 0)
 
 
 # =============================================================================
@@ -60,12 +80,7 @@ class RegisterResetValues(RegisterTest):
             if register.reset is None:
                 continue
             await self.expect(register.name, register.reset)
-        # TAP_DATA reads the centre-spike bank through TAP_INDEX
-        for number in range(60):
-            index = tap_index(number)
-            await self.write("TAP_INDEX", index)
-            spike = number in (7, 52)
-            await self.expect("TAP_DATA", 16384 if spike else 0)
+        await self.expect_centre_spike_bank()
         self.drop_objection()
 
 
@@ -194,15 +209,12 @@ class CommitRefusedAndW1C(RegisterTest):
         await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_REFUSED)
         assert await self.irq_level() == 0
         bad = active.replace(p=8)
-        await self.program(bad)
-        await self.write("COMMIT", 1)
-        await self.wait_commit_done()
+        await self.program_and_commit(bad)
         await self.expect("COMMIT_ERROR", regs.commit_errors(bad.with_recip(), active, self.lanes))
         await self.expect("IRQ_STATUS", regs.IRQ_COMMIT_REFUSED, regs.IRQ_DEFINED)
         await self.expect("COMMIT_REFUSE_COUNT", 1)
         await self.expect("COMMIT_ACCEPT_COUNT", 0)
-        for name, value in self.active_words(active).items():
-            await self.expect(name, value)
+        await self.expect_all(self.active_words(active))
         assert await self.irq_level() == 1, "irq low with COMMIT_REFUSED set and enabled"
 
         # disabling masks irq, and a write of 0 leaves the status bit
@@ -236,17 +248,12 @@ class CounterClearBits(RegisterTest):
         await self.start()
         await self.settle()
         active = beat.Settings().with_recip()
-        await self.program(active.replace(p=8))
-        await self.write("COMMIT", 1)
-        await self.wait_commit_done()
-        await self.program(active.replace(p=64, m=32))
-        await self.write("COMMIT", 1)
-        await self.wait_commit_done()
+        await self.program_and_commit(active.replace(p=8))
+        await self.program_and_commit(active.replace(p=64, m=32))
         counts = {name: 0 for name in regs.COUNTER_CLEAR_BITS}
         counts["COMMIT_REFUSE_COUNT"] = 1
         counts["COMMIT_ACCEPT_COUNT"] = 1
-        for name, value in counts.items():
-            await self.expect(name, value)
+        await self.expect_all(counts)
 
         # with no traffic no row is lost, so STORE_LOSS stays clear and irq low
         await self.write("IRQ_ENABLE", regs.IRQ_STORE_LOSS)
@@ -256,8 +263,7 @@ class CounterClearBits(RegisterTest):
         for name, bit in regs.COUNTER_CLEAR_BITS.items():
             await self.write("COUNTER_CLEAR", bit)
             counts[name] = 0
-            for other, value in counts.items():
-                await self.expect(other, value)
+            await self.expect_all(counts)
         await self.write("IRQ_ENABLE", 0)
         self.drop_objection()
 
@@ -307,9 +313,7 @@ class CommitCheckRandom(RegisterTest):
             settings = random_settings(self.rng).with_recip()
             expected = regs.commit_errors(settings, active, self.lanes)
             epoch_before = (await self.read("COMMIT_STATUS") >> 4) & 1
-            await self.program(settings)
-            await self.write("COMMIT", 1)
-            await self.wait_commit_done()
+            await self.program_and_commit(settings)
             status = await self.read("COMMIT_STATUS")
             if expected:
                 refused += 1
@@ -320,8 +324,7 @@ class CommitCheckRandom(RegisterTest):
                 active = settings
                 await self.expect("COMMIT_ERROR", 0)
                 assert (status >> 4) & 1 != epoch_before, f"trial {trial}: epoch did not flip"
-            for name, value in self.active_words(active).items():
-                await self.expect(name, value)
+            await self.expect_all(self.active_words(active))
             await self.expect("COMMIT_ACCEPT_COUNT", accepted)
             await self.expect("COMMIT_REFUSE_COUNT", refused)
             await self.cycles(ENGINE_CYCLES)
@@ -357,14 +360,11 @@ class CommitCapacityEdges(RegisterTest):
         for settings in cases:
             settings = settings.with_recip()
             expected = regs.commit_errors(settings, active, self.lanes)
-            await self.program(settings)
-            await self.write("COMMIT", 1)
-            await self.wait_commit_done()
+            await self.program_and_commit(settings)
             await self.expect("COMMIT_ERROR", expected)
             if not expected:
                 active = settings
-            for name, value in self.active_words(active).items():
-                await self.expect(name, value)
+            await self.expect_all(self.active_words(active))
             await self.cycles(ENGINE_CYCLES)
         self.drop_objection()
 
@@ -398,6 +398,13 @@ class PinWatch:
                 self.irq_rises.append(count)
             previous_irq = level
 
+    def irq_delay(self, count, expected, what):
+        """Check the cycles from the last write to the last irq rise, once count of each are seen."""
+        assert len(self.writes) == count and len(self.irq_rises) == count, (self.writes, self.irq_rises)
+        delay = self.irq_rises[-1] - self.writes[-1]
+        self.test.logger.info(f"{what}: irq {delay} cycles after the first access cycle")
+        assert delay == expected, f"irq {delay} cycles after the commit write, expected {expected}"
+
 
 # commit write in cycle a: bank and commit_pending in a + 29, epoch_flip in a + 30,
 # IRQ_STATUS in a + 31 and irq in a + 32
@@ -419,38 +426,26 @@ class CommitFlipBeforeLock(RegisterTest):
         # accepted set, seen through EPOCH_FLIP
         await self.write("IRQ_ENABLE", regs.IRQ_EPOCH_FLIP)
         settings = beat.Settings(p=64, m=32, k=3, format=1).with_recip()
-        await self.program(settings)
-        await self.write("COMMIT", 1)
-        await self.cycles(80)
-        assert len(watch.writes) == 1 and len(watch.irq_rises) == 1, (watch.writes, watch.irq_rises)
-        delay = watch.irq_rises[0] - watch.writes[0]
-        self.logger.info(f"accepted commit: irq {delay} cycles after the first access cycle")
-        assert delay == FLIP_IRQ_DELAY, f"irq {delay} cycles after the commit write, expected {FLIP_IRQ_DELAY}"
+        await self.program_and_commit(settings, 80)
+        watch.irq_delay(1, FLIP_IRQ_DELAY, "accepted commit")
         status = await self.read("COMMIT_STATUS")
         assert status & 0x7 == 0, f"COMMIT_STATUS {status:#x} still pending after the flip"
         assert (status >> 4) & 1 == 1
         await self.expect("IRQ_STATUS", regs.IRQ_EPOCH_FLIP | regs.IRQ_COMMIT_ACCEPTED, regs.IRQ_DEFINED)
-        for name, value in self.active_words(settings).items():
-            await self.expect(name, value)
+        await self.expect_all(self.active_words(settings))
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
 
         # refused set, seen through COMMIT_REFUSED
         await self.cycles(ENGINE_CYCLES)
         await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_REFUSED)
-        await self.program(settings.replace(ma_len=0))
-        await self.write("COMMIT", 1)
-        await self.cycles(80)
-        assert len(watch.writes) == 2 and len(watch.irq_rises) == 2, (watch.writes, watch.irq_rises)
-        delay = watch.irq_rises[1] - watch.writes[1]
-        self.logger.info(f"refused commit: irq {delay} cycles after the first access cycle")
-        assert delay == REFUSE_IRQ_DELAY, f"irq {delay} cycles after the commit write, expected {REFUSE_IRQ_DELAY}"
+        await self.program_and_commit(settings.replace(ma_len=0), 80)
+        watch.irq_delay(2, REFUSE_IRQ_DELAY, "refused commit")
         await self.expect("COMMIT_ERROR", regs.ERR_MA_LEN_RANGE)
 
         # programmed registers written after a request do not reach the active bank
         await self.program(beat.Settings(p=100, m=20))
         await self.cycles(ENGINE_CYCLES)
-        for name, value in self.active_words(settings).items():
-            await self.expect(name, value)
+        await self.expect_all(self.active_words(settings))
         self.drop_objection()
 
 
@@ -476,11 +471,7 @@ class TapWindowAccess(RegisterTest):
             await self.expect("TAP_DATA", word)
         await self.write("TAP_CTRL", regs.TAP_CTRL_BANK_RESET)
         await self.cycles(4)
-        centre = (tap_index(7), tap_index(52))
-        for number in range(60):
-            index = tap_index(number)
-            await self.write("TAP_INDEX", index)
-            await self.expect("TAP_DATA", 16384 if index in centre else 0)
+        await self.expect_centre_spike_bank()
         self.drop_objection()
 
 
@@ -540,25 +531,19 @@ class AcceptedSetAfterDatapathReset(RegisterTest):
 
         # accepted set
         accepted = beat.Settings(p=64, m=32, k=3, format=1).with_recip()
-        await self.program(accepted)
-        await self.write("COMMIT", 1)
-        await self.cycles(80)
-        for name, value in self.active_words(accepted).items():
-            await self.expect(name, value)
+        await self.program_and_commit(accepted, 80)
+        await self.expect_all(self.active_words(accepted))
 
         # refused set, then a set written but never committed
         await self.cycles(ENGINE_CYCLES)
-        await self.program(accepted.replace(p=8))
-        await self.write("COMMIT", 1)
-        await self.cycles(80)
+        await self.program_and_commit(accepted.replace(p=8), 80)
         assert await self.read("COMMIT_ERROR") != 0, "P = 8 was not refused"
         await self.program(beat.Settings(p=128, m=16, k=1, format=3))
 
         # datapath reset alone
         await self.reset_datapath()
         await self.cycles(ENGINE_CYCLES)
-        for name, value in self.active_words(accepted).items():
-            await self.expect(name, value)
+        await self.expect_all(self.active_words(accepted))
         self.drop_objection()
 
 
@@ -618,8 +603,7 @@ class CommitDatapathResetInCheck(RegisterTest):
             assert len(watch.irq_rises) == 1, f"{where}: COMMIT_ACCEPTED rose {len(watch.irq_rises)} times"
             rechecked = watch.irq_rises[0] > stamps["reset"] + BOOT_HOLD_CYCLES
             outcomes.append(rechecked)
-            for name, value in self.active_words(settings).items():
-                await self.expect(name, value)
+            await self.expect_all(self.active_words(settings))
             await self.expect("COMMIT_STATUS", 0, regs.STATUS_PENDING)
             await self.expect("COMMIT_ERROR", 0)
             self.logger.info(f"{where}: {'checked again after the release' if rechecked else 'accepted before it'}")
@@ -648,12 +632,8 @@ class CommitAcceptedIrq(RegisterTest):
         watch = PinWatch(self, "COMMIT").start()
         await self.write("IRQ_ENABLE", regs.IRQ_COMMIT_ACCEPTED)
         assert await self.irq_level() == 0
-        await self.program(beat.Settings(p=32, m=48, k=2).with_recip())
-        await self.write("COMMIT", 1)
-        await self.cycles(80)
-        assert len(watch.writes) == 1 and len(watch.irq_rises) == 1, (watch.writes, watch.irq_rises)
-        delay = watch.irq_rises[0] - watch.writes[0]
-        assert delay == ACCEPT_IRQ_DELAY, f"irq {delay} cycles after the commit write, expected {ACCEPT_IRQ_DELAY}"
+        await self.program_and_commit(beat.Settings(p=32, m=48, k=2).with_recip(), 80)
+        watch.irq_delay(1, ACCEPT_IRQ_DELAY, "accepted commit")
         await self.expect("COMMIT_ACCEPT_COUNT", 1)
         await self.expect("IRQ_STATUS", regs.IRQ_COMMIT_ACCEPTED | regs.IRQ_EPOCH_FLIP, regs.IRQ_DEFINED)
 
@@ -701,9 +681,7 @@ class SequencerRegisters(RegisterTest):
         # SEQ_TIMEOUT_FRAME is ceil(L / 128) of the active bank
         for p, m in ((48, 50), (128, 256), (16, 64)):
             settings = beat.Settings(p=p, m=m, k=1).with_recip()
-            await self.program(settings)
-            await self.write("COMMIT", 1)
-            await self.wait_commit_done()
+            await self.program_and_commit(settings)
             await self.expect("ACTIVE_FRAME", regs.frame_word(settings))
             await self.expect("SEQ_TIMEOUT_FRAME", regs.frame_timeout(p * m))
             await self.cycles(ENGINE_CYCLES)
@@ -721,9 +699,7 @@ class CounterSnapshotRegisters(RegisterTest):
         active = beat.Settings().with_recip()
 
         async def refuse():
-            await self.program(active.replace(p=8))
-            await self.write("COMMIT", 1)
-            await self.wait_commit_done()
+            await self.program_and_commit(active.replace(p=8))
 
         async def restart():
             await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
@@ -742,11 +718,9 @@ class CounterSnapshotRegisters(RegisterTest):
         await restart()
         live["COMMIT_REFUSE_COUNT"] += 1
         live["ACQ_RESTART_COUNT"] += 1
-        for name, value in held.items():
-            await self.expect(name, value)
+        await self.expect_all(held)
         await self.write("COUNTER_SNAPSHOT", 0)
-        for name, value in live.items():
-            await self.expect(name, value)
+        await self.expect_all(live)
 
         # a second HOLD write takes a new snapshot
         await self.write("COUNTER_SNAPSHOT", regs.SNAPSHOT_HOLD)
@@ -757,8 +731,7 @@ class CounterSnapshotRegisters(RegisterTest):
 
         # capture and clear in one write
         await self.write("COUNTER_SNAPSHOT", regs.SNAPSHOT_HOLD | regs.SNAPSHOT_CLEAR)
-        for name, value in live.items():
-            await self.expect(name, value)
+        await self.expect_all(live)
         await self.write("COUNTER_SNAPSHOT", 0)
         for name in live:
             await self.expect(name, 0)
@@ -1055,12 +1028,8 @@ class RegisterMapAgainstDatasheet(RegisterTest):
         await self.write(status.offset, status.mask)
         await check("IRQ_STATUS", 0, both, what=" after clearing")
         active = beat.Settings().with_recip()
-        await self.program(active.replace(p=8))
-        await self.write("COMMIT", 1)
-        await self.wait_commit_done()
-        await self.program(active)
-        await self.write("COMMIT", 1)
-        await self.cycles(ENGINE_CYCLES)
+        await self.program_and_commit(active.replace(p=8))
+        await self.program_and_commit(active, ENGINE_CYCLES)
         await check("IRQ_STATUS", both, both, what=" after a refused and an accepted commit")
         await self.write(status.offset, 0)
         await check("IRQ_STATUS", both, both, what=" after writing 0")
