@@ -132,6 +132,8 @@ class SettingsTest(CarrierTest):
     snr_db = 24.0
     linewidth = 1e-5
     min_superframes = 3
+    # read after the traffic
+    end_registers = ()
 
     def build_phase(self):
         super().build_phase()
@@ -177,6 +179,24 @@ class SettingsTest(CarrierTest):
                          f"HELD seen for {self.held_cycles} cycles, limit {COMMIT_CHECK_CYCLES} without a hold")
         return counted_from
 
+    async def wait_lock(self):
+        """Read SYNC_STATUS until frame sync is in lock, before the stream runs out."""
+        sync_status = 0
+        while sync_status & SYNC_STATE_MASK != SYNC_LOCK:
+            sync_status = await self.read("SYNC_STATUS")
+            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "frame sync did not lock"
+
+    async def after_traffic(self):
+        await super().after_traffic()
+        self.end_values = {name: await self.read(name) for name in self.end_registers}
+
+    def check_end_values(self, settings, accepted):
+        """No loss of frame, the accepted commits counted, and the set active at the end."""
+        expected = {"LOF_COUNT": 0, "COMMIT_ACCEPT_COUNT": accepted,
+                    "ACTIVE_FRAME": regs.frame_word(settings), "ACTIVE_MODE": regs.mode_word(settings)}
+        for name, value in self.end_values.items():
+            assert value == expected[name], f"{name} {value:#x}, expected {expected[name]:#x}"
+
     def delivered(self):
         output = self.traffic_output
         found = [match_transmitter(item, output, self.lanes)
@@ -219,6 +239,7 @@ class FrameChangeTest(SettingsTest):
     lead_beats = 9
     spare_superframes = 5
     edge_symbols = 48
+    end_registers = ("LOF_COUNT", "COMMIT_ACCEPT_COUNT", "ACTIVE_FRAME", "ACTIVE_MODE")
 
     def new_settings(self):
         return replace(self.changed, pn_var=pn_var_at(self.linewidth)).with_recip()
@@ -289,13 +310,6 @@ class FrameChangeTest(SettingsTest):
         await self.env.input.wait_sent()
         await self.cycles(self.drain_cycles)
 
-    async def after_traffic(self):
-        await super().after_traffic()
-        self.lof_count = await self.read("LOF_COUNT")
-        self.accept_count = await self.read("COMMIT_ACCEPT_COUNT")
-        self.active_frame = await self.read("ACTIVE_FRAME")
-        self.active_mode = await self.read("ACTIVE_MODE")
-
     def flip_beat(self):
         """Tape beat that carries the change's superframe start."""
         chain = self.env.scoreboard.chain
@@ -311,10 +325,7 @@ class FrameChangeTest(SettingsTest):
     def check_phase(self):
         super().check_phase()
         new = self.new_settings()
-        assert self.lof_count == 0, f"LOF_COUNT {self.lof_count}"
-        assert self.accept_count == 2, f"COMMIT_ACCEPT_COUNT {self.accept_count}, expected 2"
-        assert self.active_frame == regs.frame_word(new), f"ACTIVE_FRAME {self.active_frame:#x}"
-        assert self.active_mode == regs.mode_word(new), f"ACTIVE_MODE {self.active_mode:#x}"
+        self.check_end_values(new, 2)
         kinds = [event.kind for event in self.env.scoreboard.chain.sync.events]
         assert "miss" not in kinds and "lof" not in kinds, "the model missed a training peak"
 
@@ -503,10 +514,7 @@ class CommitHeldAfterFlip(SettingsTest):
 
     async def traffic(self):
         self.send(self.traffic_output.beats)
-        sync_status = 0
-        while sync_status & SYNC_STATE_MASK != SYNC_LOCK:
-            sync_status = await self.read("SYNC_STATUS")
-            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "frame sync did not lock"
+        await self.wait_lock()
         self.changed = replace(self.frame, format=1).with_recip()
         await self.observed_commit(self.changed, 0)
         status = STATUS_FLIP_WAIT
@@ -668,6 +676,7 @@ class EmModeSweep(SettingsTest):
     snr_db = 24.0
     min_superframes = 16
     drain_cycles = 600
+    end_registers = ("LOF_COUNT", "COMMIT_ACCEPT_COUNT", "ACTIVE_MODE")
 
     def modes(self):
         return [replace(self.frame, format=fmt, em_cand=self.em_cand, em_iter=iterations,
@@ -723,10 +732,7 @@ class EmModeSweep(SettingsTest):
 
     async def traffic(self):
         self.send(self.traffic_output.beats)
-        sync_status = 0
-        while sync_status & SYNC_STATE_MASK != SYNC_LOCK:
-            sync_status = await self.read("SYNC_STATUS")
-            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "frame sync did not lock"
+        await self.wait_lock()
         await self.wait_format_start(self.frame, 0)
         self.mode_cycles = []
         for settings in self.modes():
@@ -739,18 +745,10 @@ class EmModeSweep(SettingsTest):
         await self.env.input.wait_sent()
         await self.cycles(self.drain_cycles)
 
-    async def after_traffic(self):
-        await super().after_traffic()
-        self.lof_count = await self.read("LOF_COUNT")
-        self.accept_count = await self.read("COMMIT_ACCEPT_COUNT")
-        self.active_mode = await self.read("ACTIVE_MODE")
-
     def check_phase(self):
         super().check_phase()
         modes = self.modes()
-        assert self.lof_count == 0, f"LOF_COUNT {self.lof_count}"
-        assert self.accept_count == len(modes) + 1, f"COMMIT_ACCEPT_COUNT {self.accept_count}"
-        assert self.active_mode == regs.mode_word(modes[-1]), f"ACTIVE_MODE {self.active_mode:#x}"
+        self.check_end_values(modes[-1], len(modes) + 1)
 
         # a whole superframe of every mode, sent after its format first reached m_axis
         ends = [seen for _, _, seen in self.mode_cycles[1:]] + [None]
