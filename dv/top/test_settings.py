@@ -603,58 +603,16 @@ def latency_frame(p, k):
     return Settings(format=2, p=p, m=1024 // p, k=k)
 
 
-@pyuvm.test()
-class LatencyP16K1(LatencyPoint):
-    seed = 311
-    frame = latency_frame(16, 1)
+def declare_latency_cases():
+    """LatencyP<P>K<K> for P of 16, 64 and 256 and K of 1, 2 and 4, with seeds from 311 in that order."""
+    points = [(p, k) for p in (16, 64, 256) for k in (1, 2, 4)]
+    for number, (p, k) in enumerate(points):
+        name = f"LatencyP{p}K{k}"
+        case = type(name, (LatencyPoint,), {"seed": 311 + number, "frame": latency_frame(p, k)})
+        globals()[name] = pyuvm.test()(case)
 
 
-@pyuvm.test()
-class LatencyP16K2(LatencyPoint):
-    seed = 312
-    frame = latency_frame(16, 2)
-
-
-@pyuvm.test()
-class LatencyP16K4(LatencyPoint):
-    seed = 313
-    frame = latency_frame(16, 4)
-
-
-@pyuvm.test()
-class LatencyP64K1(LatencyPoint):
-    seed = 314
-    frame = latency_frame(64, 1)
-
-
-@pyuvm.test()
-class LatencyP64K2(LatencyPoint):
-    seed = 315
-    frame = latency_frame(64, 2)
-
-
-@pyuvm.test()
-class LatencyP64K4(LatencyPoint):
-    seed = 316
-    frame = latency_frame(64, 4)
-
-
-@pyuvm.test()
-class LatencyP256K1(LatencyPoint):
-    seed = 317
-    frame = latency_frame(256, 1)
-
-
-@pyuvm.test()
-class LatencyP256K2(LatencyPoint):
-    seed = 318
-    frame = latency_frame(256, 2)
-
-
-@pyuvm.test()
-class LatencyP256K4(LatencyPoint):
-    seed = 319
-    frame = latency_frame(256, 4)
+declare_latency_cases()
 
 
 # =============================================================================
