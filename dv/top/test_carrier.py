@@ -92,19 +92,31 @@ def tape_superframes(tape, settings):
     return [item for item in found if len(item["beats"]) == length]
 
 
+def payload_spots(beats, lanes):
+    """(beat number, lane) of every payload symbol of a superframe's output beats, in order."""
+    return [(number, lane) for number, entry in enumerate(beats)
+            for lane in range(lanes) if (entry.llr_beat.tuser.lane_valid >> lane) & 1]
+
+
+def payload_llrs(beats, spots):
+    """LLRs of the payload symbols at spots, stacked as (polarization, symbol, bit)."""
+    return np.stack([beats[number].llr_beat.llr[:, lane, :] for number, lane in spots], axis=1)
+
+
 def delivered_superframes(received, lanes):
     """Whole superframes seen on m_axis: payload LLRs and the cycle of the first beat."""
-    out = []
-    for beats in whole_superframes(received):
-        llrs = []
-        for entry in beats:
-            valid = entry.llr_beat.tuser.lane_valid
-            for lane in range(lanes):
-                if (valid >> lane) & 1:
-                    llrs.append(entry.llr_beat.llr[:, lane, :])
-        out.append({"llr": np.stack(llrs, axis=1), "cycle": beats[0].cycle,
-                    "start": beats[0].llr_beat.tuser.sf_start})
-    return out
+    return [{"llr": payload_llrs(beats, payload_spots(beats, lanes)), "cycle": beats[0].cycle,
+             "start": beats[0].llr_beat.tuser.sf_start} for beats in whole_superframes(received)]
+
+
+def sync_starts():
+    """Tape beats that frame sync tagged as superframe starts."""
+    return [index for index, sym_beat in enumerate(TAPE) if sym_beat.tag.sync and sym_beat.tag.sf_start]
+
+
+def latency_limit(settings):
+    """Latency budget of a set, (K+1)·P/15 + 200 cycles."""
+    return (settings.k + 1) * settings.p / 15.0 + LATENCY_SLACK
 
 
 def channel_superframes(output):
@@ -314,7 +326,7 @@ class CarrierTest(TrafficTest):
         twin_ber = metrics.ber(np.concatenate(twin_all), labels)
         fixed_gmi = metrics.gmi(np.concatenate(fixed_soft), labels)
         twin_gmi = metrics.gmi(np.concatenate(twin_soft), labels)
-        budget = (settings.k + 1) * settings.p / 15.0 + LATENCY_SLACK
+        budget = latency_limit(settings)
         self.logger.info(
             f"{len(labels_all) // 2} superframes, {labels.shape[0]} data symbols: BER {fixed_ber:.4g} "
             f"against twin {twin_ber:.4g}, GMI {fixed_gmi:.4f} against {twin_gmi:.4f}; "
@@ -476,9 +488,7 @@ class KFallAndRiseNearSuperframe(CarrierTest):
     def check_phase(self):
         super().check_phase()
         # the superframe start that frame sync tagged, against the commit's first access cycle
-        sf_beats = [index for index, sym_beat in enumerate(TAPE)
-                    if sym_beat.tag.sync and sym_beat.tag.sf_start]
-        nearest = min(sf_beats, key=lambda index: abs(self.env.input.accepted[index][0] - self.first_commit))
+        nearest = min(sync_starts(), key=lambda index: abs(self.env.input.accepted[index][0] - self.first_commit))
         gap = self.env.input.accepted[nearest][0] - self.first_commit
         self.logger.info(f"first commit {gap} cycles before a superframe start")
         assert abs(gap) <= 10, f"commit {gap} cycles from the nearest superframe start"

@@ -7,12 +7,12 @@ import numpy as np
 import pyuvm
 
 from top.rx_env import Marker, whole_superframes
-from top.test_carrier import FRONT_LATENCY, TAPE, CarrierTest, RecordingStore, pn_var_at
+from top.test_carrier import (FRONT_LATENCY, TAPE, CarrierTest, RecordingStore, latency_limit, payload_llrs,
+                              payload_spots, pn_var_at, sync_starts)
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, frame, regs
 from pkdmodel.beat import BITS_PER_DIM, FLIP_SYMBOLS, TRAIN_LEN, Settings
 
-LATENCY_SLACK = 200
 CAPACITY_ERROR = 1 << 7
 # A superframe demapped in the wrong frame or format has about half its bits wrong
 MAX_BIT_ERROR_RATE = 0.05
@@ -44,10 +44,6 @@ class HoldingStore(RecordingStore):
         HELD.append(tuple(held))
 
 
-def latency_limit(settings):
-    return (settings.k + 1) * settings.p / 15.0 + LATENCY_SLACK
-
-
 # =============================================================================
 # Delivered superframes against the transmitter
 # =============================================================================
@@ -69,21 +65,10 @@ def delivered(received):
     return [Delivered(beats, beats[0].llr_beat.tuser.format) for beats in whole_superframes(received)]
 
 
-def payload_lanes(delivered, lanes):
-    """Payload index and (beat, lane) of every symbol of a delivered superframe."""
-    spots = []
-    for number, entry in enumerate(delivered.beats):
-        valid = entry.llr_beat.tuser.lane_valid
-        for lane in range(lanes):
-            if (valid >> lane) & 1:
-                spots.append((number, lane))
-    return spots
-
-
 def match_transmitter(delivered, output, lanes):
     """Channel superframe of the same format and length with the fewest data bit errors."""
-    spots = payload_lanes(delivered, lanes)
-    llr = np.stack([delivered.beats[number].llr_beat.llr[:, lane, :] for number, lane in spots], axis=1)
+    spots = payload_spots(delivered.beats, lanes)
+    llr = payload_llrs(delivered.beats, spots)
     best = None
     for start, segment in output.superframe_starts():
         if segment.length - TRAIN_LEN != len(spots) or segment.fmt != delivered.fmt:
@@ -212,7 +197,7 @@ class SettingsTest(CarrierTest):
         self.logger.info(f"bit error rate by delivered superframe: {', '.join(rates)}")
         for number, item in enumerate(found):
             assert item.start is not None, (f"delivered superframe {number} (format {item.fmt}, "
-                                            f"{len(payload_lanes(item, self.lanes))} payload symbols) "
+                                            f"{len(payload_spots(item.beats, self.lanes))} payload symbols) "
                                             f"fits no transmitted superframe")
             rate = item.bit_errors / max(item.bits, 1)
             assert rate <= MAX_BIT_ERROR_RATE, (f"delivered superframe {number} at symbol {item.start}: "
@@ -454,8 +439,7 @@ class CommitNearSuperframe(FrameChangeTest):
         super().check_phase()
         near = self.near_symbol()
         near_beat = channel.beat_of_symbol(self.traffic_output.config, near)
-        sf_beats = [index for index, sym_beat in enumerate(TAPE) if sym_beat.tag.sync and sym_beat.tag.sf_start]
-        tagged = min(sf_beats, key=lambda index: abs(index - near_beat))
+        tagged = min(sync_starts(), key=lambda index: abs(index - near_beat))
         gap = self.commit_cycle - self.env.input.accepted[tagged][0]
         self.logger.info(f"commit {gap} cycles after the superframe start's input beat")
         assert abs(gap) <= 10, f"commit {gap} cycles from the superframe start"
