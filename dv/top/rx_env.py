@@ -629,6 +629,4 @@ class TrafficTest(RxBaseTest):
 
     async def stream(self, beats, drain=True):
         self.send(beats)
-        await self.env.input.wait_sent()
-        if drain:
-            await self.cycles(self.drain_cycles)
+        await self.run_until_sent(self.drain_cycles if drain else 0)

@@ -478,8 +478,7 @@ class KFallAndRiseNearSuperframe(CarrierTest):
         target = self.beat_of_symbol(int(starts[25]) + 500)
         await self.wait_beats(target)
         await self.live_commit(replace(self.frame, k=4))
-        await self.env.input.wait_sent()
-        await self.cycles(self.drain_cycles)
+        await self.run_until_sent(self.drain_cycles)
 
     async def after_traffic(self):
         await super().after_traffic()
@@ -512,8 +511,7 @@ class NoiseChanges(CarrierTest):
         for number, snr in ((12, 12.0), (16, 16.0)):
             await self.wait_beats(self.beat_of_symbol(int(starts[number]) + 512))
             await self.live_n0(n0_at(snr))
-        await self.env.input.wait_sent()
-        await self.cycles(self.drain_cycles)
+        await self.run_until_sent(self.drain_cycles)
 
 
 @pyuvm.test()
@@ -578,8 +576,7 @@ class ReducedBuildTransitions(CarrierTest):
 
         # K from 2 to 1 at P = 110 gives X = 110 + 110 = 220, the largest with P kept
         await self.live_commit(replace(self.frame, k=1))
-        await self.env.input.wait_sent()
-        await self.cycles(self.drain_cycles)
+        await self.run_until_sent(self.drain_cycles)
 
     async def after_traffic(self):
         await super().after_traffic()

@@ -292,8 +292,7 @@ class FrameChangeTest(SettingsTest):
             self.change_symbol = self.start_symbol(ordinal)
         self.logger.info(f"change at superframe {ordinal} of the stream, symbol {self.change_symbol}")
         self.send(self.traffic_output.beats[prefix:])
-        await self.env.input.wait_sent()
-        await self.cycles(self.drain_cycles)
+        await self.run_until_sent(self.drain_cycles)
 
     def flip_beat(self):
         """Tape beat that carries the change's superframe start."""
@@ -684,8 +683,7 @@ class EmModeSweep(SettingsTest):
             commit_cycle = self.commit_cycle
             seen = await self.wait_format_start(settings, commit_cycle)
             self.mode_cycles.append((settings, commit_cycle, seen))
-        await self.env.input.wait_sent()
-        await self.cycles(self.drain_cycles)
+        await self.run_until_sent(self.drain_cycles)
 
     def check_phase(self):
         super().check_phase()
