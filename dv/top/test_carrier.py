@@ -92,19 +92,31 @@ def tape_superframes(tape, settings):
     return [item for item in found if len(item["beats"]) == length]
 
 
+def payload_spots(beats, lanes):
+    """(beat number, lane) of every payload symbol of a superframe's output beats, in order."""
+    return [(number, lane) for number, entry in enumerate(beats)
+            for lane in range(lanes) if (entry.llr_beat.tuser.lane_valid >> lane) & 1]
+
+
+def payload_llrs(beats, spots):
+    """LLRs of the payload symbols at spots, stacked as (polarization, symbol, bit)."""
+    return np.stack([beats[number].llr_beat.llr[:, lane, :] for number, lane in spots], axis=1)
+
+
 def delivered_superframes(received, lanes):
     """Whole superframes seen on m_axis: payload LLRs and the cycle of the first beat."""
-    out = []
-    for beats in whole_superframes(received):
-        llrs = []
-        for entry in beats:
-            valid = entry.llr_beat.tuser.lane_valid
-            for lane in range(lanes):
-                if (valid >> lane) & 1:
-                    llrs.append(entry.llr_beat.llr[:, lane, :])
-        out.append({"llr": np.stack(llrs, axis=1), "cycle": beats[0].cycle,
-                    "start": beats[0].llr_beat.tuser.sf_start})
-    return out
+    return [{"llr": payload_llrs(beats, payload_spots(beats, lanes)), "cycle": beats[0].cycle,
+             "start": beats[0].llr_beat.tuser.sf_start} for beats in whole_superframes(received)]
+
+
+def sync_starts():
+    """Tape beats that frame sync tagged as superframe starts."""
+    return [index for index, sym_beat in enumerate(TAPE) if sym_beat.tag.sync and sym_beat.tag.sf_start]
+
+
+def latency_limit(settings):
+    """Latency budget of a set, (K+1)·P/15 + 200 cycles."""
+    return (settings.k + 1) * settings.p / 15.0 + LATENCY_SLACK
 
 
 def channel_superframes(output):
@@ -201,51 +213,35 @@ class CarrierTest(TrafficTest):
     # -------------------------------------------------------------------------
     # Live writes at a chosen point of the stream
     # -------------------------------------------------------------------------
-    async def first_access_cycle(self, address, box):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            # The setup cycle has penable low, so the first access cycle is the
-            # first with both psel and penable high.
-            if (int(dut.psel.value) and int(dut.penable.value) and int(dut.pwrite.value)
-                    and int(dut.paddr.value) == address):
-                box.append(self.env.counter.count)
-                return
-
     def beats_before(self, cycle):
         return sum(1 for accepted_cycle, _ in self.env.input.accepted if accepted_cycle < cycle)
 
-    async def live_commit(self, settings, at_beat=None):
-        """Commit during traffic; the model takes it where frame sync starts counting."""
-        await self.write("CFG_FRAME", regs.frame_word(settings))
-        await self.write("CFG_MODE", regs.mode_word(settings))
-        await self.write("CFG_PN_VAR", settings.pn_var)
+    async def commit_at_beat(self, settings, at_beat=None):
+        """Program a set, write COMMIT once at_beat input beats are taken, and return the write's first access cycle."""
+        await self.program(settings)
         if at_beat is not None:
             await self.wait_beats(at_beat)
-        box = []
-        watcher = cocotb.start_soon(self.first_access_cycle(regs.register_map(self.lanes)["COMMIT"].offset, box))
-        await self.write("COMMIT", 1)
-        await watcher
+        cycle = await self.timed_write("COMMIT", 1)
         self.note_commit(settings)
+        return cycle
+
+    async def live_commit(self, settings, at_beat=None):
+        """Commit during traffic; the model takes it where frame sync starts counting."""
+        cycle = await self.commit_at_beat(settings, at_beat)
         record = {"settings": settings}
-        first_counted = box[0] + COMMIT_COUNT_DELAY - FRONT_LATENCY
+        first_counted = cycle + COMMIT_COUNT_DELAY - FRONT_LATENCY
         while self.env.counter.count <= first_counted:
             await RisingEdge(self.dut.clk)
         self.env.scoreboard.markers.append(Marker("commit", self.beats_before(first_counted), record))
-        return box[0], record
+        return cycle, record
 
     async def live_n0(self, value, pilot_delay=55):
         """Write N0_DEFAULT during traffic, taken by pilots of beats from the write on."""
-        box = []
-        watcher = cocotb.start_soon(
-            self.first_access_cycle(regs.register_map(self.lanes)["N0_DEFAULT"].offset, box))
-        await self.write("N0_DEFAULT", value)
-        await watcher
+        cycle = await self.timed_write("N0_DEFAULT", value)
         self.live_controls = replace(self.live_controls, n0_default=value)
         self.env.scoreboard.markers.append(
-            Marker("controls", self.beats_before(box[0] - pilot_delay), replace(self.live_controls)))
-        return box[0]
+            Marker("controls", self.beats_before(cycle - pilot_delay), replace(self.live_controls)))
+        return cycle
 
     # -------------------------------------------------------------------------
     # Accuracy and latency against the twin
@@ -330,7 +326,7 @@ class CarrierTest(TrafficTest):
         twin_ber = metrics.ber(np.concatenate(twin_all), labels)
         fixed_gmi = metrics.gmi(np.concatenate(fixed_soft), labels)
         twin_gmi = metrics.gmi(np.concatenate(twin_soft), labels)
-        budget = (settings.k + 1) * settings.p / 15.0 + LATENCY_SLACK
+        budget = latency_limit(settings)
         self.logger.info(
             f"{len(labels_all) // 2} superframes, {labels.shape[0]} data symbols: BER {fixed_ber:.4g} "
             f"against twin {twin_ber:.4g}, GMI {fixed_gmi:.4f} against {twin_gmi:.4f}; "
@@ -482,8 +478,7 @@ class KFallAndRiseNearSuperframe(CarrierTest):
         target = self.beat_of_symbol(int(starts[25]) + 500)
         await self.wait_beats(target)
         await self.live_commit(replace(self.frame, k=4))
-        await self.env.input.wait_sent()
-        await self.cycles(self.drain_cycles)
+        await self.run_until_sent(self.drain_cycles)
 
     async def after_traffic(self):
         await super().after_traffic()
@@ -492,9 +487,7 @@ class KFallAndRiseNearSuperframe(CarrierTest):
     def check_phase(self):
         super().check_phase()
         # the superframe start that frame sync tagged, against the commit's first access cycle
-        sf_beats = [index for index, sym_beat in enumerate(TAPE)
-                    if sym_beat.tag.sync and sym_beat.tag.sf_start]
-        nearest = min(sf_beats, key=lambda index: abs(self.env.input.accepted[index][0] - self.first_commit))
+        nearest = min(sync_starts(), key=lambda index: abs(self.env.input.accepted[index][0] - self.first_commit))
         gap = self.env.input.accepted[nearest][0] - self.first_commit
         self.logger.info(f"first commit {gap} cycles before a superframe start")
         assert abs(gap) <= 10, f"commit {gap} cycles from the nearest superframe start"
@@ -518,8 +511,7 @@ class NoiseChanges(CarrierTest):
         for number, snr in ((12, 12.0), (16, 16.0)):
             await self.wait_beats(self.beat_of_symbol(int(starts[number]) + 512))
             await self.live_n0(n0_at(snr))
-        await self.env.input.wait_sent()
-        await self.cycles(self.drain_cycles)
+        await self.run_until_sent(self.drain_cycles)
 
 
 @pyuvm.test()
@@ -584,8 +576,7 @@ class ReducedBuildTransitions(CarrierTest):
 
         # K from 2 to 1 at P = 110 gives X = 110 + 110 = 220, the largest with P kept
         await self.live_commit(replace(self.frame, k=1))
-        await self.env.input.wait_sent()
-        await self.cycles(self.drain_cycles)
+        await self.run_until_sent(self.drain_cycles)
 
     async def after_traffic(self):
         await super().after_traffic()

@@ -3,17 +3,16 @@
 # =============================================================================
 from dataclasses import dataclass, field, replace
 
-import cocotb
 import numpy as np
 import pyuvm
 
 from top.rx_env import Marker, whole_superframes
-from top.test_carrier import FRONT_LATENCY, TAPE, CarrierTest, RecordingStore, pn_var_at
+from top.test_carrier import (FRONT_LATENCY, TAPE, CarrierTest, RecordingStore, latency_limit, payload_llrs,
+                              payload_spots, pn_var_at, sync_starts)
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, frame, regs
 from pkdmodel.beat import BITS_PER_DIM, FLIP_SYMBOLS, TRAIN_LEN, Settings
 
-LATENCY_SLACK = 200
 CAPACITY_ERROR = 1 << 7
 # A superframe demapped in the wrong frame or format has about half its bits wrong
 MAX_BIT_ERROR_RATE = 0.05
@@ -45,10 +44,6 @@ class HoldingStore(RecordingStore):
         HELD.append(tuple(held))
 
 
-def latency_limit(settings):
-    return (settings.k + 1) * settings.p / 15.0 + LATENCY_SLACK
-
-
 # =============================================================================
 # Delivered superframes against the transmitter
 # =============================================================================
@@ -70,21 +65,10 @@ def delivered(received):
     return [Delivered(beats, beats[0].llr_beat.tuser.format) for beats in whole_superframes(received)]
 
 
-def payload_lanes(delivered, lanes):
-    """Payload index and (beat, lane) of every symbol of a delivered superframe."""
-    spots = []
-    for number, entry in enumerate(delivered.beats):
-        valid = entry.llr_beat.tuser.lane_valid
-        for lane in range(lanes):
-            if (valid >> lane) & 1:
-                spots.append((number, lane))
-    return spots
-
-
 def match_transmitter(delivered, output, lanes):
     """Channel superframe of the same format and length with the fewest data bit errors."""
-    spots = payload_lanes(delivered, lanes)
-    llr = np.stack([delivered.beats[number].llr_beat.llr[:, lane, :] for number, lane in spots], axis=1)
+    spots = payload_spots(delivered.beats, lanes)
+    llr = payload_llrs(delivered.beats, spots)
     best = None
     for start, segment in output.superframe_starts():
         if segment.length - TRAIN_LEN != len(spots) or segment.fmt != delivered.fmt:
@@ -133,6 +117,8 @@ class SettingsTest(CarrierTest):
     snr_db = 24.0
     linewidth = 1e-5
     min_superframes = 3
+    # read after the traffic
+    end_registers = ()
 
     def build_phase(self):
         super().build_phase()
@@ -152,16 +138,7 @@ class SettingsTest(CarrierTest):
         before the check delays it, and the model takes the commit where frame
         sync starts counting, 3 cycles before commit_pending.
         """
-        await self.write("CFG_FRAME", regs.frame_word(settings))
-        await self.write("CFG_MODE", regs.mode_word(settings))
-        await self.write("CFG_PN_VAR", settings.pn_var)
-        await self.wait_beats(at_beat)
-        box = []
-        watcher = cocotb.start_soon(self.first_access_cycle(regs.register_map(self.lanes)["COMMIT"].offset, box))
-        await self.write("COMMIT", 1)
-        await watcher
-        self.note_commit(settings)
-        self.commit_cycle = box[0]
+        self.commit_cycle = await self.commit_at_beat(settings, at_beat)
         self.held_cycles = 0
         self.held_end = None
         rise = None
@@ -187,6 +164,24 @@ class SettingsTest(CarrierTest):
                          f"HELD seen for {self.held_cycles} cycles, limit {COMMIT_CHECK_CYCLES} without a hold")
         return counted_from
 
+    async def wait_lock(self):
+        """Read SYNC_STATUS until frame sync is in lock, before the stream runs out."""
+        sync_status = 0
+        while sync_status & SYNC_STATE_MASK != SYNC_LOCK:
+            sync_status = await self.read("SYNC_STATUS")
+            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "frame sync did not lock"
+
+    async def after_traffic(self):
+        await super().after_traffic()
+        self.end_values = {name: await self.read(name) for name in self.end_registers}
+
+    def check_end_values(self, settings, accepted):
+        """No loss of frame, the accepted commits counted, and the set active at the end."""
+        expected = {"LOF_COUNT": 0, "COMMIT_ACCEPT_COUNT": accepted,
+                    "ACTIVE_FRAME": regs.frame_word(settings), "ACTIVE_MODE": regs.mode_word(settings)}
+        for name, value in self.end_values.items():
+            assert value == expected[name], f"{name} {value:#x}, expected {expected[name]:#x}"
+
     def delivered(self):
         output = self.traffic_output
         found = [match_transmitter(item, output, self.lanes)
@@ -202,7 +197,7 @@ class SettingsTest(CarrierTest):
         self.logger.info(f"bit error rate by delivered superframe: {', '.join(rates)}")
         for number, item in enumerate(found):
             assert item.start is not None, (f"delivered superframe {number} (format {item.fmt}, "
-                                            f"{len(payload_lanes(item, self.lanes))} payload symbols) "
+                                            f"{len(payload_spots(item.beats, self.lanes))} payload symbols) "
                                             f"fits no transmitted superframe")
             rate = item.bit_errors / max(item.bits, 1)
             assert rate <= MAX_BIT_ERROR_RATE, (f"delivered superframe {number} at symbol {item.start}: "
@@ -229,6 +224,7 @@ class FrameChangeTest(SettingsTest):
     lead_beats = 9
     spare_superframes = 5
     edge_symbols = 48
+    end_registers = ("LOF_COUNT", "COMMIT_ACCEPT_COUNT", "ACTIVE_FRAME", "ACTIVE_MODE")
 
     def new_settings(self):
         return replace(self.changed, pn_var=pn_var_at(self.linewidth)).with_recip()
@@ -296,15 +292,7 @@ class FrameChangeTest(SettingsTest):
             self.change_symbol = self.start_symbol(ordinal)
         self.logger.info(f"change at superframe {ordinal} of the stream, symbol {self.change_symbol}")
         self.send(self.traffic_output.beats[prefix:])
-        await self.env.input.wait_sent()
-        await self.cycles(self.drain_cycles)
-
-    async def after_traffic(self):
-        await super().after_traffic()
-        self.lof_count = await self.read("LOF_COUNT")
-        self.accept_count = await self.read("COMMIT_ACCEPT_COUNT")
-        self.active_frame = await self.read("ACTIVE_FRAME")
-        self.active_mode = await self.read("ACTIVE_MODE")
+        await self.run_until_sent(self.drain_cycles)
 
     def flip_beat(self):
         """Tape beat that carries the change's superframe start."""
@@ -321,10 +309,7 @@ class FrameChangeTest(SettingsTest):
     def check_phase(self):
         super().check_phase()
         new = self.new_settings()
-        assert self.lof_count == 0, f"LOF_COUNT {self.lof_count}"
-        assert self.accept_count == 2, f"COMMIT_ACCEPT_COUNT {self.accept_count}, expected 2"
-        assert self.active_frame == regs.frame_word(new), f"ACTIVE_FRAME {self.active_frame:#x}"
-        assert self.active_mode == regs.mode_word(new), f"ACTIVE_MODE {self.active_mode:#x}"
+        self.check_end_values(new, 2)
         kinds = [event.kind for event in self.env.scoreboard.chain.sync.events]
         assert "miss" not in kinds and "lof" not in kinds, "the model missed a training peak"
 
@@ -453,8 +438,7 @@ class CommitNearSuperframe(FrameChangeTest):
         super().check_phase()
         near = self.near_symbol()
         near_beat = channel.beat_of_symbol(self.traffic_output.config, near)
-        sf_beats = [index for index, sym_beat in enumerate(TAPE) if sym_beat.tag.sync and sym_beat.tag.sf_start]
-        tagged = min(sf_beats, key=lambda index: abs(index - near_beat))
+        tagged = min(sync_starts(), key=lambda index: abs(index - near_beat))
         gap = self.commit_cycle - self.env.input.accepted[tagged][0]
         self.logger.info(f"commit {gap} cycles after the superframe start's input beat")
         assert abs(gap) <= 10, f"commit {gap} cycles from the superframe start"
@@ -513,10 +497,7 @@ class CommitHeldAfterFlip(SettingsTest):
 
     async def traffic(self):
         self.send(self.traffic_output.beats)
-        sync_status = 0
-        while sync_status & SYNC_STATE_MASK != SYNC_LOCK:
-            sync_status = await self.read("SYNC_STATUS")
-            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "frame sync did not lock"
+        await self.wait_lock()
         self.changed = replace(self.frame, format=1).with_recip()
         await self.observed_commit(self.changed, 0)
         status = STATUS_FLIP_WAIT
@@ -605,58 +586,16 @@ def latency_frame(p, k):
     return Settings(format=2, p=p, m=1024 // p, k=k)
 
 
-@pyuvm.test()
-class LatencyP16K1(LatencyPoint):
-    seed = 311
-    frame = latency_frame(16, 1)
+def declare_latency_cases():
+    """LatencyP<P>K<K> for P of 16, 64 and 256 and K of 1, 2 and 4, with seeds from 311 in that order."""
+    points = [(p, k) for p in (16, 64, 256) for k in (1, 2, 4)]
+    for number, (p, k) in enumerate(points):
+        name = f"LatencyP{p}K{k}"
+        case = type(name, (LatencyPoint,), {"seed": 311 + number, "frame": latency_frame(p, k)})
+        globals()[name] = pyuvm.test()(case)
 
 
-@pyuvm.test()
-class LatencyP16K2(LatencyPoint):
-    seed = 312
-    frame = latency_frame(16, 2)
-
-
-@pyuvm.test()
-class LatencyP16K4(LatencyPoint):
-    seed = 313
-    frame = latency_frame(16, 4)
-
-
-@pyuvm.test()
-class LatencyP64K1(LatencyPoint):
-    seed = 314
-    frame = latency_frame(64, 1)
-
-
-@pyuvm.test()
-class LatencyP64K2(LatencyPoint):
-    seed = 315
-    frame = latency_frame(64, 2)
-
-
-@pyuvm.test()
-class LatencyP64K4(LatencyPoint):
-    seed = 316
-    frame = latency_frame(64, 4)
-
-
-@pyuvm.test()
-class LatencyP256K1(LatencyPoint):
-    seed = 317
-    frame = latency_frame(256, 1)
-
-
-@pyuvm.test()
-class LatencyP256K2(LatencyPoint):
-    seed = 318
-    frame = latency_frame(256, 2)
-
-
-@pyuvm.test()
-class LatencyP256K4(LatencyPoint):
-    seed = 319
-    frame = latency_frame(256, 4)
+declare_latency_cases()
 
 
 # =============================================================================
@@ -678,6 +617,7 @@ class EmModeSweep(SettingsTest):
     snr_db = 24.0
     min_superframes = 16
     drain_cycles = 600
+    end_registers = ("LOF_COUNT", "COMMIT_ACCEPT_COUNT", "ACTIVE_MODE")
 
     def modes(self):
         return [replace(self.frame, format=fmt, em_cand=self.em_cand, em_iter=iterations,
@@ -733,10 +673,7 @@ class EmModeSweep(SettingsTest):
 
     async def traffic(self):
         self.send(self.traffic_output.beats)
-        sync_status = 0
-        while sync_status & SYNC_STATE_MASK != SYNC_LOCK:
-            sync_status = await self.read("SYNC_STATUS")
-            assert len(self.env.input.accepted) < len(self.traffic_output.beats), "frame sync did not lock"
+        await self.wait_lock()
         await self.wait_format_start(self.frame, 0)
         self.mode_cycles = []
         for settings in self.modes():
@@ -746,21 +683,12 @@ class EmModeSweep(SettingsTest):
             commit_cycle = self.commit_cycle
             seen = await self.wait_format_start(settings, commit_cycle)
             self.mode_cycles.append((settings, commit_cycle, seen))
-        await self.env.input.wait_sent()
-        await self.cycles(self.drain_cycles)
-
-    async def after_traffic(self):
-        await super().after_traffic()
-        self.lof_count = await self.read("LOF_COUNT")
-        self.accept_count = await self.read("COMMIT_ACCEPT_COUNT")
-        self.active_mode = await self.read("ACTIVE_MODE")
+        await self.run_until_sent(self.drain_cycles)
 
     def check_phase(self):
         super().check_phase()
         modes = self.modes()
-        assert self.lof_count == 0, f"LOF_COUNT {self.lof_count}"
-        assert self.accept_count == len(modes) + 1, f"COMMIT_ACCEPT_COUNT {self.accept_count}"
-        assert self.active_mode == regs.mode_word(modes[-1]), f"ACTIVE_MODE {self.active_mode:#x}"
+        self.check_end_values(modes[-1], len(modes) + 1)
 
         # a whole superframe of every mode, sent after its format first reached m_axis
         ends = [seen for _, _, seen in self.mode_cycles[1:]] + [None]
