@@ -64,19 +64,6 @@ class ForcedControlTest(TrafficTest):
             self.net(name).value = Release()
         return cycle
 
-    async def expect(self, name, value, mask=0xFFFFFFFF):
-        got = await self.read(name)
-        assert got & mask == value & mask, f"{name}: read {got:#010x}, expected {value & mask:#010x}"
-        return got
-
-    async def irq_level(self):
-        await RisingEdge(self.dut.clk)
-        await RisingEdge(self.dut.clk)
-        await ReadOnly()
-        level = int(self.dut.irq.value)
-        await RisingEdge(self.dut.clk)
-        return level
-
     async def seq_state(self):
         await ReadOnly()
         state = int(self.dut.seq_state.value)

@@ -30,18 +30,6 @@ class StoreLossTest(TrafficTest):
     def store(self):
         return self.dut.u_sym_store
 
-    async def irq_level(self):
-        await RisingEdge(self.dut.clk)
-        await RisingEdge(self.dut.clk)
-        await ReadOnly()
-        level = int(self.dut.irq.value)
-        await RisingEdge(self.dut.clk)
-        return level
-
-    async def expect(self, name, value, mask=0xFFFFFFFF):
-        got = await self.read(name)
-        assert got & mask == value & mask, f"{name}: read {got:#010x}, expected {value & mask:#010x}"
-
     def traffic_beats(self):
         return channel.generate(self.channel_config()).beats
 
