@@ -6,34 +6,22 @@ from dataclasses import dataclass, replace
 import cocotb
 import numpy as np
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from top.rx_env import TrafficTest, default_controls, whole_superframes
 from top.stream_check import lane_run_errors
+from top.top_settings import (ACQUIRE, ALIAS, LOOP, STEP_ALIAS, STEP_DOWN, TURN, freq_ctrl_word, load_inverse,
+                              n0_at, pn_var_at, rotation, signed, step_of, wrapped_error)
 from pkdmodel import channel, regs
 from pkdmodel.beat import Settings
 from pkdmodel.timing import STEP_NOMINAL
 
-CENTRE_TAP = 7
-TAP_ONE = 16384
 PULL_IN_LSB = 30
 STATUS_WINDOW_CYCLES = 80
 
 # Fixed polarization rotation, undone at the centre tap
 ANGLE = 0.7
 RETARDANCE = -0.4
-ROTATION = np.array([
-    [np.cos(ANGLE), -np.sin(ANGLE) * np.exp(-1j * RETARDANCE)],
-    [np.sin(ANGLE) * np.exp(1j * RETARDANCE), np.cos(ANGLE)],
-])
-
-
-def pn_var_at(linewidth):
-    return int(round(2.0 * np.pi * linewidth * 2**32))
-
-
-def n0_at(snr_db):
-    return int(round(512**2 / 10 ** (snr_db / 10.0)))
+ROTATION = rotation(ANGLE, RETARDANCE)
 
 
 @dataclass
@@ -73,11 +61,7 @@ class AcquisitionTest(TrafficTest):
         return default_controls(n0_default=n0_at(self.snr_db))
 
     async def load_rotation(self):
-        inverse = ROTATION.conj().T
-        for output in range(2):
-            for source in range(2):
-                value = inverse[output, source] * TAP_ONE
-                await self.write_tap(output, source, CENTRE_TAP, int(round(value.real)), int(round(value.imag)))
+        await load_inverse(self, ROTATION)
 
     async def enable_loops(self):
         pass
@@ -236,25 +220,13 @@ class TimingPlus100ppm(TimingAcquisition):
 # =============================================================================
 # Frequency recovery
 # =============================================================================
-# FREQ_CTRL fields
-ACQUIRE = 1 << 0
-LOOP = 1 << 1
-ALIAS = 1 << 2
-STEP_ALIAS = 1 << 4
-STEP_DOWN = 1 << 5
+# FREQ_CTRL alias length and threshold of the training and fine loop cases
 FREQ_CTRL_FIELDS = (10 << 8) | (2 << 12)
-TURN = 2**24
 
 
-def step_error(step, offset_hz):
-    """Step less the step of the offset, in step units, wrapped to half a turn."""
-    target = offset_hz / channel.BAUD * TURN
-    return (step - target + TURN / 2) % TURN - TURN / 2
-
-
-def step_field(status):
-    value = status & 0xFFFFFF
-    return value - TURN if value >> 23 else value
+def step_error(status, offset_hz):
+    """STEP of a FREQ_STATUS word less the step of the offset, in step units, wrapped to half a turn."""
+    return wrapped_error(signed(status, 24), step_of(offset_hz))
 
 
 class FrequencyAcquisition(AcquisitionTest):
@@ -312,8 +284,8 @@ class FrequencyAcquisition(AcquisitionTest):
         estimate_cycle = applied[0][0]
         estimate_symbol = np.searchsorted(accepted_cycles, estimate_cycle) * symbols_per_beat
         after = [read for read in self.status_reads if read.cycle > estimate_cycle + 200]
-        estimate_error = f"{step_error(step_field(after[0].value), self.offset_hz):+.0f}" if after else "(no read)"
-        final_error = step_error(step_field(self.final_status), self.offset_hz)
+        estimate_error = f"{step_error(after[0].value, self.offset_hz):+.0f}" if after else "(no read)"
+        final_error = step_error(self.final_status, self.offset_hz)
         per_unit = channel.BAUD / TURN
         self.logger.info(
             f"{self.offset_hz / 1e6:+.0f} MHz: estimate applied at input symbol {estimate_symbol:.0f} (model), "
@@ -411,9 +383,6 @@ class FrequencyPlus250MHzInputGaps(FrequencyAcquisition):
 # =============================================================================
 # Alias check
 # =============================================================================
-# An average of 4,096 symbols at every LANES
-ALIAS_SYMBOLS_LOG2 = 12
-ALIAS_THRESHOLD = 2
 PAUSE_CYCLES = 1500
 # Rotation that the taps of AliasMixedTrueStep leave in, a signal to interference ratio of 4.2 dB
 MIXED_ANGLE = 0.55
@@ -446,8 +415,7 @@ class AliasAcquisition(AcquisitionTest):
         return config
 
     def ctrl_word(self):
-        length = ALIAS_SYMBOLS_LOG2 - (self.lanes.bit_length() - 1)
-        return LOOP | ALIAS | (length << 8) | (ALIAS_THRESHOLD << 12)
+        return freq_ctrl_word(LOOP | ALIAS, self.lanes)
 
     async def run_phase(self):
         self.raise_objection()
@@ -499,7 +467,7 @@ class AliasAcquisition(AcquisitionTest):
         chain.freq.flush()
         pause_freq, pause_alias = chain.status_at_writes[-1]
         verdicts = chain.alias.verdicts
-        final_error = step_error(step_field(self.final_freq), self.offset_hz)
+        final_error = step_error(self.final_freq, self.offset_hz)
         self.logger.info(
             f"start {self.alias_offset:+d} alias: ALIAS_STATUS {self.pause_alias:#010x} at the pause (model "
             f"{pause_alias:#010x}), stepped {'down' if self.stepped else 'up' if self.stepped is not None else 'no'}, "
@@ -575,15 +543,7 @@ class AliasMixedTrueStep(AliasAcquisition):
     symbols = 40_000
 
     async def load_rotation(self):
-        residual = np.array([
-            [np.cos(ANGLE - MIXED_ANGLE), -np.sin(ANGLE - MIXED_ANGLE) * np.exp(-1j * RETARDANCE)],
-            [np.sin(ANGLE - MIXED_ANGLE) * np.exp(1j * RETARDANCE), np.cos(ANGLE - MIXED_ANGLE)],
-        ])
-        inverse = residual.conj().T
-        for output in range(2):
-            for source in range(2):
-                value = inverse[output, source] * TAP_ONE
-                await self.write_tap(output, source, CENTRE_TAP, int(round(value.real)), int(round(value.imag)))
+        await load_inverse(self, rotation(ANGLE - MIXED_ANGLE, RETARDANCE))
 
     def check_verdicts(self, verdicts):
         chain = self.model()

@@ -8,7 +8,8 @@ import pyuvm
 
 from top.rx_env import Marker, TrafficTest, always_ready, default_controls
 from top.test_carrier import (BER_MARGIN, GMI_MARGIN, TAPE, CarrierTest, channel_superframes, delivered_superframes,
-                              match_superframe, n0_at, pn_var_at, tape_superframes)
+                              match_superframe, tape_superframes)
+from top.top_settings import n0_at, pn_var_at
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, demap, frame, metrics, twin, twin_eq
 from pkdmodel.beat import Settings

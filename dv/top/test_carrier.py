@@ -9,6 +9,7 @@ import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from top.rx_env import Marker, TrafficTest, always_ready, burst_ready, default_controls, whole_superframes
+from top.top_settings import n0_at, pn_var_at, rotation
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, demap, frame, metrics, regs, twin
 from pkdmodel.beat import Settings
@@ -28,20 +29,7 @@ COMMIT_COUNT_DELAY = 29 - 3
 FRONT_LATENCY = 5 + 10 + 7
 
 # Fixed polarization rotation, undone by the taps loaded at the centre tap
-ANGLE = 0.5
-RETARDANCE = 0.3
-ROTATION = np.array([
-    [np.cos(ANGLE), -np.sin(ANGLE) * np.exp(-1j * RETARDANCE)],
-    [np.sin(ANGLE) * np.exp(1j * RETARDANCE), np.cos(ANGLE)],
-])
-
-
-def pn_var_at(linewidth):
-    return int(round(2.0 * np.pi * linewidth * 2**32))
-
-
-def n0_at(snr_db):
-    return int(round(512**2 / 10 ** (snr_db / 10.0)))
+ROTATION = rotation(0.5, 0.3)
 
 
 # =============================================================================

@@ -7,43 +7,17 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from top.rx_env import default_controls
-from top.test_carrier import CarrierTest, channel_superframes, delivered_superframes, match_superframe, n0_at, pn_var_at
+from top.test_carrier import CarrierTest, channel_superframes, delivered_superframes, match_superframe
+from top.top_settings import (ACQUIRE, ALIAS, LOOP, STEP_ALIAS, STEP_DOWN, TURN, freq_ctrl_word, n0_at, pn_var_at,
+                              signed, step_of, wrapped_error)
 from pkdmodel import channel, demap, frame, metrics
 from pkdmodel.beat import Settings
 
-# FREQ_CTRL fields
-ACQUIRE = 1 << 0
-LOOP = 1 << 1
-ALIAS = 1 << 2
-STEP_ALIAS = 1 << 4
-STEP_DOWN = 1 << 5
-ALIAS_LENGTH_SHIFT = 8
-ALIAS_THRESHOLD_SHIFT = 12
-# An alias average of 4,096 symbols, 1,024 rows at LANES = 4
-ALIAS_SYMBOLS_LOG2 = 12
-ALIAS_THRESHOLD = 2
-
-# A step of 2^24 is one turn per symbol.
-TURN = 2**24
 # The specification bounds the training estimate by 1/(4·P·Ts) at P = 256.
 RESIDUAL_LIMIT = TURN // (4 * 256)
 HYPOTHESIS_CONJUGATE = 1 << 5
 POLL_CYCLES = 100
 HIGH_SNR_BER = 1e-3
-
-
-def signed(value, bits):
-    value &= (1 << bits) - 1
-    return value - (1 << bits) if value >> (bits - 1) else value
-
-
-def step_of(offset_hz):
-    """NCO step that matches an offset in the frame after frame sync's fix."""
-    return offset_hz / channel.BAUD * TURN
-
-
-def wrapped_error(step, target):
-    return (step - target + TURN / 2) % TURN - TURN / 2
 
 
 # =============================================================================
@@ -81,8 +55,7 @@ class FrequencyTest(CarrierTest):
         return config
 
     def ctrl_word(self, extra=0):
-        length = ALIAS_SYMBOLS_LOG2 - int(np.log2(self.lanes))
-        return self.freq_ctrl | extra | (length << ALIAS_LENGTH_SHIFT) | (ALIAS_THRESHOLD << ALIAS_THRESHOLD_SHIFT)
+        return freq_ctrl_word(self.freq_ctrl | extra, self.lanes)
 
     def true_step_at(self, symbol):
         return step_of(self.offset_hz)

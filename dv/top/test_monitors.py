@@ -9,7 +9,8 @@ import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from top.rx_env import default_controls, whole_superframes
-from top.test_carrier import TAPE, CarrierTest, n0_at, pn_var_at
+from top.test_carrier import TAPE, CarrierTest
+from top.top_settings import n0_at, pn_var_at
 from pkdmodel import em, kalman
 from pkdmodel.beat import BSEQ_W, Settings
 

@@ -3,36 +3,21 @@
 # =============================================================================
 from dataclasses import dataclass
 
-import cocotb
 import numpy as np
 import pyuvm
 from cocotb.triggers import RisingEdge
 
 from top.rx_env import TrafficTest, default_controls, whole_superframes
 from top.stream_check import lane_run_errors
+from top.top_settings import load_inverse, n0_at, pn_var_at, rotation
 from pkdmodel import channel, frame, regs
 from pkdmodel.beat import Settings
 from pkdmodel.timing import STEP_NOMINAL
 
-CENTRE_TAP = 7
-TAP_ONE = 16384
 TRAINING = 64
 
 # Fixed polarization rotation, undone by the taps loaded at the centre tap
-ANGLE = 0.7
-RETARDANCE = -0.4
-ROTATION = np.array([
-    [np.cos(ANGLE), -np.sin(ANGLE) * np.exp(-1j * RETARDANCE)],
-    [np.sin(ANGLE) * np.exp(1j * RETARDANCE), np.cos(ANGLE)],
-])
-
-
-def pn_var_at(linewidth):
-    return int(round(2.0 * np.pi * linewidth * 2**32))
-
-
-def n0_at(snr_db):
-    return int(round(512**2 / 10 ** (snr_db / 10.0)))
+ROTATION = rotation(0.7, -0.4)
 
 
 @dataclass
@@ -92,11 +77,7 @@ class TimingLoopTest(TrafficTest):
         return default_controls(tim_step=STEP_NOMINAL, n0_default=n0_at(self.snr_db))
 
     async def load_rotation(self):
-        inverse = ROTATION.conj().T
-        for output in range(2):
-            for source in range(2):
-                value = inverse[output, source] * TAP_ONE
-                await self.write_tap(output, source, CENTRE_TAP, int(round(value.real)), int(round(value.imag)))
+        await load_inverse(self, ROTATION)
 
     def expected_integral(self, beats):
         """True step less TIM_STEP for the input beat count, in step LSBs."""
