@@ -2,14 +2,13 @@
 # test_lock.py : acquisition from reset and cycle slips
 # =============================================================================
 import json
-import os
 from dataclasses import replace
-from pathlib import Path
 
 import numpy as np
 import pyuvm
 
 from top.rx_env import TrafficTest, always_ready
+from top.top_settings import pn_var_at, results_dir
 from pkdmodel import accuracy, channel, demap, frame, regs, slips, twin, twin_chain
 from pkdmodel.beat import Settings
 from pkdmodel.timing import STEP_NOMINAL
@@ -34,10 +33,6 @@ SLIP_COUNT_SIGMAS = 4.0
 SLIP_COUNT_EXTRA = 8
 
 STATE_NAMES = {0: "SETTLE", 1: "CMA", 2: "RDE", 3: "FRAME", 4: "FINE", 5: "LOCKED", 7: "MANUAL"}
-
-
-def pn_var_at(linewidth):
-    return int(round(2.0 * np.pi * linewidth * 2**32))
 
 
 def pilot_turns(beats, fmt, layout, errors):
@@ -83,12 +78,6 @@ def quadrant_turn(llr_i, llr_q, code):
     received = QUADRANT_OF_SIGNS[(int(llr_i < 0), int(llr_q < 0))]
     known = QUADRANT_OF_SIGNS[(code & 1, (code >> 1) & 1)]
     return (received - known) % 4
-
-
-def results_dir():
-    """The run's own test folder, where results.xml is written."""
-    results = os.environ.get("COCOTB_RESULTS_FILE")
-    return Path(results).resolve().parent if results else Path.cwd()
 
 
 # =============================================================================
@@ -573,39 +562,41 @@ def lock_case_name(format_name, freq_mhz, ppm):
     return f"Lock{format_name}{signed_name(freq_mhz, 'MHz')}{signed_name(ppm, 'ppm')}"
 
 
-LOCK_CASES = []
-for format_index, (format_name, (format_code, format_snr)) in enumerate(FORMATS.items()):
-    for freq_index, freq_mhz in enumerate(FREQ_OFFSETS_MHZ):
-        for ppm_index, ppm_value in enumerate(PPM_OFFSETS):
-            name = lock_case_name(format_name, freq_mhz, ppm_value)
-            case = type(name, (LockTest,), {
-                "__doc__": f"Lock from reset, {format_name} at {format_snr:g} dB, {freq_mhz:+d} MHz, "
-                           f"{ppm_value:+d} ppm.",
-                "__module__": __name__,
-                "fmt": format_code, "snr_db": format_snr, "freq_offset_mhz": float(freq_mhz),
-                "ppm": float(ppm_value), "seed": 900 + 100 * format_index + 10 * freq_index + ppm_index,
-            })
-            globals()[name] = pyuvm.test()(case)
-            LOCK_CASES.append(name)
+def add_lock_case(format_name, freq_mhz, ppm_value, seed, draw=None):
+    """Registers a lock case of the grid, or of a corner with its own draw, and returns its name."""
+    format_code, format_snr = FORMATS[format_name]
+    name = lock_case_name(format_name, freq_mhz, ppm_value)
+    doc = f"Lock from reset, {format_name} at {format_snr:g} dB, {freq_mhz:+d} MHz, {ppm_value:+d} ppm"
+    if draw is not None:
+        name += f"Seed{draw}"
+        doc += f", corner seed {draw}"
+    case = type(name, (LockTest,), {
+        "__doc__": doc + ".",
+        "__module__": __name__,
+        "fmt": format_code, "snr_db": format_snr, "freq_offset_mhz": float(freq_mhz),
+        "ppm": float(ppm_value), "seed": seed,
+    })
+    globals()[name] = pyuvm.test()(case)
+    return name
+
+
+LOCK_CASES = [
+    add_lock_case(format_name, freq_mhz, ppm_value, 900 + 100 * format_index + 10 * freq_index + ppm_index)
+    for format_index, format_name in enumerate(FORMATS)
+    for freq_index, freq_mhz in enumerate(FREQ_OFFSETS_MHZ)
+    for ppm_index, ppm_value in enumerate(PPM_OFFSETS)
+]
 
 # Three more seeds at each corner of the grid, each with its own rotation
 CORNER_SEEDS = 3
-CORNER_CASES = []
-for format_index, (format_name, (format_code, format_snr)) in enumerate(FORMATS.items()):
-    for corner_index, (freq_mhz, ppm_value) in enumerate(
-            (freq, ppm) for freq in (FREQ_OFFSETS_MHZ[0], FREQ_OFFSETS_MHZ[-1])
-            for ppm in (PPM_OFFSETS[0], PPM_OFFSETS[-1])):
-        for draw in range(1, CORNER_SEEDS + 1):
-            name = f"{lock_case_name(format_name, freq_mhz, ppm_value)}Seed{draw}"
-            case = type(name, (LockTest,), {
-                "__doc__": f"Lock from reset, {format_name} at {format_snr:g} dB, {freq_mhz:+d} MHz, "
-                           f"{ppm_value:+d} ppm, corner seed {draw}.",
-                "__module__": __name__,
-                "fmt": format_code, "snr_db": format_snr, "freq_offset_mhz": float(freq_mhz),
-                "ppm": float(ppm_value), "seed": 2000 + 100 * format_index + 10 * corner_index + draw,
-            })
-            globals()[name] = pyuvm.test()(case)
-            CORNER_CASES.append(name)
+CORNERS = [(freq, ppm) for freq in (FREQ_OFFSETS_MHZ[0], FREQ_OFFSETS_MHZ[-1])
+           for ppm in (PPM_OFFSETS[0], PPM_OFFSETS[-1])]
+CORNER_CASES = [
+    add_lock_case(format_name, freq_mhz, ppm_value, 2000 + 100 * format_index + 10 * corner_index + draw, draw)
+    for format_index, format_name in enumerate(FORMATS)
+    for corner_index, (freq_mhz, ppm_value) in enumerate(CORNERS)
+    for draw in range(1, CORNER_SEEDS + 1)
+]
 
 
 # =============================================================================
