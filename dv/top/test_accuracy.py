@@ -4,13 +4,11 @@
 # The twin takes the input beats that the block accepted, so both see the same
 # samples and noise. Its superframes and the delivered ones are paired by the
 # channel superframe that each decodes to.
-import os
-from pathlib import Path
-
 import numpy as np
 import pyuvm
 
 from top.rx_env import TrafficTest, always_ready, default_controls, whole_superframes
+from top.top_settings import results_dir, signed
 from pkdmodel import accuracy, channel, demap, regs, twin_chain
 from pkdmodel.beat import Settings
 from pkdmodel.mimo import centre_spike
@@ -118,105 +116,23 @@ class AccuracyTest(TrafficTest):
 
 
 # =============================================================================
-# 64-QAM grid
+# Grid
 # =============================================================================
-@pyuvm.test()
-class Qam64Snr12Linewidth1e5(AccuracyTest):
-    """64-QAM at 12 dB and Δν·Ts = 1e-5."""
-
-    seed = 301
-    point = accuracy.Point(2, 12.0, 1e-5)
+FORMAT_TITLES = ("QPSK", "16-QAM", "64-QAM", "256-QAM")
 
 
-@pyuvm.test()
-class Qam64Snr14Linewidth1e5(AccuracyTest):
-    """64-QAM at 14 dB and Δν·Ts = 1e-5."""
-
-    seed = 302
-    point = accuracy.Point(2, 14.0, 1e-5)
+def point_text(point):
+    mantissa, exponent = f"{point.linewidth:.0e}".split("e")
+    return f"{FORMAT_TITLES[point.fmt]} at {point.snr_db:g} dB and Δν·Ts = {mantissa}e{int(exponent)}"
 
 
-@pyuvm.test()
-class Qam64Snr16Linewidth1e5(AccuracyTest):
-    """64-QAM at 16 dB and Δν·Ts = 1e-5."""
-
-    seed = 303
-    point = accuracy.Point(2, 16.0, 1e-5)
+def add_case(name, base, doc, **fields):
+    fields.update({"__doc__": doc, "__module__": __name__})
+    globals()[name] = pyuvm.test()(type(name, (base,), fields))
 
 
-@pyuvm.test()
-class Qam64Snr12Linewidth5e5(AccuracyTest):
-    """64-QAM at 12 dB and Δν·Ts = 5e-5."""
-
-    seed = 304
-    point = accuracy.Point(2, 12.0, 5e-5)
-
-
-@pyuvm.test()
-class Qam64Snr14Linewidth5e5(AccuracyTest):
-    """64-QAM at 14 dB and Δν·Ts = 5e-5."""
-
-    seed = 305
-    point = accuracy.Point(2, 14.0, 5e-5)
-
-
-@pyuvm.test()
-class Qam64Snr16Linewidth5e5(AccuracyTest):
-    """64-QAM at 16 dB and Δν·Ts = 5e-5."""
-
-    seed = 306
-    point = accuracy.Point(2, 16.0, 5e-5)
-
-
-@pyuvm.test()
-class Qam64Snr12Linewidth1e4(AccuracyTest):
-    """64-QAM at 12 dB and Δν·Ts = 1e-4."""
-
-    seed = 307
-    point = accuracy.Point(2, 12.0, 1e-4)
-
-
-@pyuvm.test()
-class Qam64Snr14Linewidth1e4(AccuracyTest):
-    """64-QAM at 14 dB and Δν·Ts = 1e-4."""
-
-    seed = 308
-    point = accuracy.Point(2, 14.0, 1e-4)
-
-
-@pyuvm.test()
-class Qam64Snr16Linewidth1e4(AccuracyTest):
-    """64-QAM at 16 dB and Δν·Ts = 1e-4."""
-
-    seed = 309
-    point = accuracy.Point(2, 16.0, 1e-4)
-
-
-# =============================================================================
-# Other formats
-# =============================================================================
-@pyuvm.test()
-class QpskSnr8Linewidth1e4(AccuracyTest):
-    """QPSK at 8 dB and Δν·Ts = 1e-4."""
-
-    seed = 310
-    point = accuracy.Point(0, 8.0, 1e-4)
-
-
-@pyuvm.test()
-class Qam16Snr14Linewidth1e4(AccuracyTest):
-    """16-QAM at 14 dB and Δν·Ts = 1e-4."""
-
-    seed = 311
-    point = accuracy.Point(1, 14.0, 1e-4)
-
-
-@pyuvm.test()
-class Qam256Snr24Linewidth1e5(AccuracyTest):
-    """256-QAM at 24 dB and Δν·Ts = 1e-5."""
-
-    seed = 312
-    point = accuracy.Point(3, 24.0, 1e-5)
+for _seed, _point in enumerate(accuracy.GRID, start=301):
+    add_case(_point.name, AccuracyTest, f"{point_text(_point)}.", seed=_seed, point=_point)
 
 
 # =============================================================================
@@ -240,11 +156,6 @@ LOCK_LIMIT_SYMBOLS = 100_000
 POLL_CYCLES = 256
 STATUS_READS = ("TIM_STATUS", "FREQ_STATUS", "ALIAS_STATUS", "N0_ESTIMATE", "ACQ_RESTART_COUNT", "ALIAS_FIX_COUNT")
 QUEUE_BEATS = 512
-
-
-def results_dir():
-    results = os.environ.get("COCOTB_RESULTS_FILE")
-    return Path(results).resolve().parent if results else Path.cwd()
 
 
 class ResetAccuracyTest(TrafficTest):
@@ -340,8 +251,7 @@ class ResetAccuracyTest(TrafficTest):
                 for tap in range(15):
                     await self.write("TAP_INDEX", (output << 5) | (source << 4) | tap)
                     word = await self.read("TAP_DATA")
-                    real, imag = word & 0xFFFF, word >> 16
-                    taps[output, source, tap] = complex(real - (real >> 15 << 16), imag - (imag >> 15 << 16))
+                    taps[output, source, tap] = complex(signed(word, 16), signed(word >> 16, 16))
         return taps / 16384.0
 
     def check_phase(self):
@@ -383,8 +293,8 @@ class ResetAccuracyTest(TrafficTest):
         step = final["FREQ_STATUS"] & 0xFFFFFF
         estimates = acquired.n0_estimates
         self.logger.info(
-            f"timing integral {integral - (integral >> 15 << 16)} LSB, twin {acquired.integrator / 2**16:.1f}; "
-            f"NCO step {step - (step >> 23 << 24)}, twin {acquired.freq * 2**24 / (2 * np.pi):.0f}; "
+            f"timing integral {signed(integral, 16)} LSB, twin {acquired.integrator / 2**16:.1f}; "
+            f"NCO step {signed(step, 24)}, twin {acquired.freq * 2**24 / (2 * np.pi):.0f}; "
             f"N0 estimate {final['N0_ESTIMATE'] & 0xFFFFFF}, twin {estimates[-1][2] if estimates else None}; "
             f"restarts {final['ACQ_RESTART_COUNT']}, twin {acquired.restarts}; alias fixes "
             f"{final['ALIAS_FIX_COUNT']}, twin {len([e for e in acquired.state_log if e['reason'] == 'alias fix'])}")
@@ -405,15 +315,9 @@ class ResetAccuracyTest(TrafficTest):
             status=np.array([self.final[name] for name in STATUS_READS]))
 
 
-def reset_case(reset_point, **extra):
-    fields = {"__doc__": f"{reset_point.name[5:]} from reset in the product configuration.",
-              "__module__": __name__, "reset_point": reset_point}
-    fields.update(extra)
-    return pyuvm.test()(type(reset_point.name, (ResetAccuracyTest,), fields))
-
-
 for _reset_point in accuracy.RESET_POINTS:
-    globals()[_reset_point.name] = reset_case(_reset_point)
+    add_case(_reset_point.name, ResetAccuracyTest, f"{_reset_point.name[5:]} from reset in the product configuration.",
+             reset_point=_reset_point)
 
 
 @pyuvm.test()
