@@ -8,12 +8,9 @@ import numpy as np
 import pyuvm
 
 from top.rx_env import TrafficTest, default_controls
+from top.top_settings import sync_status
 from pkdmodel import channel, regs
 from pkdmodel.cond import CondControls
-
-
-def sync_status(word):
-    return {"state": word & 0x3, "hypothesis": (word >> 4) & 0x3, "lock_gen": (word >> 16) & 0x7}
 
 
 class FrontTest(TrafficTest):
@@ -42,10 +39,13 @@ class FrontTest(TrafficTest):
     async def run_phase(self):
         self.raise_objection()
         await self.begin(self.controls())
-        output = channel.generate(self.channel_config())
+        await self.drive(channel.generate(self.channel_config()))
+        self.drop_objection()
+
+    async def drive(self, output):
+        """Stimulus after the controls and the frame are in, from the channel's output."""
         await self.stream(output.beats)
         await self.expect_lock()
-        self.drop_objection()
 
 
 # =============================================================================
@@ -165,13 +165,9 @@ class HypothesisBase(FrontTest):
         config.conjugate = bool(self.hypothesis & 2)
         return config
 
-    async def run_phase(self):
-        self.raise_objection()
-        await self.begin(self.controls())
-        output = channel.generate(self.channel_config())
+    async def drive(self, output):
         await self.stream(output.beats)
         await self.expect_lock(hypothesis=self.hypothesis)
-        self.drop_objection()
 
 
 @pyuvm.test()
@@ -216,16 +212,12 @@ class LossOfFrameRelock(FrontTest):
         config.scrambled_trainings = (10, 11, 12)
         return config
 
-    async def run_phase(self):
-        self.raise_objection()
-        await self.begin(self.controls())
+    async def drive(self, output):
         await self.write("IRQ_ENABLE", 1 << 2)
-        output = channel.generate(self.channel_config())
         await self.stream(output.beats)
         await self.expect_lock(lock_gen=1)
         assert await self.read("LOF_COUNT") == 1
         assert (await self.read("IRQ_STATUS")) & (1 << 2)
-        self.drop_objection()
 
     def check_phase(self):
         super().check_phase()
@@ -253,21 +245,16 @@ class ConditioningImpairments(FrontTest):
         config.gain_steps = ((int(3000 * samples_per_symbol), 1.6), (int(6000 * samples_per_symbol), 0.55))
         return config
 
-    async def run_phase(self):
-        self.raise_objection()
-        controls = self.controls()
-        await self.begin(controls)
-        output = channel.generate(self.channel_config())
+    async def drive(self, output):
         split = len(output.beats) // 3
         await self.stream(output.beats[:split], drain=False)
 
         # faster loops for the rest of the run, applied while the input pauses
-        faster = replace(controls, cond=CondControls(enable=0b111, dc_shift=6, iq_shift=7, agc_shift=5,
-                                                      agc_target=91))
+        faster = replace(self.live_controls, cond=CondControls(enable=0b111, dc_shift=6, iq_shift=7, agc_shift=5,
+                                                                agc_target=91))
         await self.apply_controls(faster)
         await self.stream(output.beats[split:])
         await self.expect_lock()
-        self.drop_objection()
 
 
 @pyuvm.test()
@@ -283,11 +270,8 @@ class ConditioningLoopsOff(FrontTest):
         config.iq_gain = (0.05, 0.05)
         return config
 
-    async def run_phase(self):
-        self.raise_objection()
-        controls = self.controls()
-        await self.begin(controls)
-        output = channel.generate(self.channel_config())
+    async def drive(self, output):
+        controls = self.live_controls
         pieces = np.array_split(np.arange(len(output.beats)), 5)
         enables = (0b111, 0b110, 0b111, 0b101, 0b111)
         for piece, enable in zip(pieces, enables):
@@ -295,7 +279,6 @@ class ConditioningLoopsOff(FrontTest):
             await self.apply_controls(changed)
             await self.stream([output.beats[index] for index in piece], drain=False)
         await self.cycles(self.drain_cycles)
-        self.drop_objection()
 
 
 # =============================================================================
@@ -313,10 +296,7 @@ class XyOffsetThenShift(FrontTest):
         config.xy_delay = 1
         return config
 
-    async def run_phase(self):
-        self.raise_objection()
-        await self.begin(self.controls())
-        output = channel.generate(self.channel_config())
+    async def drive(self, output):
         self.send(output.beats)
 
         # the hunt reports the offset and stays out of lock
@@ -335,4 +315,3 @@ class XyOffsetThenShift(FrontTest):
         await self.env.input.wait_sent()
         await self.cycles(self.drain_cycles)
         await self.expect_lock()
-        self.drop_objection()

@@ -9,7 +9,7 @@ import pyuvm
 from top.test_carrier import (ReadyMidSuperframe, channel_superframes, delivered_superframes, match_superframe,
                               pause_after_output)
 from top.test_front import FrontTest, PilotLaneBase
-from pkdmodel import channel, demap, frame
+from pkdmodel import demap, frame
 
 PRODUCT_LANES = 16
 TRAINING = 64
@@ -38,15 +38,15 @@ class ProductChecks:
     backpressure = False
 
     async def run_phase(self):
-        self.raise_objection()
         require_product(self)
-        await self.begin(self.controls())
-        self.traffic_output = channel.generate(self.channel_config())
-        self.sent = len(self.traffic_output.beats)
+        await super().run_phase()
+
+    async def drive(self, output):
+        self.traffic_output = output
+        self.sent = len(output.beats)
         self.stream_start = self.env.counter.count
-        await self.stream(self.traffic_output.beats)
+        await self.stream(output.beats)
         await self.expect_lock()
-        self.drop_objection()
 
     def check_input_rate(self):
         """Every beat sent is accepted, one per cycle with no gap."""
