@@ -10,6 +10,7 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from top.rx_env import TrafficTest, default_controls
+from top.top_settings import sync_status
 from pkdmodel import beat, channel, frame
 from pkdmodel.sync import LOCK, SyncControls
 
@@ -17,10 +18,6 @@ POL_Y = 1
 SYMBOL_COUNT_WRAP = 1 << 20
 HUNT_STATE = 0
 CONFIRM_STATE = 1
-
-
-def sync_status(word):
-    return {"state": word & 0x3, "hypothesis": (word >> 4) & 0x3, "lock_gen": (word >> 16) & 0x7}
 
 
 def rotate_known(fixed_i, fixed_q, exact, index, quarter_turns):
@@ -112,18 +109,22 @@ class SyncTest(TrafficTest):
                 self.states.append(status["state"])
                 self.state_cycles.append(self.env.counter.count)
 
-    async def run_phase(self):
-        self.raise_objection()
+    async def stream_sampled(self, beats, drain=True):
+        """Stream beats with the states recorded afresh from SYNC_STATUS."""
         self.states = []
         self.state_cycles = []
+        self.sampling = True
+        sampler = cocotb.start_soon(self.sample_status())
+        await self.stream(beats, drain=drain)
+        self.sampling = False
+        await sampler
+
+    async def run_phase(self):
+        self.raise_objection()
         await self.begin(self.controls())
         with FaultyKnownSymbols(self.pilot_superframes, self.training_superframes, self.seed + 7):
             output = channel.generate(self.channel_config())
-        self.sampling = True
-        sampler = cocotb.start_soon(self.sample_status())
-        await self.stream(output.beats)
-        self.sampling = False
-        await sampler
+        await self.stream_sampled(output.beats)
         for _ in range(4):
             await RisingEdge(self.dut.clk)
         self.final_status = sync_status(await self.read("SYNC_STATUS"))
@@ -245,13 +246,7 @@ class StaleExpectationAfterOutage(SyncTest):
 
         # lock on the first superframe, then the outage starts before the second
         first = self.segment(self.lead_symbols, self.lead_symbols + self.first_span * length - 300, self.seed)
-        self.states = []
-        self.state_cycles = []
-        self.sampling = True
-        sampler = cocotb.start_soon(self.sample_status())
-        await self.stream(first.beats, drain=False)
-        self.sampling = False
-        await sampler
+        await self.stream_sampled(first.beats, drain=False)
         self.logger.info(f"states in the first segment {self.states}")
         locked = sync_status(await self.read("SYNC_STATUS"))
 
@@ -272,13 +267,7 @@ class StaleExpectationAfterOutage(SyncTest):
         lof_in_outage = await self.read("LOF_COUNT")
 
         second = self.segment(self.resume_lead_symbols, self.resume_lead_symbols + self.second_span * length + 3000, self.seed + 1)
-        self.states = []
-        self.state_cycles = []
-        self.sampling = True
-        sampler = cocotb.start_soon(self.sample_status())
-        await self.stream(second.beats)
-        self.sampling = False
-        await sampler
+        await self.stream_sampled(second.beats)
         self.logger.info(f"states after the outage {self.states} at cycles {self.state_cycles}")
         self.final_status = sync_status(await self.read("SYNC_STATUS"))
         self.lof_count = await self.read("LOF_COUNT")
