@@ -50,6 +50,7 @@ class AcquisitionTest(TrafficTest):
     poll_cycles = 400
     max_cycles = 400_000
     input_idle_fraction = 0.0
+    status_register = None
 
     def channel_config(self):
         config = super().channel_config()
@@ -66,6 +67,12 @@ class AcquisitionTest(TrafficTest):
     async def enable_loops(self):
         pass
 
+    async def write_controls(self, name, word, **changes):
+        """Write a loop register and give the model the same change of controls."""
+        await self.write(name, word)
+        self.live_controls = replace(self.live_controls, **changes)
+        self.env.scoreboard.mark("controls", replace(self.live_controls))
+
     def pause_input(self):
         """Idle input cycles at random, so that the loops see beats apart by more than a cycle."""
         if self.input_idle_fraction > 0.0:
@@ -79,13 +86,19 @@ class AcquisitionTest(TrafficTest):
             self.env.input.source.set_pause_generator(pauses())
 
     async def poll(self):
-        pass
+        """The status register of the loop under test, read every poll_cycles while the input flows."""
+        while self.polling:
+            value = await self.read(self.status_register)
+            self.status_reads.append(StatusRead(self.env.counter.count, value))
+            await self.cycles(self.poll_cycles)
 
     async def run_phase(self):
         self.raise_objection()
         await self.begin(self.controls())
         await self.load_rotation()
+        self.idle_status = await self.read(self.status_register)
         await self.enable_loops()
+        self.status_reads = []
         self.traffic_output = channel.generate(self.channel_config())
         self.pause_input()
         self.polling = True
@@ -99,7 +112,7 @@ class AcquisitionTest(TrafficTest):
         self.drop_objection()
 
     async def final_reads(self):
-        pass
+        self.final_status = await self.read(self.status_register)
 
     def model(self):
         scoreboard = self.env.scoreboard
@@ -123,6 +136,7 @@ class TimingAcquisition(AcquisitionTest):
 
     ppm = 0.0
     start_offset = 0.25
+    status_register = "TIM_STATUS"
 
     def channel_config(self):
         config = super().channel_config()
@@ -134,20 +148,7 @@ class TimingAcquisition(AcquisitionTest):
         return default_controls(tim_step=STEP_NOMINAL, n0_default=n0_at(self.snr_db))
 
     async def enable_loops(self):
-        self.idle_status = await self.read("TIM_STATUS")
-        await self.write("TIM_LOOP", regs.tim_loop_word(1))
-        self.live_controls = replace(self.live_controls, tim_enable=True)
-        self.env.scoreboard.mark("controls", replace(self.live_controls))
-        self.status_reads = []
-
-    async def poll(self):
-        while self.polling:
-            value = await self.read("TIM_STATUS")
-            self.status_reads.append(StatusRead(self.env.counter.count, value))
-            await self.cycles(self.poll_cycles)
-
-    async def final_reads(self):
-        self.final_status = await self.read("TIM_STATUS")
+        await self.write_controls("TIM_LOOP", regs.tim_loop_word(1), tim_enable=True)
 
     def true_integral(self):
         return 2**22 * 16.0 / 15.0 / (1.0 + self.ppm * 1e-6) - STEP_NOMINAL
@@ -236,6 +237,7 @@ class FrequencyAcquisition(AcquisitionTest):
     offset_hz = 0.0
     freq_ctrl = ACQUIRE | LOOP
     symbols = 24_000
+    status_register = "FREQ_STATUS"
 
     def channel_config(self):
         config = super().channel_config()
@@ -243,21 +245,8 @@ class FrequencyAcquisition(AcquisitionTest):
         return config
 
     async def enable_loops(self):
-        self.idle_status = await self.read("FREQ_STATUS")
         word = self.freq_ctrl | FREQ_CTRL_FIELDS
-        await self.write("FREQ_CTRL", word)
-        self.live_controls = replace(self.live_controls, freq_ctrl=word)
-        self.env.scoreboard.mark("controls", replace(self.live_controls))
-        self.status_reads = []
-
-    async def poll(self):
-        while self.polling:
-            value = await self.read("FREQ_STATUS")
-            self.status_reads.append(StatusRead(self.env.counter.count, value))
-            await self.cycles(self.poll_cycles)
-
-    async def final_reads(self):
-        self.final_status = await self.read("FREQ_STATUS")
+        await self.write_controls("FREQ_CTRL", word, freq_ctrl=word)
 
     def check_phase(self):
         assert self.idle_status == 0, f"FREQ_STATUS {self.idle_status:#x} before traffic"
@@ -401,6 +390,7 @@ class AliasAcquisition(AcquisitionTest):
     alias_offset = 0
     symbols = 36_000
     first_symbols = 22_000
+    status_register = "ALIAS_STATUS"
 
     def alias_units(self):
         return 65536 // self.frame.p
@@ -422,13 +412,11 @@ class AliasAcquisition(AcquisitionTest):
         await self.begin(self.controls())
         await self.load_rotation()
         word = self.ctrl_word()
-        await self.write("FREQ_CTRL", word)
-        self.live_controls = replace(self.live_controls, freq_ctrl=word)
-        self.env.scoreboard.mark("controls", replace(self.live_controls))
+        await self.write_controls("FREQ_CTRL", word, freq_ctrl=word)
         self.traffic_output = channel.generate(self.channel_config())
         beats = self.traffic_output.beats
         split = int(self.first_symbols / (15.0 * self.lanes / 16.0))
-        self.alias_reads = []
+        self.status_reads = []
         self.polling = True
         poller = cocotb.start_soon(self.poll())
 
@@ -455,12 +443,6 @@ class AliasAcquisition(AcquisitionTest):
         self.final_alias = await self.read("ALIAS_STATUS")
         self.final_freq = await self.read("FREQ_STATUS")
         self.drop_objection()
-
-    async def poll(self):
-        while self.polling:
-            value = await self.read("ALIAS_STATUS")
-            self.alias_reads.append(StatusRead(self.env.counter.count, value))
-            await self.cycles(self.poll_cycles)
 
     def check_phase(self):
         chain = self.model()
@@ -516,7 +498,7 @@ class AliasTrueLock(AliasAcquisition):
     alias_offset = 0
 
     def check_verdicts(self, verdicts):
-        flagged = [read for read in self.alias_reads if (read.value >> 8) & 0xFF and read.value & 1]
+        flagged = [read for read in self.status_reads if (read.value >> 8) & 0xFF and read.value & 1]
         counts = (self.final_alias >> 8) & 0xFF
         assert counts >= 2, f"only {counts} averages completed"
         assert not flagged, f"false lock flagged at cycles {[read.cycle for read in flagged][:5]}"
@@ -547,7 +529,7 @@ class AliasMixedTrueStep(AliasAcquisition):
 
     def check_verdicts(self, verdicts):
         chain = self.model()
-        flagged = [read for read in self.alias_reads if (read.value >> 8) & 0xFF and read.value & 1]
+        flagged = [read for read in self.status_reads if (read.value >> 8) & 0xFF and read.value & 1]
         self.logger.info(f"{chain.alias.averages} averages completed in the model, {len(verdicts)} of them verdicts")
         assert chain.alias.averages >= 3, f"only {chain.alias.averages} averages completed"
         assert not flagged, f"false lock flagged at cycles {[read.cycle for read in flagged][:5]}"
