@@ -126,11 +126,14 @@ def point_text(point):
     return f"{FORMAT_TITLES[point.fmt]} at {point.snr_db:g} dB and Δν·Ts = {mantissa}e{int(exponent)}"
 
 
+# pyuvm registers a test in the module that applies its decorator, so the
+# case builders stay in the test modules.
 def add_case(name, base, doc, **fields):
     fields.update({"__doc__": doc, "__module__": __name__})
     globals()[name] = pyuvm.test()(type(name, (base,), fields))
 
 
+# seeds 301 to 312 in the order of the model's grid
 for _seed, _point in enumerate(accuracy.GRID, start=301):
     add_case(_point.name, AccuracyTest, f"{point_text(_point)}.", seed=_seed, point=_point)
 

@@ -562,6 +562,8 @@ def lock_case_name(format_name, freq_mhz, ppm):
     return f"Lock{format_name}{signed_name(freq_mhz, 'MHz')}{signed_name(ppm, 'ppm')}"
 
 
+# pyuvm registers a test in the module that applies its decorator, so this
+# builder stays in the test module.
 def add_lock_case(format_name, freq_mhz, ppm_value, seed, draw=None):
     """Registers a lock case of the grid, or of a corner with its own draw, and returns its name."""
     format_code, format_snr = FORMATS[format_name]
