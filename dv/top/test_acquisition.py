@@ -6,34 +6,22 @@ from dataclasses import dataclass, replace
 import cocotb
 import numpy as np
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from top.rx_env import TrafficTest, default_controls, whole_superframes
 from top.stream_check import lane_run_errors
+from top.top_settings import (ACQUIRE, ALIAS, LOOP, STEP_ALIAS, STEP_DOWN, TURN, freq_ctrl_word, load_inverse,
+                              n0_at, pn_var_at, rotation, signed, step_of, wrapped_error)
 from pkdmodel import channel, regs
 from pkdmodel.beat import Settings
 from pkdmodel.timing import STEP_NOMINAL
 
-CENTRE_TAP = 7
-TAP_ONE = 16384
 PULL_IN_LSB = 30
 STATUS_WINDOW_CYCLES = 80
 
 # Fixed polarization rotation, undone at the centre tap
 ANGLE = 0.7
 RETARDANCE = -0.4
-ROTATION = np.array([
-    [np.cos(ANGLE), -np.sin(ANGLE) * np.exp(-1j * RETARDANCE)],
-    [np.sin(ANGLE) * np.exp(1j * RETARDANCE), np.cos(ANGLE)],
-])
-
-
-def pn_var_at(linewidth):
-    return int(round(2.0 * np.pi * linewidth * 2**32))
-
-
-def n0_at(snr_db):
-    return int(round(512**2 / 10 ** (snr_db / 10.0)))
+ROTATION = rotation(ANGLE, RETARDANCE)
 
 
 @dataclass
@@ -62,6 +50,7 @@ class AcquisitionTest(TrafficTest):
     poll_cycles = 400
     max_cycles = 400_000
     input_idle_fraction = 0.0
+    status_register = None
 
     def channel_config(self):
         config = super().channel_config()
@@ -73,14 +62,16 @@ class AcquisitionTest(TrafficTest):
         return default_controls(n0_default=n0_at(self.snr_db))
 
     async def load_rotation(self):
-        inverse = ROTATION.conj().T
-        for output in range(2):
-            for source in range(2):
-                value = inverse[output, source] * TAP_ONE
-                await self.write_tap(output, source, CENTRE_TAP, int(round(value.real)), int(round(value.imag)))
+        await load_inverse(self, ROTATION)
 
     async def enable_loops(self):
         pass
+
+    async def write_controls(self, name, word, **changes):
+        """Write a loop register and give the model the same change of controls."""
+        await self.write(name, word)
+        self.live_controls = replace(self.live_controls, **changes)
+        self.env.scoreboard.mark("controls", replace(self.live_controls))
 
     def pause_input(self):
         """Idle input cycles at random, so that the loops see beats apart by more than a cycle."""
@@ -95,13 +86,19 @@ class AcquisitionTest(TrafficTest):
             self.env.input.source.set_pause_generator(pauses())
 
     async def poll(self):
-        pass
+        """The status register of the loop under test, read every poll_cycles while the input flows."""
+        while self.polling:
+            value = await self.read(self.status_register)
+            self.status_reads.append(StatusRead(self.env.counter.count, value))
+            await self.cycles(self.poll_cycles)
 
     async def run_phase(self):
         self.raise_objection()
         await self.begin(self.controls())
         await self.load_rotation()
+        self.idle_status = await self.read(self.status_register)
         await self.enable_loops()
+        self.status_reads = []
         self.traffic_output = channel.generate(self.channel_config())
         self.pause_input()
         self.polling = True
@@ -115,7 +112,7 @@ class AcquisitionTest(TrafficTest):
         self.drop_objection()
 
     async def final_reads(self):
-        pass
+        self.final_status = await self.read(self.status_register)
 
     def model(self):
         scoreboard = self.env.scoreboard
@@ -139,6 +136,7 @@ class TimingAcquisition(AcquisitionTest):
 
     ppm = 0.0
     start_offset = 0.25
+    status_register = "TIM_STATUS"
 
     def channel_config(self):
         config = super().channel_config()
@@ -150,20 +148,7 @@ class TimingAcquisition(AcquisitionTest):
         return default_controls(tim_step=STEP_NOMINAL, n0_default=n0_at(self.snr_db))
 
     async def enable_loops(self):
-        self.idle_status = await self.read("TIM_STATUS")
-        await self.write("TIM_LOOP", regs.tim_loop_word(1))
-        self.live_controls = replace(self.live_controls, tim_enable=True)
-        self.env.scoreboard.mark("controls", replace(self.live_controls))
-        self.status_reads = []
-
-    async def poll(self):
-        while self.polling:
-            value = await self.read("TIM_STATUS")
-            self.status_reads.append(StatusRead(self.env.counter.count, value))
-            await self.cycles(self.poll_cycles)
-
-    async def final_reads(self):
-        self.final_status = await self.read("TIM_STATUS")
+        await self.write_controls("TIM_LOOP", regs.tim_loop_word(1), tim_enable=True)
 
     def true_integral(self):
         return 2**22 * 16.0 / 15.0 / (1.0 + self.ppm * 1e-6) - STEP_NOMINAL
@@ -236,25 +221,13 @@ class TimingPlus100ppm(TimingAcquisition):
 # =============================================================================
 # Frequency recovery
 # =============================================================================
-# FREQ_CTRL fields
-ACQUIRE = 1 << 0
-LOOP = 1 << 1
-ALIAS = 1 << 2
-STEP_ALIAS = 1 << 4
-STEP_DOWN = 1 << 5
+# FREQ_CTRL alias length and threshold of the training and fine loop cases
 FREQ_CTRL_FIELDS = (10 << 8) | (2 << 12)
-TURN = 2**24
 
 
-def step_error(step, offset_hz):
-    """Step less the step of the offset, in step units, wrapped to half a turn."""
-    target = offset_hz / channel.BAUD * TURN
-    return (step - target + TURN / 2) % TURN - TURN / 2
-
-
-def step_field(status):
-    value = status & 0xFFFFFF
-    return value - TURN if value >> 23 else value
+def step_error(status, offset_hz):
+    """STEP of a FREQ_STATUS word less the step of the offset, in step units, wrapped to half a turn."""
+    return wrapped_error(signed(status, 24), step_of(offset_hz))
 
 
 class FrequencyAcquisition(AcquisitionTest):
@@ -264,6 +237,7 @@ class FrequencyAcquisition(AcquisitionTest):
     offset_hz = 0.0
     freq_ctrl = ACQUIRE | LOOP
     symbols = 24_000
+    status_register = "FREQ_STATUS"
 
     def channel_config(self):
         config = super().channel_config()
@@ -271,21 +245,8 @@ class FrequencyAcquisition(AcquisitionTest):
         return config
 
     async def enable_loops(self):
-        self.idle_status = await self.read("FREQ_STATUS")
         word = self.freq_ctrl | FREQ_CTRL_FIELDS
-        await self.write("FREQ_CTRL", word)
-        self.live_controls = replace(self.live_controls, freq_ctrl=word)
-        self.env.scoreboard.mark("controls", replace(self.live_controls))
-        self.status_reads = []
-
-    async def poll(self):
-        while self.polling:
-            value = await self.read("FREQ_STATUS")
-            self.status_reads.append(StatusRead(self.env.counter.count, value))
-            await self.cycles(self.poll_cycles)
-
-    async def final_reads(self):
-        self.final_status = await self.read("FREQ_STATUS")
+        await self.write_controls("FREQ_CTRL", word, freq_ctrl=word)
 
     def check_phase(self):
         assert self.idle_status == 0, f"FREQ_STATUS {self.idle_status:#x} before traffic"
@@ -312,8 +273,8 @@ class FrequencyAcquisition(AcquisitionTest):
         estimate_cycle = applied[0][0]
         estimate_symbol = np.searchsorted(accepted_cycles, estimate_cycle) * symbols_per_beat
         after = [read for read in self.status_reads if read.cycle > estimate_cycle + 200]
-        estimate_error = f"{step_error(step_field(after[0].value), self.offset_hz):+.0f}" if after else "(no read)"
-        final_error = step_error(step_field(self.final_status), self.offset_hz)
+        estimate_error = f"{step_error(after[0].value, self.offset_hz):+.0f}" if after else "(no read)"
+        final_error = step_error(self.final_status, self.offset_hz)
         per_unit = channel.BAUD / TURN
         self.logger.info(
             f"{self.offset_hz / 1e6:+.0f} MHz: estimate applied at input symbol {estimate_symbol:.0f} (model), "
@@ -411,9 +372,6 @@ class FrequencyPlus250MHzInputGaps(FrequencyAcquisition):
 # =============================================================================
 # Alias check
 # =============================================================================
-# An average of 4,096 symbols at every LANES
-ALIAS_SYMBOLS_LOG2 = 12
-ALIAS_THRESHOLD = 2
 PAUSE_CYCLES = 1500
 # Rotation that the taps of AliasMixedTrueStep leave in, a signal to interference ratio of 4.2 dB
 MIXED_ANGLE = 0.55
@@ -432,6 +390,7 @@ class AliasAcquisition(AcquisitionTest):
     alias_offset = 0
     symbols = 36_000
     first_symbols = 22_000
+    status_register = "ALIAS_STATUS"
 
     def alias_units(self):
         return 65536 // self.frame.p
@@ -446,21 +405,18 @@ class AliasAcquisition(AcquisitionTest):
         return config
 
     def ctrl_word(self):
-        length = ALIAS_SYMBOLS_LOG2 - (self.lanes.bit_length() - 1)
-        return LOOP | ALIAS | (length << 8) | (ALIAS_THRESHOLD << 12)
+        return freq_ctrl_word(LOOP | ALIAS, self.lanes)
 
     async def run_phase(self):
         self.raise_objection()
         await self.begin(self.controls())
         await self.load_rotation()
         word = self.ctrl_word()
-        await self.write("FREQ_CTRL", word)
-        self.live_controls = replace(self.live_controls, freq_ctrl=word)
-        self.env.scoreboard.mark("controls", replace(self.live_controls))
+        await self.write_controls("FREQ_CTRL", word, freq_ctrl=word)
         self.traffic_output = channel.generate(self.channel_config())
         beats = self.traffic_output.beats
         split = int(self.first_symbols / (15.0 * self.lanes / 16.0))
-        self.alias_reads = []
+        self.status_reads = []
         self.polling = True
         poller = cocotb.start_soon(self.poll())
 
@@ -488,18 +444,12 @@ class AliasAcquisition(AcquisitionTest):
         self.final_freq = await self.read("FREQ_STATUS")
         self.drop_objection()
 
-    async def poll(self):
-        while self.polling:
-            value = await self.read("ALIAS_STATUS")
-            self.alias_reads.append(StatusRead(self.env.counter.count, value))
-            await self.cycles(self.poll_cycles)
-
     def check_phase(self):
         chain = self.model()
         chain.freq.flush()
         pause_freq, pause_alias = chain.status_at_writes[-1]
         verdicts = chain.alias.verdicts
-        final_error = step_error(step_field(self.final_freq), self.offset_hz)
+        final_error = step_error(self.final_freq, self.offset_hz)
         self.logger.info(
             f"start {self.alias_offset:+d} alias: ALIAS_STATUS {self.pause_alias:#010x} at the pause (model "
             f"{pause_alias:#010x}), stepped {'down' if self.stepped else 'up' if self.stepped is not None else 'no'}, "
@@ -548,7 +498,7 @@ class AliasTrueLock(AliasAcquisition):
     alias_offset = 0
 
     def check_verdicts(self, verdicts):
-        flagged = [read for read in self.alias_reads if (read.value >> 8) & 0xFF and read.value & 1]
+        flagged = [read for read in self.status_reads if (read.value >> 8) & 0xFF and read.value & 1]
         counts = (self.final_alias >> 8) & 0xFF
         assert counts >= 2, f"only {counts} averages completed"
         assert not flagged, f"false lock flagged at cycles {[read.cycle for read in flagged][:5]}"
@@ -575,19 +525,11 @@ class AliasMixedTrueStep(AliasAcquisition):
     symbols = 40_000
 
     async def load_rotation(self):
-        residual = np.array([
-            [np.cos(ANGLE - MIXED_ANGLE), -np.sin(ANGLE - MIXED_ANGLE) * np.exp(-1j * RETARDANCE)],
-            [np.sin(ANGLE - MIXED_ANGLE) * np.exp(1j * RETARDANCE), np.cos(ANGLE - MIXED_ANGLE)],
-        ])
-        inverse = residual.conj().T
-        for output in range(2):
-            for source in range(2):
-                value = inverse[output, source] * TAP_ONE
-                await self.write_tap(output, source, CENTRE_TAP, int(round(value.real)), int(round(value.imag)))
+        await load_inverse(self, rotation(ANGLE - MIXED_ANGLE, RETARDANCE))
 
     def check_verdicts(self, verdicts):
         chain = self.model()
-        flagged = [read for read in self.alias_reads if (read.value >> 8) & 0xFF and read.value & 1]
+        flagged = [read for read in self.status_reads if (read.value >> 8) & 0xFF and read.value & 1]
         self.logger.info(f"{chain.alias.averages} averages completed in the model, {len(verdicts)} of them verdicts")
         assert chain.alias.averages >= 3, f"only {chain.alias.averages} averages completed"
         assert not flagged, f"false lock flagged at cycles {[read.cycle for read in flagged][:5]}"
