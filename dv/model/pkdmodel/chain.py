@@ -15,7 +15,8 @@ from .em import LATENCY as EM_LATENCY
 from .em import EmModel
 from .eq_adapt import EqAdapt, window_mask
 from . import sequencer as sequencer_model
-from .freq import CTRL_ACQUIRE, CTRL_ALIAS, CTRL_LOOP, CTRL_STEP_ALIAS, CTRL_STEP_DOWN, FREQ_CTRL_RESET, FREQ_LOOP_RESET, AliasCheck, FreqRec
+from .freq import (CTRL_ACQUIRE, CTRL_ALIAS, CTRL_LOOP, CTRL_STEP_ALIAS, CTRL_STEP_DOWN, FREQ_CTRL_RESET,
+                   FREQ_LOOP_RESET, M_DATA_CYCLES, AliasCheck, FreqRec)
 from .kalman import KalmanModel
 from .mimo import MimoEq, centre_spike
 from .phase_out import PhaseOutModel
@@ -583,8 +584,17 @@ class SequencedChain(Chain):
             self.gen_level.set(cycle + LOF_FROM_ROW, (sync.lock_gen + 1) % 8)
         self._push(accepted + FREQ_AT, self._back, tagged, accepted)
 
+    def _derotate(self, cycle, tagged):
+        """Frequency recovery takes the beat at s_valid in cycle and its training at m_data."""
+        derotated, pilot = self.freq.step(tagged, self.controls.freq_step, cycle, self.banks, collect=False)
+        self._push(cycle + M_DATA_CYCLES, self._collect, derotated)
+        return derotated, pilot
+
+    def _collect(self, cycle, derotated):
+        self.freq.collect(derotated, cycle)
+
     def _back(self, cycle, tagged, accepted):
-        derotated, pilot = self.freq.step(tagged, self.controls.freq_step, cycle, self.banks)
+        derotated, pilot = self._derotate(cycle, tagged)
         if self.sync.lock_gen != self.lock_gen:
             self.lock_gen = self.sync.lock_gen
             self.kalman.set_lock_gen(self.lock_gen)
@@ -658,22 +668,29 @@ class SequencedChain(Chain):
         freq = self.freq
         mode = self._freq_mode(cycle)
         if mode != self.freq_mode:
-            if mode[0] and not (self.freq_mode or (False,))[0]:
+            acquiring = (self.freq_mode or (False,))[0]
+            if mode[0] and not acquiring:
                 freq.applied = False
+            if acquiring and not mode[0] and freq.pending():
+                freq.end_pending(cycle)
             if not mode[1]:
                 freq.e_last = 0
             self.freq_mode = mode
         self._freq_ctrl(mode)
 
-    def _sequencer_cycle(self, cycle):
-        sequencer = self.sequencer
+    def _freq_writes(self, cycle):
+        """Step writes of the cycle before, and whether an estimate was written then."""
         # A step written in cycle w applies from the beat at cycle w + 2, so
         # the writes of the last cycle are taken once that cycle's beat has
         # passed, each under the functions that ran in its own cycle.
         self._freq_ctrl(self._freq_mode(cycle - 1))
         self.freq.flush(until=cycle - 1)
         self._freq_ctrl(self.freq_mode)
-        applied = any(entry[0] == cycle - 1 and entry[2] for entry in self.freq.estimates[-2:])
+        return any(entry[0] == cycle - 1 and entry[2] for entry in self.freq.estimates[-2:])
+
+    def _sequencer_cycle(self, cycle):
+        sequencer = self.sequencer
+        applied = self._freq_writes(cycle)
         verdict = self.alias_pulses.pop(cycle, None)
         agc_settled, cond_gear = self.cond_level.at(cycle)
         inputs = sequencer_model.SequencerInputs(

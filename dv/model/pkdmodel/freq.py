@@ -25,7 +25,8 @@ STEP_MOD = 1 << 24
 SLOPE_FACTOR = 49164
 LOOP_WRITE_CYCLES = 24
 PILOT_VALID_CYCLES = 20
-ESTIMATE_WRITE_CYCLES = 182
+M_DATA_CYCLES = 7
+ESTIMATE_WRITE_CYCLES = 175
 
 # FREQ_CTRL and FREQ_LOOP
 CTRL_ACQUIRE = 1 << 0
@@ -113,6 +114,7 @@ class FreqRec:
         self.lanes = lanes
         self.status_log = []
         self.estimates = []
+        self.dropped = []
         self.loop_updates = []
         # loop_at(cycle), when given, says whether the loop ran in a past cycle
         self.loop_at = None
@@ -158,11 +160,14 @@ class FreqRec:
         """A register write with the input idle."""
         self.flush()
         cycle = self._marker_cycle()
+        was_pending = self.pending()
         if not (self.ctrl & CTRL_ACQUIRE) and ctrl & CTRL_ACQUIRE:
             self.applied = False
         if not (ctrl & CTRL_LOOP):
             self.e_last = 0
         self.ctrl = ctrl & ~(CTRL_STEP_ALIAS | CTRL_STEP_DOWN)
+        if was_pending and not self.pending():
+            self.end_pending(cycle)
         self.loop_word = loop_word
         freq_step = to_signed(freq_step, 16)
         if freq_step != self.freq_step:
@@ -180,6 +185,22 @@ class FreqRec:
 
     def _marker_cycle(self):
         return max(self.cycle, self.write_cycles[-1]) + 1
+
+    def end_pending(self, cycle):
+        """The estimate stops being pending in cycle other than by its own write.
+
+        The training being collected and an estimate not yet written are
+        dropped, so the next estimate takes a training that starts once the
+        estimate is pending again.
+        """
+        self.training = None
+        kept = []
+        for item in self.scheduled:
+            if item[2] == "estimate" and item[0] >= cycle:
+                self.dropped.append((cycle, item[0], item[3][0]))
+            else:
+                kept.append(item)
+        self.scheduled = kept
 
     # -------------------------------------------------------------------------
     # Step writes
@@ -284,7 +305,12 @@ class FreqRec:
             phases[lane] = (self.phase + position * step) % STEP_MOD
         return phases
 
-    def step(self, sym_beat, freq_step=0, cycle=None, banks=None):
+    def step(self, sym_beat, freq_step=0, cycle=None, banks=None, collect=True):
+        """One beat at s_valid in cycle.
+
+        With collect false the caller hands the derotated beat to collect()
+        in the cycle that it is at m_data.
+        """
         cycle = self.cycle + 1 if cycle is None else cycle
         if to_signed(freq_step, 16) != self.freq_step:
             self.set_controls(freq_step, self.ctrl, self.loop_word)
@@ -321,7 +347,8 @@ class FreqRec:
             self._fine_loop(pilot, cycle, banks)
 
         out = SymBeat(out_i, out_q, sym_beat.lane_valid, sym_beat.head_lane, tag)
-        self._training(out, cycle)
+        if collect:
+            self.collect(out, cycle + M_DATA_CYCLES)
         self.phase = (self.phase + len(phases) * step) % STEP_MOD
         return out, pilot
 
@@ -339,7 +366,8 @@ class FreqRec:
         self.scheduled.append((cycle + LOOP_WRITE_CYCLES, 2, "loop",
                                (earlier, measured, banks, self.loop_running())))
 
-    def _training(self, out, cycle):
+    def collect(self, out, cycle):
+        """Training collection from the derotated beat at m_data in cycle."""
         tag = out.tag
         if tag is not None and tag.sync:
             if self.seen_gen is not None and tag.gen != self.seen_gen:
@@ -351,10 +379,10 @@ class FreqRec:
                 self.training = None
                 collecting = None
         if collecting is None:
-            in_flight = any(item[2] == "estimate" for item in self.scheduled)
+            in_flight = any(item[2] == "estimate" and item[0] >= cycle for item in self.scheduled)
             if not (self.pending() and not in_flight and tag is not None and tag.sync and tag.sf_start):
                 return
-            collecting = {"gen": tag.gen, "first": cycle, "symbols": [[], []]}
+            collecting = {"gen": tag.gen, "first": cycle - M_DATA_CYCLES, "symbols": [[], []]}
             self.training = collecting
             order = [lane for lane in out.symbol_order()]
             order = order[order.index(tag.sf_lane):]

@@ -236,6 +236,8 @@ class AcquiringTwin:
         self.fine_pending = 0
         self.estimate_pending = False
         self.estimate_taken = None
+        self.pending_since = 0
+        self.pending_count = 0
         self.freq_done = False
         self.last_pilot = None
         self.e_last = 0.0
@@ -302,8 +304,8 @@ class AcquiringTwin:
         self.e_last = 0.0
         self.last_pilot = None
         self.freq_done = False
-        self.estimate_pending = self.state == FRAME
-        self.estimate_taken = None
+        if self.state == FRAME:
+            self._start_pending()
 
     def _centre_spike(self):
         self.taps[...] = 0
@@ -744,11 +746,22 @@ class AcquiringTwin:
                 return lock["start"]
         return self.lock_start
 
+    def _start_pending(self):
+        self.estimate_pending = True
+        self.estimate_taken = None
+        self.pending_since = self.now + 1
+
+    def _end_pending(self):
+        """Leaving FRAME drops the training and an estimate not yet applied."""
+        self.estimate_pending = False
+        self.estimate_taken = None
+        self.pending_count += 1
+
     def _training(self, beat, start, gen):
         if self.state != FRAME or not self.estimate_pending or self.estimate_taken is not None:
             return
         symbols = np.arange(start, start + TRAIN_LEN)
-        if self.symbol_beat[start] < self.last_step_change_beat:
+        if self.symbol_beat[start] < max(self.last_step_change_beat, self.pending_since):
             return
         u = np.stack([self.derotated[pol, symbols] * np.conj(self.known[pol][:TRAIN_LEN]) for pol in range(2)])
         coarse = np.angle(np.sum(u[:, 1:] * np.conj(u[:, :-1])))
@@ -757,9 +770,11 @@ class AcquiringTwin:
         t = np.arange(1, TRAIN_LEN)
         estimate = coarse + np.sum(t * (TRAIN_LEN - t) * residual) / 87360.0
         self.estimate_taken = (start, estimate)
-        self._push(beat + TRAINING_STEP_AFTER_LAST, "estimate", self.step_changes, estimate)
+        self._push(beat + TRAINING_STEP_AFTER_LAST, "estimate", self.step_changes, self.pending_count, estimate)
 
-    def _on_estimate(self, beat, changes, estimate):
+    def _on_estimate(self, beat, changes, pending_count, estimate):
+        if pending_count != self.pending_count:
+            return
         if changes != self.step_changes or self.state != FRAME or not self.estimate_pending:
             self.estimate_taken = None
             return
@@ -1012,9 +1027,10 @@ class AcquiringTwin:
         if state == LOCKED and self.lock_beat is None:
             self.lock_beat = self.now
             self.lock_symbol = self.symbol_count
+        if previous == FRAME and state != FRAME and self.estimate_pending:
+            self._end_pending()
         if state == FRAME and previous != FRAME:
-            self.estimate_pending = True
-            self.estimate_taken = None
+            self._start_pending()
         if state == FINE and previous == FRAME:
             self.alias_fixes = 0
         mode = {SETTLE: FROZEN, CMA: MODE_CMA, RDE: MODE_RDE, FRAME: MODE_RDE, FINE: MODE_RDE, LOCKED: MODE_DD}[state]
