@@ -250,6 +250,15 @@ class SequencedAcquisition(TrafficTest):
         self.logger.info(f"{len(self.freq_reads)} FREQ_STATUS reads, {len(self.step_mismatches)} with a step "
                          f"the model does not hold: {self.step_mismatches[:3]}")
         self.logger.info(f"{len(differ)} of 60 taps differ from the model at the end: {differ[:6]}")
+        self.log_flushes(chain)
+
+    def log_flushes(self, chain):
+        """The model's last rows and records of a lock generation, with the cycle lock_gen changes."""
+        for change, gen in chain.gen_level.changes():
+            rows = [entry for entry in chain.row_log if change - 40 <= entry[0] <= change + 10]
+            records = [entry for entry in chain.record_log if change - 60 <= entry[0] <= change + 10]
+            self.logger.info(f"lock_gen {gen} from cycle {change}: model rows (cycle, gen, block, left) {rows}, "
+                             f"records (cycle, gen, block) {records}")
 
     def check_phase(self):
         chain = self.model()

@@ -442,6 +442,8 @@ class SequencedChain(Chain):
         self.freq.loop_at = lambda when: self.state_level.at(when) in (sequencer_model.FINE, sequencer_model.LOCKED)
         self.seq_events = []
         self.row_shifts = []
+        self.row_log = []
+        self.record_log = []
         if self.adapt is not None:
             self.adapt.set_seq_state(self.last_cycle, self.sequencer.state)
 
@@ -607,6 +609,7 @@ class SequencedChain(Chain):
                                         n0_feedback=self.controls.n0_feedback)
             for record in records:
                 self.store.record(record)
+                self.record_log.append((accepted + PILOT_AT + KALMAN_RECORD_DELAY, record.gen, record.block_seq))
             if records:
                 release = accepted + PILOT_AT + KALMAN_RECORD_DELAY + ROW_FROM_RECORD
             if self.keep_trace:
@@ -624,7 +627,9 @@ class SequencedChain(Chain):
     def _row(self, cycle, row):
         # A change of lock_gen flushes the store, so a row still to leave then
         # is dropped. A row at the output in the cycle of the change has left.
-        if row.tag.gen != self.gen_level.at(cycle - 1):
+        left = row.tag.gen == self.gen_level.at(cycle - 1)
+        self.row_log.append((cycle, row.tag.gen, row.tag.block_seq, left))
+        if not left:
             return
         while self.alias_restarts and self.alias_restarts[0] <= cycle:
             self.alias_restarts.pop(0)
