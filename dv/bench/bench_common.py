@@ -5,6 +5,8 @@ import cocotb
 import numpy as np
 from cocotb.clock import Clock
 from cocotb.utils import get_sim_time
+from pkdmodel.accuracy import n0_register as n0_at  # noqa: F401
+from pkdmodel.accuracy import pn_var_register as pn_var_at  # noqa: F401
 from pyuvm import (uvm_analysis_port, uvm_component, uvm_driver, uvm_env, uvm_sequence, uvm_sequencer,
                    uvm_test, uvm_tlm_analysis_fifo)
 
@@ -17,14 +19,6 @@ MAX_REPORTED = 10
 # =============================================================================
 def cycle_now():
     return int(round(get_sim_time("ns") / CLOCK_NS))
-
-
-def n0_at(snr_db):
-    return int(round(512**2 / 10 ** (snr_db / 10.0)))
-
-
-def pn_var_at(linewidth):
-    return int(round(2.0 * np.pi * linewidth * 2**32))
 
 
 # =============================================================================

@@ -3,10 +3,9 @@
 # =============================================================================
 from dataclasses import replace
 
-import cocotb
 import numpy as np
 import pyuvm
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import RisingEdge
 
 from top.rx_env import Marker, TrafficTest, always_ready, burst_ready, default_controls, whole_superframes
 from top.top_settings import n0_at, pn_var_at, rotation

@@ -7,7 +7,7 @@ import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from top.rx_env import RESET_CYCLES, TrafficTest, default_controls
-from top.test_carrier import pn_var_at
+from top.top_settings import pn_var_at
 from top.test_monitors import MonitorTest
 from pkdmodel import channel, regs
 from pkdmodel.beat import Settings

@@ -8,6 +8,7 @@ import numpy as np
 import pyuvm
 
 from top.rx_env import Marker, TrafficTest, always_ready, default_controls
+from top.top_settings import n0_at, pn_var_at
 from pkdmodel import channel, regs
 from pkdmodel.beat import InputBeat, Settings
 from pkdmodel.chain import SequencedChain
@@ -32,14 +33,6 @@ UNSEEN_CYCLES = 8
 RESTART_DRAIN_CYCLES = 1000
 TIMEOUT_REGISTERS = {SETTLE: "SEQ_TIMEOUT_SETTLE", CMA: "SEQ_TIMEOUT_CMA", RDE: "SEQ_TIMEOUT_RDE",
                      FINE: "SEQ_TIMEOUT_FINE"}
-
-
-def pn_var_at(linewidth):
-    return int(round(2.0 * np.pi * linewidth * 2**32))
-
-
-def n0_at(snr_db):
-    return int(round(512**2 / 10 ** (snr_db / 10.0)))
 
 
 def run_sequenced(scoreboard):

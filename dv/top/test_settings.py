@@ -8,7 +8,8 @@ import pyuvm
 
 from top.rx_env import Marker, whole_superframes
 from top.test_carrier import (FRONT_LATENCY, TAPE, CarrierTest, RecordingStore, latency_limit, payload_llrs,
-                              payload_spots, pn_var_at, sync_starts)
+                              payload_spots, sync_starts)
+from top.top_settings import pn_var_at
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, frame, regs
 from pkdmodel.beat import BITS_PER_DIM, FLIP_SYMBOLS, TRAIN_LEN, Settings

@@ -7,6 +7,8 @@ from pathlib import Path
 import numpy as np
 
 from pkdmodel import channel
+from pkdmodel.accuracy import n0_register as n0_at  # noqa: F401
+from pkdmodel.accuracy import pn_var_register as pn_var_at  # noqa: F401
 
 CENTRE_TAP = 7
 TAP_ONE = 16384
@@ -36,14 +38,6 @@ def rotation(angle, retardance):
         [np.cos(angle), -np.sin(angle) * np.exp(-1j * retardance)],
         [np.sin(angle) * np.exp(1j * retardance), np.cos(angle)],
     ])
-
-
-def pn_var_at(linewidth):
-    return int(round(2.0 * np.pi * linewidth * 2**32))
-
-
-def n0_at(snr_db):
-    return int(round(512**2 / 10 ** (snr_db / 10.0)))
 
 
 async def load_inverse(test, jones):

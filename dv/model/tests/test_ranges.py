@@ -5,17 +5,9 @@ import numpy as np
 import pytest
 
 from pkdmodel import demap, em, kalman, twin
+from pkdmodel.accuracy import n0_register as n0_at
+from pkdmodel.accuracy import pn_var_register as pn_var_at
 from pkdmodel.beat import Record, Settings
-
-ES = 512**2
-
-
-def n0_at(snr_db):
-    return int(round(ES / 10 ** (snr_db / 10.0)))
-
-
-def pn_var_at(linewidth):
-    return int(round(2.0 * np.pi * linewidth * 2**32))
 
 
 # =============================================================================
