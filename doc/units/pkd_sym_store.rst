@@ -246,12 +246,55 @@ Latency
 ~~~~~~~
 
 The row completed by a beat at s_valid in cycle t enters the row FIFO in
-cycle t + 2. With the store otherwise empty and its records already present,
-the row is at m_valid in cycle t + 8. A record at rec_valid in cycle t
-releases the row that waits for it at m_valid in cycle t + 5 or t + 6,
-depending on the phase bit, when the record FIFO is otherwise empty. Rows
-waiting ahead of a row add one cycle each. The order and the set of rows that
-leave do not depend on these figures.
+cycle t + 2. A record enters the record FIFO in the cycle of its rec_valid.
+The two FIFOs share one timing, set by the phase bit of the pair FIFO. The
+phase bit is 0 in the first cycle with aresetn high and toggles in every
+cycle from then on, and a flush leaves it unchanged. A cycle with the phase
+bit at 0, an even phase, is a write cycle, and one with the phase bit at 1 is
+a read cycle. The entries of each FIFO are numbered from 0 after reset and
+after every flush, and entry e sits in slot e mod 2 of its word. Refused
+rows and records are not entries.
+
+The cycle in which an entry reaches the queue seen by the release logic, and
+the cycle in which a row is at m_valid, follow from the rules below.
+
+1. An entry that enters the FIFO in cycle a can be written from cycle a + 1.
+   Every write cycle writes one word, the oldest that holds an entry which can
+   be written and has not been. A slot 0 entry whose slot 1 entry cannot be
+   written yet is written alone, and its word is written again with both
+   entries later.
+2. A read cycle in which the queue holds at most three entries reads the word
+   of the oldest entry not yet read, if that entry was written in an earlier
+   cycle. The read takes the slot 1 entry as well when the oldest entry is in
+   slot 0 and both were written in earlier cycles.
+3. An entry read in cycle r is in the queue from cycle r + 2.
+4. The release logic acts in every cycle on the queues of that cycle, and a
+   row that leaves in cycle c is at m_valid in cycle c + 1. No row leaves in
+   the cycle of a flush.
+
+When at most one record older than the head row is queued, a row therefore
+leaves in the latest of the cycle in which it reaches the queue, the cycles in
+which its one or two records reach the queue, and the cycle after the row
+ahead of it leaves or is dropped. A row that touches two blocks waits for the
+later of its two records, even when the other is already queued.
+
+Where one entry alone sets the release cycle, rules 1 to 3 give the cycles in
+the table below for an entry that enters its FIFO in cycle t. Every other
+delay, such as a read held while the queue holds four or five entries, follows
+from the same rules.
+
+==========================================================  =========
+Entry that sets the release cycle                           m_valid
+==========================================================  =========
+record or row, t a read cycle                               t + 5
+record or row, t a write cycle                              t + 6
+slot 0 entry, t a read cycle, the entry before it in t − 1  t + 7
+==========================================================  =========
+
+With the store otherwise empty and its records already present, the row
+completed by a beat at s_valid in cycle t is thus at m_valid in cycle t + 7
+when t is a read cycle and t + 8 when t is a write cycle. The order and the
+set of rows that leave do not depend on these figures.
 
 Outputs
 ~~~~~~~
