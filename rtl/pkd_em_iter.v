@@ -49,7 +49,6 @@ module pkd_em_iter #(
   localparam U_W = 16;
   localparam CROSS_W = 2 * U_W + 1;
   localparam DEN_W = 31;
-  localparam PRE_W = 32;
   localparam NUM_W = 38;
   localparam EA_W = 3;
   localparam SHIFT_W = 5;
@@ -365,7 +364,7 @@ module pkd_em_iter #(
   end
 
   // ==========================================================================
-  // Stage N4: denominator and numerator
+  // Stage N4: partial products of the denominator and numerator
   // ==========================================================================
   // The variance terms arrive at this stage and wait for the next iteration.
   reg [32:0] var_reg[0:STAGES-1];
@@ -385,31 +384,55 @@ module pkd_em_iter #(
   wire [14:0] step_var_turn = s_var_turn;
   wire signed [PHASE_W-1:0] step_offset = ctx_step[OFS_OFFSET+:PHASE_W];
 
-  wire [29:0] den_product = step_var * n3_real_pos_reg;
-  wire [PRE_W-1:0] den_bias = (32'h0080_0800 >> step_shift);
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PRE_W-1:0] den_full = {2'b00, den_product} + den_bias;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Both products are formed as two partial products, one for each byte of
+  // am and b, and summed in the next stage. The offset term of N is taken off
+  // the low partial product of b·s before the shift by ea, which is exact
+  // because its nine low bits are zero and ea is at most seven.
+  localparam VAR_LOW_W = 8;
+  localparam VAR_HIGH_W = 15 - VAR_LOW_W;
+  localparam DEN_LOW_W = 25;
+  localparam DEN_HIGH_W = VAR_HIGH_W + U_W - 1;
+  localparam OFFSET_W = PHASE_W + 9;
+  localparam TURN_LOW_W = OFFSET_W + 1;
+  localparam TURN_HIGH_W = VAR_HIGH_W + U_W;
 
-  wire signed [15:0] var_turn_signed = {1'b0, step_var_turn};
-  wire signed [31:0] turn_product = var_turn_signed * n3_imag_reg;
+  wire [VAR_LOW_W-1:0] var_low = step_var[VAR_LOW_W-1:0];
+  wire [VAR_HIGH_W-1:0] var_high = step_var[14:VAR_LOW_W];
+  wire [DEN_LOW_W-1:0] den_bias = (25'h080_0800 >> step_shift);
 
-  reg [DEN_W-1:0] n4_den_reg;
+  wire signed [VAR_LOW_W:0] turn_low = {1'b0, step_var_turn[VAR_LOW_W-1:0]};
+  wire signed [VAR_HIGH_W:0] turn_high = {1'b0, step_var_turn[14:VAR_LOW_W]};
+  wire signed [OFFSET_W-1:0] offset_scaled = $signed({step_offset, 9'd0}) >>> step_shift;
+
+  reg [DEN_LOW_W-1:0] n4_den_low_reg;
+  reg [DEN_HIGH_W-1:0] n4_den_high_reg;
   reg [EA_W-1:0] n4_shift_reg;
-  reg signed [31:0] n4_product_reg;
-  reg signed [PHASE_W-1:0] n4_offset_reg;
+  reg signed [TURN_LOW_W-1:0] n4_turn_low_reg;
+  reg signed [TURN_HIGH_W-1:0] n4_turn_high_reg;
 
   always @(posedge clk) begin
-    n4_den_reg     <= den_full[DEN_W-1:0];
-    n4_shift_reg   <= step_shift;
-    n4_product_reg <= turn_product;
-    n4_offset_reg  <= step_offset;
+    n4_den_low_reg   <= var_low * n3_real_pos_reg + den_bias;
+    n4_den_high_reg  <= var_high * n3_real_pos_reg;
+    n4_shift_reg     <= step_shift;
+    n4_turn_low_reg  <= turn_low * n3_imag_reg - offset_scaled;
+    n4_turn_high_reg <= turn_high * n3_imag_reg;
   end
 
-  wire signed [NUM_W-1:0] numerator = ({{(NUM_W - 32) {n4_product_reg[31]}}, n4_product_reg} <<<
-      n4_shift_reg) - $signed(
-      {{(NUM_W - PHASE_W - 9) {n4_offset_reg[PHASE_W-1]}}, n4_offset_reg, 9'd0}
-  );
+  // ==========================================================================
+  // Stage N5: sums of the denominator and numerator
+  // ==========================================================================
+  wire [DEN_W-1:0] den_sum = {n4_den_high_reg, {VAR_LOW_W{1'b0}}}
+                           + {{(DEN_W - DEN_LOW_W) {1'b0}}, n4_den_low_reg};
+
+  wire signed [NUM_W-1:0] turn_high_wide = {
+    {(NUM_W - TURN_HIGH_W - VAR_LOW_W) {n4_turn_high_reg[TURN_HIGH_W-1]}},
+    n4_turn_high_reg,
+    {VAR_LOW_W{1'b0}}
+  };
+  wire signed [NUM_W-1:0] turn_low_wide = {
+    {(NUM_W - TURN_LOW_W) {n4_turn_low_reg[TURN_LOW_W-1]}}, n4_turn_low_reg
+  };
+  wire signed [NUM_W-1:0] numerator = (turn_high_wide + turn_low_wide) <<< n4_shift_reg;
 
   // ==========================================================================
   // Stages N5 and N6: reciprocal and numerator shift
@@ -425,7 +448,7 @@ module pkd_em_iter #(
       .OUT_W(RECIP_W)
   ) u_recip (
       .clk      (clk),
-      .in_value (n4_den_reg),
+      .in_value (den_sum),
       .out_recip(recip)
   );
 
@@ -437,7 +460,7 @@ module pkd_em_iter #(
   always @* begin
     lead = {SHIFT_W{1'b0}};
     for (bit_index = 1; bit_index < DEN_W; bit_index = bit_index + 1) begin
-      if (n4_den_reg[bit_index]) begin
+      if (den_sum[bit_index]) begin
         lead = bit_index[SHIFT_W-1:0];
       end
     end

@@ -287,8 +287,8 @@ Cycle  Work within an iteration stage
 12     partial products of u·x̄*, one for each byte of x̄
 13     products of u·x̄*
 14     r, s
-15     Dn and N
-16     leading one of Dn, first stage of pkd_recip
+15     partial products of Dn and N, one for each byte of am and b
+16     sums of Dn and N, leading one of Dn, first stage of pkd_recip
 17     shift of N, second stage of pkd_recip
 18     θk+1
 =====  ===================================================================
