@@ -6,6 +6,7 @@ from dataclasses import replace
 import cocotb
 import numpy as np
 import pyuvm
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from top.rx_env import Marker, TrafficTest, always_ready, default_controls
 from top.top_settings import n0_at, pn_var_at
@@ -40,8 +41,10 @@ def run_sequenced(scoreboard):
     if scoreboard.chain is not None:
         return scoreboard.chain
     test = scoreboard.test
+    assert test.reset_release is not None, "aresetn was never seen released, so the store's phase is unknown"
     chain = SequencedChain(test.lanes, test.initial_settings, replace(test.initial_controls),
-                           lof_delay_beats=test.lof_delay_beats, keep_trace=False, timeouts=test.timeouts)
+                           lof_delay_beats=test.lof_delay_beats, keep_trace=False, timeouts=test.timeouts,
+                           reset_cycle=test.reset_release)
     markers = sorted(scoreboard.markers, key=lambda item: item.beats_before)
     index = 0
     for position, (cycle, in_beat) in enumerate(scoreboard.input.accepted):
@@ -81,6 +84,7 @@ class SequencedAcquisition(TrafficTest):
     min_superframes = 8
     drain_cycles = 2000
     timeouts = None
+    reset_release = None
 
     @property
     def symbols(self):
@@ -142,8 +146,23 @@ class SequencedAcquisition(TrafficTest):
         zero = np.zeros((2, 2 * self.lanes), dtype=np.int64)
         return [InputBeat(zero.copy(), zero.copy()) for _ in range(count)]
 
+    async def watch_reset(self):
+        """The first cycle with aresetn high, in which the store's phase bit is 0."""
+        previous = None
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            value = self.dut.aresetn.value
+            if not value.is_resolvable:
+                continue
+            if int(value) and previous == 0:
+                self.reset_release = self.env.counter.count
+                return
+            previous = int(value)
+
     async def run_phase(self):
         self.raise_objection()
+        cocotb.start_soon(self.watch_reset())
         await self.begin(self.controls())
         self.env.registers.apb.log.setLevel("WARNING")
         await self.model_write("EQ_SING", SING_CORRELATION_ONLY, "eq_sing")
@@ -207,6 +226,7 @@ class SequencedAcquisition(TrafficTest):
         self.logger.info("model states: " + ", ".join(f"{names[state]} at {cycle}" for cycle, state in model_entries))
         self.logger.info("read states: " + ", ".join(f"{names[state]} between {low} and {high}"
                                                     for low, high, state in seen))
+        self.logger.info(f"aresetn released in cycle {self.reset_release}")
         self.logger.info(f"SEQ_STATUS {self.final_status:#010x} at the end, model {chain.sequencer.status():#010x}; "
                          f"ACQ_RESTART_COUNT {self.restart_count}, model {chain.sequencer.restarts}; "
                          f"ALIAS_FIX_COUNT {self.fix_count}; {len(self.status_reads)} reads")

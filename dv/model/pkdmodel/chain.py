@@ -21,7 +21,7 @@ from .kalman import KalmanModel
 from .mimo import MimoEq, centre_spike
 from .phase_out import PhaseOutModel
 from .regs import commit_errors
-from .store import StoreModel
+from .store import StoreModel, TimedStore
 from .sync import LOCK, FrameSync, SyncControls
 from .timing import SMOOTH_SHIFT, STEP_NOMINAL, TIM_KI_RESET, TIM_KP_RESET, U_W, GardnerLoop, TimingRec, saturate
 
@@ -343,10 +343,7 @@ def front_half_beats(beats, lanes=16, cond_controls=None, tim_step=None):
 # =============================================================================
 # Chain under the acquisition sequencer
 # =============================================================================
-# Cycles after the input handshake at which a beat is at each unit. Rows
-# leave the store at the first of these times that their record allows,
-# one a cycle, without the store's own queueing, so an alias verdict or an
-# output decision near a record can be placed a cycle away from the block.
+# Cycles after the input handshake at which a beat is at each unit
 TIMING_AT = 5
 EQ_AT = 15
 EQ_OUT_AT = 22
@@ -363,8 +360,6 @@ TIM_NCO_CLEARED = 4
 TIM_OUTPUT_EDGE = 18
 TIM_RESULT_DELAY = 22
 KALMAN_RECORD_DELAY = 24
-ROW_FROM_BEAT = 8
-ROW_FROM_RECORD = 5
 ALIAS_VALID_DELAY = 17
 ROW_SHIFT_PULSE_DELAY = 1
 OUTPUT_DECISION_DELAY = EM_LATENCY + 19 + 9
@@ -403,11 +398,13 @@ class SequencedChain(Chain):
     Every unit runs at the cycle at which the beat is at its input, counted
     from the input handshake, and the sequencer is evaluated once a cycle
     after the units. The equalizer adapts cycle by cycle, so adaptation is
-    always on.
+    always on. reset_cycle is the first cycle with aresetn high, which sets
+    the phase bit of the store.
     """
 
     def __init__(self, lanes=16, settings=None, controls=None, lof_delay_beats=3, keep_trace=False,
-                 timeouts=None, alias_limit=sequencer_model.ALIAS_LIMIT_RESET):
+                 timeouts=None, alias_limit=sequencer_model.ALIAS_LIMIT_RESET, reset_cycle=0):
+        self.reset_cycle = reset_cycle
         self.seq_timeouts = dict(timeouts or {})
         self.seq_alias_limit = alias_limit
         self.sequencer = None
@@ -436,8 +433,9 @@ class SequencedChain(Chain):
         self.loop_restarts_applied = 0
         self.alias_restarts = []
         self.row_cycles = []
-        self.last_release = -(1 << 40)
+        self.timed_store = TimedStore(self.lanes, self.reset_cycle)
         self.last_output = -(1 << 40)
+        self.output_busy = None
         self.freq_mode = None
         self.freq.loop_at = lambda when: self.state_level.at(when) in (sequencer_model.FINE, sequencer_model.LOCKED)
         self.seq_events = []
@@ -464,9 +462,13 @@ class SequencedChain(Chain):
         while self.now < last:
             cycle = self.now + 1
             self._cycle_start(cycle)
+            self._store_lock_gen(cycle)
             while self.tasks and self.tasks[0][0] <= cycle:
                 _, _, action, args = heapq.heappop(self.tasks)
                 action(cycle, *args)
+            self._store_cycle(cycle)
+            if self.output_busy != cycle:
+                self._output_event(cycle)
             self._sequencer_cycle(cycle)
             self.now = cycle
 
@@ -600,42 +602,51 @@ class SequencedChain(Chain):
         if self.sync.lock_gen != self.lock_gen:
             self.lock_gen = self.sync.lock_gen
             self.kalman.set_lock_gen(self.lock_gen)
-            self.store.set_lock_gen(self.lock_gen)
-        self.store.beat(derotated)
-        release = accepted + STORE_AT + ROW_FROM_BEAT
+        self._push(accepted + STORE_AT, self._store_beat, derotated)
         if pilot is not None:
             records = self.kalman.pilot(pilot.phase_x, pilot.phase_y, pilot.block_seq, pilot.sf,
                                         pilot.epoch, pilot.gen, self.controls.n0_default,
                                         n0_feedback=self.controls.n0_feedback)
-            for record in records:
-                self.store.record(record)
-                self.record_log.append((accepted + PILOT_AT + KALMAN_RECORD_DELAY, record.gen, record.block_seq))
-            if records:
-                release = accepted + PILOT_AT + KALMAN_RECORD_DELAY + ROW_FROM_RECORD
+            # Windows launched by one pilot wait one cycle each in the launch queue.
+            for index, record in enumerate(records):
+                self._push(accepted + PILOT_AT + KALMAN_RECORD_DELAY + index, self._store_record, record)
             if self.keep_trace:
                 self.trace.pilots.append(pilot)
                 self.trace.records.extend(records)
         if self.keep_trace:
             self.trace.tags.append(tagged.tag)
-        rows = self.store.take()
-        if not rows:
-            self._push(release + OUTPUT_DECISION_DELAY, self._output_event)
-        for row in rows:
-            self.last_release = max(release, self.last_release + 1)
-            self._push(self.last_release, self._row, row)
+
+    # -------------------------------------------------------------------------
+    # Store
+    # -------------------------------------------------------------------------
+    def _store_beat(self, cycle, derotated):
+        self.timed_store.beat(cycle, derotated)
+
+    def _store_record(self, cycle, record):
+        # A record of another generation than lock_gen is dropped by the smoother.
+        if record.gen == self.timed_store.lock_gen:
+            self.record_log.append((cycle, record.gen, record.block_seq))
+        self.timed_store.record(cycle, record)
+
+    def _store_lock_gen(self, cycle):
+        store = self.timed_store
+        before = len(store.dropped)
+        store.set_lock_gen(cycle, self.gen_level.at(cycle))
+        self.row_log += [(cycle, row.tag.gen, row.tag.block_seq, False) for row in store.dropped[before:]]
+
+    def _store_cycle(self, cycle):
+        """Rows that leave in cycle are at m_valid in the next."""
+        for row in self.timed_store.cycle(cycle):
+            self._push(cycle + 1, self._row, row)
 
     def _row(self, cycle, row):
-        # A change of lock_gen flushes the store, so a row still to leave then
-        # is dropped. A row at the output in the cycle of the change has left.
-        left = row.tag.gen == self.gen_level.at(cycle - 1)
-        self.row_log.append((cycle, row.tag.gen, row.tag.block_seq, left))
-        if not left:
-            return
+        self.row_log.append((cycle, row.tag.gen, row.tag.block_seq, True))
         while self.alias_restarts and self.alias_restarts[0] <= cycle:
-            self.alias_restarts.pop(0)
+            restart = self.alias_restarts.pop(0)
             if self.alias.running:
-                self.alias.restart()
-        self.alias.set_running(self.state_level.at(cycle) == sequencer_model.FINE)
+                self.alias.restart(restart == cycle)
+        fine = self.state_level.at(cycle) == sequencer_model.FINE
+        self.alias.set_running(fine, fine and self.state_level.at(cycle - 1) != sequencer_model.FINE)
         word = self.controls.freq_ctrl
         verdicts = len(self.alias.verdicts)
         self.alias.row(row, self.banks, (word >> 8) & 0xF, (word >> 12) & 0xF)
@@ -648,12 +659,14 @@ class SequencedChain(Chain):
             self._push(self.last_output, self._output_row, phase_row)
 
     def _output_row(self, cycle, phase_row):
+        self.output_busy = cycle
         out_enable = self.state_level.at(cycle) == sequencer_model.LOCKED
         self.output.extend(self.demap.row(phase_row, self.banks, out_enable, self.gen_level.at(cycle),
                                           avg_log2=self.controls.mon_avg_log2))
         self._monitor_events(self.demap.events)
 
     def _output_event(self, cycle):
+        """A cycle with no row at the demapper's decision."""
         self.demap.event(self.state_level.at(cycle) == sequencer_model.LOCKED, self.gen_level.at(cycle))
 
     # -------------------------------------------------------------------------

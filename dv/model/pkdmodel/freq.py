@@ -488,14 +488,15 @@ class AliasCheck:
         self.running = False
         self.restart()
 
-    def restart(self):
+    def restart(self, row_in_cycle=False):
+        """Clear the average. With row_in_cycle, a row at s_valid in the restart cycle is not used either."""
         self.sums = [0, 0, 0, 0]
         self.count = 0
-        self.skip = ALIAS_SKIP_ROWS
+        self.skip = ALIAS_SKIP_ROWS + int(row_in_cycle)
 
-    def set_running(self, running):
+    def set_running(self, running, row_in_cycle=False):
         if running and not self.running:
-            self.restart()
+            self.restart(row_in_cycle)
         self.running = running
         if not running:
             self.sums = [0, 0, 0, 0]

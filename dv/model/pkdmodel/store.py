@@ -123,6 +123,73 @@ def build_row(symbols, lanes):
 
 
 # =============================================================================
+# Row packer
+# =============================================================================
+class RowPacker:
+    """Fill mask and lanes of the row under construction."""
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.lanes_held = {}
+
+    def clear(self):
+        self.lanes_held = {}
+
+    def beat(self, sym_beat):
+        """Add a taken beat and return the rows it completes with every lane set."""
+        tag = sym_beat.tag
+        lanes = self.lanes
+        symbols = beat_symbols(sym_beat, lanes)
+        order = sorted(symbols, key=lambda lane: (lane - tag.head_lane) % lanes)
+        rows = []
+        for lane in order:
+            self.lanes_held[lane] = symbols[lane]
+            if lane == lanes - 1:
+                if len(self.lanes_held) == lanes:
+                    rows.append(build_row(self.lanes_held, lanes))
+                self.lanes_held = {}
+        return rows
+
+
+def taken(tag, lock_gen):
+    return bool(tag.sync) and tag.gen == lock_gen
+
+
+# =============================================================================
+# Release rule
+# =============================================================================
+LEAVE = "leave"
+DROP = "drop"
+WAIT = "wait"
+
+
+def release_decision(row_tag, records):
+    """Release rules 1 to 3 for the head row and the first three records.
+
+    Returns the action, whether R0 is skipped, and the candidates E0 and E1.
+    """
+    block = row_tag.block_seq
+    two = touches_two(row_tag)
+    skip = bool(records) and block_older(records[0].block_seq, block)
+    candidates = records[1:3] if skip else records[:2]
+    first = candidates[0] if candidates else None
+    second = candidates[1] if len(candidates) > 1 else None
+    following = (block + 1) % BLOCK_MOD
+    if first is not None and first.block_seq == block and (
+        not two or (second is not None and second.block_seq == following)
+    ):
+        action = LEAVE
+    elif first is not None and (
+        block_newer(first.block_seq, block)
+        or (two and first.block_seq == block and second is not None and second.block_seq != following)
+    ):
+        action = DROP
+    else:
+        action = WAIT
+    return action, skip, first, second
+
+
+# =============================================================================
 # Store
 # =============================================================================
 class StoreModel:
@@ -136,7 +203,7 @@ class StoreModel:
         self.records = []
         self.out = []
         self.dropped = []
-        self.packer = {}
+        self.packer = RowPacker(lanes)
 
     def reset(self):
         self.__init__(self.lanes, self.depth)
@@ -147,32 +214,20 @@ class StoreModel:
             self.dropped += self.rows
             self.rows = []
             self.records = []
-            self.packer = {}
+            self.packer.clear()
 
     # -------------------------------------------------------------------------
     # Inputs
     # -------------------------------------------------------------------------
     def beat(self, sym_beat):
-        tag = sym_beat.tag
-        if not tag.sync or tag.gen != self.lock_gen:
-            self.packer = {}
+        if not taken(sym_beat.tag, self.lock_gen):
+            self.packer.clear()
             return
-        lanes = self.lanes
-        symbols = beat_symbols(sym_beat, lanes)
-        order = sorted(symbols, key=lambda lane: (lane - tag.head_lane) % lanes)
-        for lane in order:
-            self.packer[lane] = symbols[lane]
-            if lane == lanes - 1:
-                self._complete()
-        self._release()
-
-    def _complete(self):
-        if len(self.packer) == self.lanes:
-            row = build_row(self.packer, self.lanes)
+        for row in self.packer.beat(sym_beat):
             if len(self.rows) >= self.depth:
                 self.dropped.append(self.rows.pop(0))
             self.rows.append(row)
-        self.packer = {}
+        self._release()
 
     def record(self, record):
         if record.gen != self.lock_gen:
@@ -183,28 +238,20 @@ class StoreModel:
     # -------------------------------------------------------------------------
     # Release
     # -------------------------------------------------------------------------
+    # Without timing, every record older than the head row is skipped at once.
     def _release(self):
         while self.rows:
             row = self.rows[0]
-            block = row.tag.block_seq
-            two = touches_two(row.tag)
-            while self.records and block_older(self.records[0].block_seq, block):
+            while self.records and block_older(self.records[0].block_seq, row.tag.block_seq):
                 self.records.pop(0)
-            first = self.records[0] if self.records else None
-            second = self.records[1] if len(self.records) > 1 else None
-            following = (block + 1) % BLOCK_MOD
-            if first is not None and first.block_seq == block and (
-                not two or (second is not None and second.block_seq == following)
-            ):
+            action, _, first, second = release_decision(row.tag, self.records[:3])
+            two = touches_two(row.tag)
+            if action == LEAVE:
                 self.rows.pop(0)
                 self.out.append(StoreRow(row, first, second if two else first))
                 if two:
                     self.records.pop(0)
-            elif first is not None and (
-                block_newer(first.block_seq, block)
-                or (two and first.block_seq == block and second is not None
-                    and second.block_seq != following)
-            ):
+            elif action == DROP:
                 self.dropped.append(self.rows.pop(0))
             else:
                 break
@@ -214,3 +261,188 @@ class StoreModel:
         out = self.out
         self.out = []
         return out
+
+
+# =============================================================================
+# Pair FIFO timing
+# =============================================================================
+ROW_ENTRY_DELAY = 2
+QUEUE_READ_LIMIT = 3
+QUEUE_DELAY = 2
+
+
+@dataclass
+class Entry:
+    item: object
+    number: int
+    entered: int
+    written: int = None
+    read: int = None
+
+
+class PairFifo:
+    """Entries of one pair FIFO with the cycles of their RAM write and read."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.entries = []
+        self.count = 0
+
+    def push(self, item, cycle):
+        self.entries.append(Entry(item, self.count, cycle))
+        self.count += 1
+
+    def queue(self, cycle):
+        """Entries in the queue that the release logic sees in cycle, oldest first."""
+        held = []
+        for entry in self.entries:
+            if entry.read is None or entry.read + QUEUE_DELAY > cycle:
+                break
+            held.append(entry)
+        return held
+
+    def unread(self):
+        return sum(entry.read is None for entry in self.entries)
+
+    def write(self, cycle):
+        """A write cycle writes the word of the oldest entry that can be written and has not been."""
+        ready = [entry for entry in self.entries if entry.written is None and entry.entered < cycle]
+        if not ready:
+            return
+        word = ready[0].number // 2
+        for entry in ready:
+            if entry.number // 2 == word:
+                entry.written = cycle
+
+    def read(self, cycle):
+        """A read cycle with at most three entries queued reads the word of the oldest entry not yet read."""
+        if len(self.queue(cycle)) > QUEUE_READ_LIMIT:
+            return
+        pending = [entry for entry in self.entries if entry.read is None]
+        if not pending or pending[0].written is None or pending[0].written >= cycle:
+            return
+        oldest = pending[0]
+        oldest.read = cycle
+        if oldest.number % 2 == 0 and len(pending) > 1:
+            partner = pending[1]
+            if partner.number == oldest.number + 1 and partner.written is not None and partner.written < cycle:
+                partner.read = cycle
+
+    def remove(self, entry):
+        for index, held in enumerate(self.entries):
+            if held is entry:
+                del self.entries[index]
+                return
+        raise ValueError("entry not in the FIFO")
+
+
+# =============================================================================
+# Store with its cycle timing
+# =============================================================================
+class TimedStore:
+    """The lookahead store cycle by cycle, with the release timing of its pair FIFOs.
+
+    Inputs of a cycle are given before cycle() is called for it. The phase
+    bit is 0 in reset_cycle, the first cycle with aresetn high.
+    """
+
+    def __init__(self, lanes=MAX_LANES, reset_cycle=0, depth=STORE_BEATS):
+        self.lanes = lanes
+        self.reset_cycle = reset_cycle
+        self.depth = depth
+        self.lock_gen = 0
+        self.flush_cycle = None
+        self.packer = RowPacker(lanes)
+        self.arriving = []
+        self.rows = PairFifo()
+        self.records = PairFifo()
+        self.dropped = []
+        self.refused = []
+
+    def write_cycle(self, cycle):
+        return (cycle - self.reset_cycle) % 2 == 0
+
+    # -------------------------------------------------------------------------
+    # Inputs
+    # -------------------------------------------------------------------------
+    def set_lock_gen(self, cycle, gen):
+        """lock_gen from cycle on. A change flushes the store in that cycle."""
+        if gen == self.lock_gen:
+            return
+        self.lock_gen = gen
+        self.flush_cycle = cycle
+        self.dropped += [entry.item for entry in self.rows.entries] + [row for _, row in self.arriving]
+        self.rows.clear()
+        self.records.clear()
+        self.arriving = []
+        self.packer.clear()
+
+    def beat(self, cycle, sym_beat):
+        """A beat at s_valid in cycle; the rows it completes enter the row FIFO two cycles later."""
+        if not taken(sym_beat.tag, self.lock_gen):
+            self.packer.clear()
+            return
+        for row in self.packer.beat(sym_beat):
+            self.arriving.append((cycle + ROW_ENTRY_DELAY, row))
+
+    def record(self, cycle, record):
+        """A record at rec_valid in cycle."""
+        if record.gen == self.lock_gen:
+            self.records.push(record, cycle)
+
+    # -------------------------------------------------------------------------
+    # Cycle
+    # -------------------------------------------------------------------------
+    def cycle(self, cycle):
+        """Runs one cycle and returns the rows that leave in it, at m_valid in the next."""
+        for fifo in (self.rows, self.records):
+            if self.write_cycle(cycle):
+                fifo.write(cycle)
+            else:
+                fifo.read(cycle)
+
+        leaving = []
+        if cycle != self.flush_cycle:
+            self._release(cycle, leaving)
+
+        while self.arriving and self.arriving[0][0] <= cycle:
+            _, row = self.arriving.pop(0)
+            self._enter(cycle, row)
+        return leaving
+
+    def _release(self, cycle, leaving):
+        rows = self.rows.queue(cycle)
+        if not rows:
+            return
+        head = rows[0]
+        records = self.records.queue(cycle)[:3]
+        action, skip, first, second = release_decision(head.item.tag, [entry.item for entry in records])
+        if skip:
+            self.records.remove(records.pop(0))
+        if action == WAIT:
+            return
+        self.rows.remove(head)
+        if action == DROP:
+            self.dropped.append(head.item)
+            return
+        two = touches_two(head.item.tag)
+        leaving.append(StoreRow(head.item, first, second if two else first))
+        if two:
+            self.records.remove(records[0])
+
+    # The full rule and the refusals act only outside legal operation. The
+    # full rule finds the store one row short when its head has just moved.
+    def _enter(self, cycle, row):
+        if self.rows.unread() > self.depth - 2:
+            self.refused.append(row)
+            return
+        if len(self.rows.entries) >= self.depth:
+            queued = self.rows.queue(cycle)
+            if not queued:
+                self.refused.append(row)
+                return
+            self.rows.remove(queued[0])
+            self.dropped.append(queued[0].item)
+        self.rows.push(row, cycle)

@@ -6,10 +6,11 @@ import math
 import numpy as np
 
 from pkdmodel import channel
-from pkdmodel.beat import HalfBeat, Settings, lane_run
+from pkdmodel.beat import HalfBeat, Record, Settings, SymBeat, Tag, lane_run
 from pkdmodel.cond import CondControls, InputCond
 from pkdmodel.frame import known_point, training_codes
 from pkdmodel.freq import AliasCheck, FreqRec, TimedPilot, alias_verdict, training_estimate
+from pkdmodel.store import StoreRow
 from pkdmodel.timing import STEP_MAX, STEP_MIN, STEP_NOMINAL, GardnerLoop, TimingRec, detector_sums
 
 
@@ -127,6 +128,28 @@ def test_alias_lfsr_period():
         check.row(None, None, 10, 2)
     assert seen[0] == 1 and seen[127] == 1
     assert len(set(seen[:127])) == 127
+
+
+def first_used_row(row_in_cycle):
+    """Number of the first row after a rise of alias_run that enters the average."""
+    lanes = 4
+    check = AliasCheck(lanes)
+    tag = Tag(lane_valid=(1 << lanes) - 1, sync=1)
+    zero = np.zeros((2, lanes), dtype=np.int64)
+    row = StoreRow(SymBeat(zero, zero.copy(), tag.lane_valid, 0, tag), Record(), Record())
+    banks = [Settings().with_recip()] * 2
+    check.set_running(True, row_in_cycle)
+    for number in range(1, 400):
+        check.row(row, banks, 10, 2)
+        if check.count:
+            return number
+    return None
+
+
+def test_alias_skips_the_row_of_the_restart_cycle_and_256_after():
+    # Alias check chapter, section Restart
+    assert first_used_row(row_in_cycle=True) == 258
+    assert first_used_row(row_in_cycle=False) == 257
 
 
 def test_alias_verdict_needs_a_margin():
