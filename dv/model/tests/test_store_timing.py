@@ -55,25 +55,28 @@ def leave_cycles(left):
 # =============================================================================
 def test_row_entering_in_a_read_cycle():
     # record: in 1, written 2, read 3, queued 5
-    # row: beat at 11, in 13, written 14, read 15, queued 17, leaves 17
+    # row: beat at 11, in 13, written 14, read 15, queued 17, leaves 17,
+    # at m_valid 18 (t + 5)
     left = run(TimedStore(LANES), beats={11: row_beat(5)}, records={1: record(5)})
     assert left == [(17, 5, 5, 5)]
 
 
 def test_row_entering_in_a_write_cycle():
-    # row: beat at 10, in 12, written 14, read 15, queued 17, leaves 17
+    # row: beat at 10, in 12, written 14, read 15, queued 17, leaves 17,
+    # at m_valid 18 (t + 6)
     left = run(TimedStore(LANES), beats={10: row_beat(5)}, records={1: record(5)})
     assert leave_cycles(left) == [17]
 
 
 def test_record_entering_in_a_read_cycle():
-    # row queued 7; record: in 21, written 22, read 23, queued 25, leaves 25
+    # Row queued 7. Record in 21, written 22, read 23, queued 25, and the
+    # row leaves 25, at m_valid 26 (t + 5).
     left = run(TimedStore(LANES), beats={1: row_beat(5)}, records={21: record(5)})
     assert leave_cycles(left) == [25]
 
 
 def test_record_entering_in_a_write_cycle():
-    # record: in 20, written 22, read 23, queued 25, leaves 25
+    # record: in 20, written 22, read 23, queued 25, leaves 25, at m_valid 26 (t + 6)
     left = run(TimedStore(LANES), beats={1: row_beat(5)}, records={20: record(5)})
     assert leave_cycles(left) == [25]
 
@@ -88,7 +91,8 @@ def test_slot_0_row_behind_a_row_of_the_cycle_before():
     # records 5, 6, 7 queued from 5, 7 and 9. Row 0 (block 5): in 2,
     # written 4, read 5, queued 7, leaves 7. Row 1 (slot 1): in 20, written
     # 22, read 23, queued 25, leaves 25. Row 2 (slot 0 of the next word): in
-    # 21, written 24 because 22 writes row 1's word, read 25, queued 27.
+    # 21, written 24 because 22 writes row 1's word, read 25, queued 27,
+    # so it is at m_valid 28 (t + 7).
     beats = {0: row_beat(5), 18: row_beat(6), 19: row_beat(7)}
     records = {1: record(5), 2: record(6), 3: record(7)}
     left = run(TimedStore(LANES), beats, records)
