@@ -154,7 +154,7 @@ gives the fix and the run that covers it in the same form as above.
      - The LANES = 4 netlist from unknown values showed m_axis_tuser unknown after reset while tvalid was low, because it came from an output FIFO entry that is not reset.
      - Low
      - tuser is held at zero between beats, as tlast already was.
-     - make gls-reset has not run again on a new netlist (Known issues).
+     - make gls-reset passes on the whole-instance LANES = 4 netlist of the release, and fails with 268 unknown outputs when the reset is left out.
    * - L6
      - LANES = 16 from reset. With the reset EQ_DD the DD loop gives a BER after lock up to 2.06 times that of a perfect equalizer in the double-precision twin, because half the DD terms are pilot terms and the store and EM delay spans several blocks.
      - Medium
