@@ -13,16 +13,13 @@ from top.top_settings import pn_var_at
 from pkdmodel import chain as chain_module
 from pkdmodel import channel, frame, regs
 from pkdmodel.beat import BITS_PER_DIM, FLIP_SYMBOLS, TRAIN_LEN, Settings
+from pkdmodel.regs import STATUS_FLIP_WAIT, STATUS_GAINS_BUSY, STATUS_HELD, STATUS_PENDING
 
 CAPACITY_ERROR = 1 << 7
 # A superframe demapped in the wrong frame or format has about half its bits wrong
 MAX_BIT_ERROR_RATE = 0.05
 FLIP_BEAT_TOLERANCE = 4
 COMMIT_CHECK_CYCLES = 29
-STATUS_PENDING = 1 << 0
-STATUS_HELD = 1 << 1
-STATUS_FLIP_WAIT = 1 << 2
-STATUS_GAINS_BUSY = 1 << 5
 SYNC_STATE_MASK = 0x3
 SYNC_LOCK = 2
 # HELD falls this many cycles before the beat of the row that changed out_epoch
