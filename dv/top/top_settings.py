@@ -6,7 +6,7 @@ from pathlib import Path
 
 import numpy as np
 
-from pkdmodel import channel
+from pkdmodel import channel, freq
 from pkdmodel.accuracy import n0_register as n0_at  # noqa: F401
 from pkdmodel.accuracy import pn_var_register as pn_var_at  # noqa: F401
 
@@ -14,11 +14,11 @@ CENTRE_TAP = 7
 TAP_ONE = 16384
 
 # FREQ_CTRL fields
-ACQUIRE = 1 << 0
-LOOP = 1 << 1
-ALIAS = 1 << 2
-STEP_ALIAS = 1 << 4
-STEP_DOWN = 1 << 5
+ACQUIRE = freq.CTRL_ACQUIRE
+LOOP = freq.CTRL_LOOP
+ALIAS = freq.CTRL_ALIAS
+STEP_ALIAS = freq.CTRL_STEP_ALIAS
+STEP_DOWN = freq.CTRL_STEP_DOWN
 ALIAS_LENGTH_SHIFT = 8
 ALIAS_THRESHOLD_SHIFT = 12
 # An alias average of 4,096 symbols at every LANES
