@@ -78,7 +78,8 @@ def main():
         if kind == "user":
             covers.append((file_name, line, comment, count))
             continue
-        if not file_name.startswith(rtl):
+        # The models name the sources relative to the tree
+        if not str(ROOT / file_name).startswith(rtl):
             continue
         kind = "branch" if kind == "branch" else "line"
         totals[kind][0] += count > 0
