@@ -208,20 +208,29 @@ module pkd_em_soft #(
   reg [THRESH_N-1:0] a_above_reg;
   reg [1:0] a_format_reg;
   reg [1:0] a_cand_reg;
-  reg [19:0] a_scale_reg;
+  reg [SHIFT_W-1:0] a_shift_reg;
   reg a_use_next_reg;
   reg a_known_reg;
   reg a_known_bit_reg;
 
+  // Each partial product of u·Kc reads its own kept copy of its byte of Kc.
+  // Synthesis would otherwise join these bits with the equal context bits of
+  // the other soft units of both chains, and one register would drive every
+  // partial product row of the lane.
+  (* keep *) reg [KC_HALF_W-1:0] a_scale_low_reg;
+  (* keep *) reg [KC_HALF_W-1:0] a_scale_high_reg;
+
   always @(posedge clk) begin
-    a_u_reg         <= u_value;
-    a_above_reg     <= above;
-    a_format_reg    <= format;
-    a_cand_reg      <= cand;
-    a_scale_reg     <= scale;
-    a_use_next_reg  <= use_next;
-    a_known_reg     <= known;
-    a_known_bit_reg <= known_bit;
+    a_u_reg          <= u_value;
+    a_above_reg      <= above;
+    a_format_reg     <= format;
+    a_cand_reg       <= cand;
+    a_shift_reg      <= scale[19:16];
+    a_scale_low_reg  <= scale[KC_HALF_W-1:0];
+    a_scale_high_reg <= scale[2*KC_HALF_W-1:KC_HALF_W];
+    a_use_next_reg   <= use_next;
+    a_known_reg      <= known;
+    a_known_bit_reg  <= known_bit;
   end
 
   // ==========================================================================
@@ -318,8 +327,8 @@ module pkd_em_soft #(
   end
 
   // u·Kc as two partial products, one for each byte of Kc
-  wire signed [KC_HALF_W:0] scale_low = {1'b0, a_scale_reg[KC_HALF_W-1:0]};
-  wire signed [KC_HALF_W:0] scale_high = {1'b0, a_scale_reg[2*KC_HALF_W-1:KC_HALF_W]};
+  wire signed [KC_HALF_W:0] scale_low = {1'b0, a_scale_low_reg};
+  wire signed [KC_HALF_W:0] scale_high = {1'b0, a_scale_high_reg};
 
   reg signed [UKH_W-1:0] l_u_low_reg;
   reg signed [UKH_W-1:0] l_u_high_reg;
@@ -342,7 +351,7 @@ module pkd_em_soft #(
   always @(posedge clk) begin
     l_u_low_reg       <= a_u_reg * scale_low;
     l_u_high_reg      <= a_u_reg * scale_high;
-    l_shift_reg       <= a_scale_reg[19:16];
+    l_shift_reg       <= a_shift_reg;
     l_nearest_reg     <= nearest;
     l_other_a_reg     <= other_a;
     l_other_b_reg     <= other_b;
