@@ -5,7 +5,6 @@
 import argparse
 import csv
 import os
-import re
 import shutil
 import signal
 import subprocess
@@ -161,36 +160,13 @@ def prove(row, top, parameters, unmatched=(), depth=None, engine="eqy", jobs=1, 
     return f"no verdict, exit {returncode}"
 
 
-def first_difference(work, text):
-    """The output that pdr found different, and the cycle, from the output map."""
-    found = re.search(r"Output (\d+) of miter .* was asserted in frame (\d+)", text)
-    if not found:
-        return ""
-    names = {}
-    for line in (work / "gold.aig.map").read_text().splitlines():
-        words = line.split()
-        if words[0] == "output":
-            names[int(words[1])] = f"{words[3]}[{words[2]}]"
-    return f", {names.get(int(found.group(1)), 'output ' + found.group(1))} in cycle {found.group(2)}"
-
-
-def prove_from_reset(row, top, parameters, resets, defines, bound=None, cuts=(), prover="dsec",
-                     settled=(), masks=(), gate_masks=(), cut_types=()):
+def prove_from_reset(row, top, parameters, resets, defines, bound=None):
     """Both copies from one arbitrary state, with reset held in the first cycle.
 
     The sequential check compares every output at every cycle for every input
-    sequence, without a bound: dsec by signal correspondence, or pdr, which
-    searches an inductive invariant of the miter and suits a register whose
-    value is replaced before it is read. Where it gives no verdict, a bound
-    asks only that no output differs within that many cycles of the reset,
-    which is a weaker result and is reported as such. Cut modules are taken
-    out of both copies, their outputs made one shared free input and their
-    inputs compared as outputs. A settled input shows its value in the
-    first cycle after the reset, as a register of the same reset at the level
-    above does. A
-    masked output is compared only while its valid is high, and a gate mask
-    clears an input of the gate copy while its valid is low, which proves that
-    the block ignores the input then.
+    sequence. Where it gives no verdict, a bound asks only that no output
+    differs within that many cycles of the reset, which is a weaker result
+    and is reported as such.
     """
     copies = mutant_copies(row)
     if copies is None:
@@ -198,26 +174,20 @@ def prove_from_reset(row, top, parameters, resets, defines, bound=None, cuts=(),
     work, gold, gate = copies
     environment = dict(os.environ, PROOF_GOLD=str(gold), PROOF_GATE=str(gate), PROOF_TOP=top,
                        PROOF_PARAMS=" ".join(f"{name}={value}" for name, value in parameters.items()),
-                       PROOF_DEFINES=" ".join(defines), PROOF_RESETS=",".join(resets), PROOF_OUT=str(work),
-                       PROOF_CUTS=" ".join(cuts), PROOF_CUT_TYPES=" ".join(cut_types), PROOF_SETTLED=" ".join(settled),
-                       PROOF_MASKS=" ".join(masks), PROOF_GATE_MASKS=" ".join(gate_masks))
+                       PROOF_DEFINES=" ".join(defines), PROOF_RESETS=",".join(resets), PROOF_OUT=str(work))
     with open(work / "miter.log", "w") as handle:
         built = subprocess.run(["yosys", "-q", "-y", str(Path(__file__).with_name("reset_miter.py"))],
                                stdout=handle, stderr=subprocess.STDOUT, cwd=work, env=environment)
     if built.returncode != 0 or not (work / "gate.aig").exists():
         return "no verdict, the copies did not build"
-    if prover == "pdr":
-        command = f"miter -m gold.aig gate.aig; pdr -T {TIME_LIMIT_SECONDS}"
-    else:
-        command = "dsec gold.aig gate.aig"
-    returncode = run_limited(["yosys-abc", "-c", command], work / f"{prover}.log", work)
-    text = (work / f"{prover}.log").read_text()
+    returncode = run_limited(["yosys-abc", "-c", "dsec gold.aig gate.aig"], work / "dsec.log", work)
+    text = (work / "dsec.log").read_text()
     if returncode is None:
         text = ""
-    if "Networks are equivalent" in text or "Property proved" in text:
-        return "equivalent from reset" + (" by pdr" if prover == "pdr" else "")
-    if "NOT EQUIVALENT" in text or "was asserted in frame" in text:
-        return "not equivalent from reset" + first_difference(work, text)
+    if "Networks are equivalent" in text:
+        return "equivalent from reset"
+    if "NOT EQUIVALENT" in text:
+        return "not equivalent from reset"
     if bound is None:
         return "no verdict from reset" + (", time-out" if returncode is None else "")
     returncode = run_limited(["yosys-abc", "-c", f"miter gold.aig gate.aig; zero; bmc3 -F {bound}"],
@@ -242,28 +212,13 @@ def main():
     parser.add_argument("--from-reset", action="store_true",
                         help="compare from one arbitrary state with reset held in the first cycle")
     parser.add_argument("--reset", action="append", help="reset input held in the first cycle (aresetn unless given)")
-    parser.add_argument("--no-reset", action="store_true", help="from reset: the block has no reset input")
     parser.add_argument("--define", action="append", default=[], help="preprocessor define of both copies")
-    parser.add_argument("--cut", action="append", default=[],
-                        help="from reset: module, or name pattern, cut out of both copies")
-    parser.add_argument("--cut-type", action="append", default=[],
-                        help="from reset: cell type, such as $mul, cut out of both copies")
-    parser.add_argument("--prover", choices=("dsec", "pdr"), default="dsec",
-                        help="from reset: unbounded check by signal correspondence or by pdr")
-    parser.add_argument("--settled", action="append", default=[],
-                        help="from reset: PORT=VALUE, an input at VALUE in the first cycle after the reset")
-    parser.add_argument("--mask", action="append", default=[],
-                        help="from reset: OUT:VALID, an output compared only while VALID is high")
-    parser.add_argument("--gate-mask", action="append", default=[],
-                        help="from reset: IN:VALID, an input of the gate copy cleared while VALID is low")
     parser.add_argument("--bound", type=int, help="from reset: cycles of a bounded check where the full one has no verdict")
     parser.add_argument("--engine", choices=("eqy", "equiv"), default="eqy",
                         help="from any state, equiv: the Yosys equivalence passes in one run, for a module of many partitions")
     args = parser.parse_args()
     if args.engine == "equiv" and (args.unmatched or args.depth or args.from_reset):
         parser.error("--engine equiv takes no --unmatched, --depth or --from-reset")
-    if not args.from_reset and (args.cut or args.cut_type or args.prover != "dsec" or args.settled or args.mask or args.gate_mask):
-        parser.error("--cut, --prover, --settled, --mask and --gate-mask go with --from-reset")
     parameters = dict(item.split("=", 1) for item in args.param)
 
     with open(TABLE) as handle:
@@ -273,8 +228,7 @@ def main():
         row = rows[number]
         top = args.top or Path(row["file"]).stem
         if args.from_reset:
-            verdict = prove_from_reset(row, top, parameters, [] if args.no_reset else args.reset or ["aresetn"], args.define, args.bound,
-                                       args.cut, args.prover, args.settled, args.mask, args.gate_mask, args.cut_type)
+            verdict = prove_from_reset(row, top, parameters, args.reset or ["aresetn"], args.define, args.bound)
         else:
             verdict = prove(row, top, parameters, args.unmatched, args.depth, args.engine, args.jobs,
                             args.flatten, args.define)
