@@ -16,7 +16,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import build_order, jobserver, model_options  # noqa: E402
+from run_tests import model_options  # noqa: E402
 from test_list import BENCHES, MUTANT_BENCHES  # noqa: E402
 
 BUILD_FAILED = 3
@@ -31,36 +31,25 @@ NO_TEST_RAN = 4
 
 
 def build_environment():
-    """Every model of the run compiles into the compiler cache of this tree.
+    """Compile through ccache where it is installed.
 
-    The models of the unchanged sources are built first, so that a row finds
-    there every C++ file that its mutant leaves unchanged.
+    Paths below build/mutants are hashed relative to each model's own build
+    folder, so a C++ file that a mutant leaves unchanged is found in the cache
+    whichever row built it first.
     """
-    return dict(os.environ, CCACHE_DIR=str(ROOT / "build" / "ccache"))
-
-
-def build_unchanged(bench_names):
-    """Builds the model of each bench once from the unchanged sources."""
-    everything = {b["name"]: b for b in BENCHES + MUTANT_BENCHES}
-    models = {}
-    for name in bench_names:
-        owner = everything[everything[name].get("model", name)]
-        models.setdefault(tuple(model_options(owner, coverage=False)), owner)
-
-    def build(options, owner):
-        folder = ROOT / "build" / "mutants" / f"model_{owner['name']}"
-        command = [sys.executable, str(ROOT / "dv" / "run_bench.py"), "--build-only",
-                   "--module", owner["module"], "--build", str(folder), *options]
-        started = time.monotonic()
-        with open(folder.with_suffix(".log"), "w") as handle:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT, env=ENVIRONMENT)
-        shutil.rmtree(folder, ignore_errors=True)
-        shown = "built" if result.returncode == 0 else f"did not build, exit {result.returncode}"
-        print(f"unchanged model {owner['name']:24s} {time.monotonic() - started:6.0f} s  {shown}", flush=True)
-
-    with ThreadPoolExecutor(max_workers=len(models)) as pool:
-        for options, owner in sorted(models.items(), key=lambda item: build_order(item[1])):
-            pool.submit(build, options, owner)
+    env = dict(os.environ)
+    if shutil.which("ccache") is None:
+        print("ccache not found, every mutant model is compiled in full", file=sys.stderr)
+        return env
+    env.update({
+        "OBJCACHE": "ccache",
+        "CCACHE_DIR": str(ROOT / "build" / "ccache"),
+        "CCACHE_BASEDIR": str(ROOT / "build" / "mutants"),
+        "CCACHE_NOHASHDIR": "1",
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
+        "CCACHE_MAXSIZE": "2G",
+    })
+    return env
 
 
 def locate(lines, row):
@@ -127,7 +116,11 @@ def copy_sources(work):
 
 
 def run_baseline(bench_name):
-    """The bench on an unchanged copy, which must pass for any verdict of its rows to stand."""
+    """The bench on an unchanged copy, which must pass for any verdict of its rows to stand.
+
+    It runs beside the first rows, so it does not fill the compiler cache
+    before them.
+    """
     started = time.monotonic()
     work = ROOT / "build" / "mutants" / f"base_{bench_name}"
     try:
@@ -283,6 +276,8 @@ def main():
     args = parser.parse_args()
     if args.write_hints:
         return write_hints(args.results.resolve())
+    # The mutant models build side by side, so they share the cores.
+    os.environ.setdefault("PKD_BUILD_JOBS", str(max(1, (os.cpu_count() or 2) // args.jobs)))
 
     with open(TABLE) as handle:
         rows = list(csv.DictReader(handle))
@@ -315,10 +310,8 @@ def main():
     known = known_survivors()
 
     global ENVIRONMENT
-    RESULTS.parent.mkdir(parents=True, exist_ok=True)
-    # The models built side by side share the cores through one jobserver
-    tokens = jobserver(RESULTS.parent, int(os.environ.get("PKD_BUILD_JOBS", os.cpu_count() or 2)))
     ENVIRONMENT = build_environment()
+    RESULTS.parent.mkdir(parents=True, exist_ok=True)
     fresh = not RESULTS.exists()
     results = open(RESULTS, "a", newline="")
     writer = csv.writer(results, lineterminator="\n")
@@ -330,7 +323,6 @@ def main():
     started = time.monotonic()
     baselines = {}
     baseline_lock = threading.Lock()
-    build_unchanged({row["test"] for row in selected if row["id"] not in proofs})
 
     def timed_row(row):
         # A row that would start after the time box is not run at all, and
@@ -388,7 +380,6 @@ def main():
             if verdict != "survived":
                 broken.append(name)
     results.close()
-    os.close(tokens)
     summary = (f"mutants: {len(selected)} rows, {killed} killed, {proved} proved equivalent, {waived_count} waived, "
                f"{known_count} surviving as listed known issues, {unlisted} surviving and not listed, "
                f"{other} without a verdict")
