@@ -4,12 +4,10 @@
 # =============================================================================
 import argparse
 import os
-import queue
 import subprocess
 import sys
-import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 from test_list import ACCURACY_BENCHES, BENCHES, FULL_BENCHES, LOCK_BENCHES, SLIP_BENCHES
@@ -46,27 +44,6 @@ def model_options(bench, coverage, root=ROOT):
     return options
 
 
-def build_order(owner):
-    """Largest models first: the top level before the units, LANES = 16 before 4."""
-    return owner["top"] != "pkd_rx", -int(owner.get("params", {}).get("LANES", 0))
-
-
-def jobserver(folder, slots):
-    """A make jobserver that every model build draws its compile jobs from.
-
-    The cores of a finished build then go to the builds still compiling. Each
-    make holds one job of its own, as under make -j, and the descriptor
-    returned keeps the other tokens in the pipe for the whole run.
-    """
-    fifo = folder / "jobserver"
-    fifo.unlink(missing_ok=True)
-    os.mkfifo(fifo)
-    keep = os.open(fifo, os.O_RDWR)
-    os.write(keep, b"+" * (slots - 1))
-    os.environ["MAKEFLAGS"] = f"-j{slots} --jobserver-auth=fifo:{fifo}"
-    return keep
-
-
 def build_model(owner, coverage, log_dir):
     command = [sys.executable, str(ROOT / "dv" / "run_bench.py"), "--build-only",
                "--module", owner["module"], "--build", str(MODEL_DIR / owner["name"])]
@@ -78,8 +55,9 @@ def build_model(owner, coverage, log_dir):
     return result.returncode, time.time() - start
 
 
-def run_bench(bench, owner, build_code, build_seconds, coverage, log_dir):
+def run_bench(bench, owner, built, coverage, log_dir):
     """Runs one bench on its model once that model is built."""
+    build_code, build_seconds = built.result()
     log = log_dir / f"{bench['name']}.log"
     if build_code != 0:
         log.write_text(f"model {owner['name']} did not build, see {owner['name']}.build.log\n")
@@ -111,9 +89,11 @@ def main():
     parser.add_argument("--slips", action="store_true", help="the cycle slip run instead")
     args = parser.parse_args()
 
+    # The benches build side by side, so they share the cores between them.
+    os.environ.setdefault("PKD_BUILD_JOBS", str(max(2, (os.cpu_count() or 2) // args.jobs)))
+
     log_dir = ROOT / "build" / "test" / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
-    tokens = jobserver(log_dir, int(os.environ.get("PKD_BUILD_JOBS", os.cpu_count() or 2)))
     chosen = ACCURACY_BENCHES if args.accuracy else FULL_BENCHES if args.full else BENCHES
     if args.lock or args.slips:
         chosen = LOCK_BENCHES if args.lock else SLIP_BENCHES
@@ -128,37 +108,17 @@ def main():
     everything = {b["name"]: b for b in BENCHES + FULL_BENCHES + ACCURACY_BENCHES + LOCK_BENCHES + SLIP_BENCHES}
     owners = {b["name"]: everything[b.get("model", b["name"])] for b in benches}
 
-    # Each bench is queued once its model is built, and a free runner takes
-    # a bench of the largest model first, because those run longest.
-    models = sorted({owner["name"]: owner for owner in owners.values()}.values(), key=build_order)
-    ready = queue.PriorityQueue()
-    finished = queue.Queue()
-
-    def build(rank, owner):
-        try:
-            code, seconds = build_model(owner, args.coverage, log_dir)
-        except Exception as error:
-            print(f"{owner['name']}: build failed: {error}", file=sys.stderr)
-            code, seconds = 1, 0.0
-        for number, bench in enumerate(b for b in benches if owners[b["name"]] is owner):
-            ready.put((rank, number, bench, code, seconds))
-
-    def run():
-        while True:
-            _, _, bench, code, seconds = ready.get()
-            try:
-                finished.put(run_bench(bench, owners[bench["name"]], code, seconds, args.coverage, log_dir))
-            except Exception as error:
-                finished.put((bench, 1, seconds, 0.0, f"runner failed: {error}"))
-
-    for _ in range(args.jobs):
-        threading.Thread(target=run, daemon=True).start()
     passed = failed = known_failed = 0
-    with ThreadPoolExecutor(max_workers=args.jobs) as builds:
-        for rank, owner in enumerate(models):
-            builds.submit(build, rank, owner)
-        for _ in benches:
-            bench, code, build_seconds, run_seconds, log = finished.get()
+    with ThreadPoolExecutor(max_workers=args.jobs) as builds, \
+            ThreadPoolExecutor(max_workers=args.jobs) as runs:
+        built = {}
+        for owner in owners.values():
+            if owner["name"] not in built:
+                built[owner["name"]] = builds.submit(build_model, owner, args.coverage, log_dir)
+        futures = [runs.submit(run_bench, b, owners[b["name"]], built[owners[b["name"]]["name"]],
+                               args.coverage, log_dir) for b in benches]
+        for future in as_completed(futures):
+            bench, code, build_seconds, run_seconds, log = future.result()
             name = bench["name"]
             if code == 0:
                 passed += 1
@@ -169,14 +129,10 @@ def main():
             else:
                 failed += 1
                 verdict = "FAIL"
-            if isinstance(log, str):
-                detail = log
-            else:
-                summary = [line for line in log.read_text().splitlines() if " passed, " in line]
-                detail = summary[-1] if summary else "no result line"
+            summary = [line for line in log.read_text().splitlines() if " passed, " in line]
+            detail = summary[-1] if summary else "no result line"
             print(f"{name:24s} build {build_seconds:6.0f} s  run {run_seconds:6.0f} s  {verdict}  ({detail})",
                   flush=True)
-    os.close(tokens)
 
     if known_failed:
         print(f"{known_failed} benches fail on listed known issues and do not fail the run")
