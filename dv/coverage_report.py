@@ -78,8 +78,7 @@ def main():
         if kind == "user":
             covers.append((file_name, line, comment, count))
             continue
-        # The models name the sources relative to the tree
-        if not str(ROOT / file_name).startswith(rtl):
+        if not file_name.startswith(rtl):
             continue
         kind = "branch" if kind == "branch" else "line"
         totals[kind][0] += count > 0

@@ -4,7 +4,6 @@
 # =============================================================================
 import argparse
 import os
-import shutil
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -52,36 +51,6 @@ def count_failures(results_xml):
     return tests, failed
 
 
-def inside(path):
-    """A path below the tree given relative to it, any other as it is."""
-    try:
-        return str(Path(path).relative_to(ROOT))
-    except ValueError:
-        return str(path)
-
-
-def compiler_cache():
-    """Environment of the C++ compile, through ccache where it is installed.
-
-    The cache lives in build/ of the tree, and paths below the tree are
-    hashed relative to the build folder, so that a copy of the tree in
-    another folder finds the objects of the models built before it.
-    """
-    env = dict(os.environ)
-    if shutil.which("ccache") is None:
-        print("ccache not found, the model is compiled in full", file=sys.stderr)
-        return env
-    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
-    env.update({
-        "OBJCACHE": "ccache",
-        "CCACHE_BASEDIR": str(ROOT),
-        "CCACHE_NOHASHDIR": "1",
-        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
-        "CCACHE_MAXSIZE": "4G",
-    })
-    return env
-
-
 def build_model(args, sources, includes, parameters, defines, build_dir):
     """Convert the RTL and compile the model.
 
@@ -110,22 +79,17 @@ def build_model(args, sources, includes, parameters, defines, build_dir):
     if args.waves:
         command.append("--trace")
     command += [f"-D{name}={value}" for name, value in defines.items()]
-    command += [f"-I{inside(path)}" for path in includes]
+    command += [f"-I{path}" for path in includes]
     command += [f"-G{name}={value}" for name, value in parameters.items()]
-    command += [str(visible), "dv/sim.vlt"]
-    command += [str(share / "lib" / "verilator" / "verilator.cpp")] + [inside(path) for path in sources]
-    # The model's messages name the sources relative to the tree, so that the
-    # same RTL gives the same C++ wherever the tree lies.
-    subprocess.run(command, check=True, cwd=ROOT)
+    command += [str(visible), str(ROOT / "dv" / "sim.vlt")]
+    command += [str(share / "lib" / "verilator" / "verilator.cpp")] + sources
+    subprocess.run(command, check=True)
 
-    # Code that runs once, at start-up, is compiled without optimization. The
-    # compile jobs come from the caller's jobserver where it has one.
-    jobs = ["-j", os.environ.get("PKD_BUILD_JOBS", str(os.cpu_count() or 2))]
-    if "--jobserver-auth" in os.environ.get("MAKEFLAGS", ""):
-        jobs = []
-    subprocess.run(["make", *jobs, "-C", str(build_dir), "-f", "Vtop.mk",
+    # Code that runs once, at start-up, is compiled without optimization.
+    jobs = os.environ.get("PKD_BUILD_JOBS", str(os.cpu_count() or 2))
+    subprocess.run(["make", "-j", jobs, "-C", str(build_dir), "-f", "Vtop.mk",
                     f"VM_TRACE={int(args.waves)}", f"OPT_FAST={args.opt}",
-                    f"OPT_GLOBAL={args.opt}", "OPT_SLOW=-O0"], check=True, env=compiler_cache())
+                    f"OPT_GLOBAL={args.opt}", "OPT_SLOW=-O0"], check=True)
 
 
 def main():
