@@ -172,9 +172,9 @@ conjugated, with only the products that both overlap counted.
 
 The pilots of each polarization come from a 9-bit Fibonacci LFSR with polynomial
 x^9 + x^5 + 1. At each step b = s[8] ^ s[4] and the state becomes {s[7:0], b}.
-It starts from its seed at every superframe start and takes two steps, i then
-q, at every grid point outside the training. The seeds are 0x1A5 for X and 0x0F3
-for Y.
+The code bit of each step is b. The LFSR starts from its seed at every
+superframe start and takes two steps, i then q, at every grid point outside
+the training. The seeds are 0x1A5 for X and 0x0F3 for Y.
 
 Data constellations
 -------------------
