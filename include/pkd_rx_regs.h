@@ -251,7 +251,7 @@
 #define PKD_TAP_INDEX_INPUT           0x00000010u
 #define PKD_TAP_INDEX_OUTPUT          0x00000020u
 #define PKD_TAP_INDEX_OF(out, in, tap) (((out) << 5) | ((in) << 4) | (tap))
-#define PKD_TAP_BUSY_CYCLES           11u
+#define PKD_TAP_BUSY_CYCLES           12u
 #define PKD_TAP_DATA_I_SHIFT          0u
 #define PKD_TAP_DATA_I_MASK           0x0000FFFFu
 #define PKD_TAP_DATA_Q_SHIFT          16u
