@@ -270,7 +270,8 @@ end of its check waits until it is idle.
 Let the write to COMMIT have its first access cycle in cycle a. When no hold
 applies, an accepted set shows in its bank, commit_start and commit_pending
 from cycle a + 29, and a refused set shows in COMMIT_ERROR from cycle a + 29.
-The counters and IRQ_STATUS follow one cycle later.
+PENDING falls in cycle a + 29 for a refused set. The counters and IRQ_STATUS
+follow one cycle later.
 
 The fields of COMMIT_STATUS are listed below.
 
