@@ -56,7 +56,8 @@ Each output beat is one row of LANES consecutive symbols, and symbol s of the
 stream is in lane s mod LANES. The LLR of label bit k of the symbol in lane l of
 polarization p is at bit offset ((p·LANES + l)·8 + k)·5. Slots past the
 format's 2m bits are zero, and so are lanes whose lane_valid bit is low. An LLR
-is positive when the bit is more likely 0.
+is positive when the bit is more likely 0. A pilot lane holds the LLRs of its
+derotated pilot symbol, demapped in the beat's format like a data symbol.
 
 The tuser fields are listed below. tuser and tlast read as zero while tvalid
 is low.
