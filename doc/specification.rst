@@ -301,10 +301,12 @@ aresetn. A commit made in lock with no commit pending and the gain engine idle
 can therefore be held until the first row of the active epoch reaches the
 output stage. The check starts in the cycle after out_epoch changes, so HELD
 falls 2 cycles after that row enters the output stage. The hold ends at most
-(K + 1)·P/15 + 189 cycles after the input beat that carries the row's first
-symbol, with K and P of the active bank. This is the latency limit of
-(K + 1)·P/15 + 200 cycles less the 13 cycles of the output stage, plus the 2
-cycles to the start of the check. At P = 256 and K = 4 the bound is 274 cycles.
+(K + 1)·P/R + 189 cycles after the input beat that carries the row's first
+symbol, with K and P of the active bank and R = 15·LANES/16 the symbols of an
+input beat (15 at LANES = 16, 3.75 at LANES = 4). This is the latency limit of
+(K + 1)·P/R + 200 cycles less the 13 cycles of the output stage, plus the 2
+cycles to the start of the check. At LANES = 16, P = 256 and K = 4 the bound is
+274 cycles. The limit of (K + 1)·P/15 + 200 cycles holds at LANES = 16 only.
 
 After a flip, that row holds the first training symbol of the superframe that
 starts the new epoch. With the output FIFO empty and m_axis_tready high, HELD
@@ -334,12 +336,12 @@ a cycle (0.0615 at +100 ppm).
 Let B be the rows of the old epoch held in the store at the flip, at most
 ceil((K_old·P_old + 31) / S). The last of them need pilots of the new epoch up
 to (K_old − 1)·P symbols after the superframe start, so they can leave up to
-(K_old − 1)·P/15 cycles after a row of the new epoch would otherwise be ready.
+(K_old − 1)·P/R cycles after a row of the new epoch would otherwise be ready.
 The first rows of the new epoch therefore leave at most
-E = B + (K_old − 1)·P/15 cycles later than the latency limit of the new
+E = B + (K_old − 1)·P/R cycles later than the latency limit of the new
 settings allows, and this excess falls by 0.0615 cycles per cycle. A
 superframe whose first payload symbol enters t cycles after the flip has a
-latency of at most (K + 1)·P/15 + 200 + max(0, E − 0.0615·t) cycles, with K
+latency of at most (K + 1)·P/R + 200 + max(0, E − 0.0615·t) cycles, with K
 and P of the new settings, and the latency is within its limit again after at
 most 16.3·E cycles. For K·P falling from 1,024 (P = 256, K = 4) to 16 (P = 16,
 K = 1) at LANES = 16, B is at most 76 rows, E at most 80 cycles and the
