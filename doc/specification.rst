@@ -950,7 +950,8 @@ from the inputs of that cycle.
   which sync_state is 0 and freq_acq_done is low, on every restart, in MANUAL
   and by aresetn.
 * An alias verdict is an alias_valid pulse. It says true lock when alias_false
-  is 0 and false lock when alias_false is 1.
+  is 0 and false lock when alias_false is 1. The alias check runs in FINE only,
+  so no verdict arrives in LOCKED.
 * CMA has converged when eq_converged is high. pkd_eq_adapt raises it after
   EQ_CONV.HOLD measurement blocks in a row with a mean CMA cost at or below
   EQ_CONV.THRESHOLD (chapter Equalizer adaptation, section Convergence
@@ -973,11 +974,10 @@ RDE                         a training is found                                 
 FRAME                       sync_state = 2, FREQ_DONE = 1, no shift waiting     FINE      alias fixes set to 0
 FINE                        alias verdict of true lock, no alias_step pulse     LOCKED    SEQ_LOCKED
 FINE                        alias verdict of false lock, fixes below LIMIT      FINE      alias fix
-LOCKED                      alias verdict of false lock, fixes below LIMIT      FINE      alias fix, LOCK_LOSS
 FRAME, FINE, LOCKED         frame sync falls to hunt                            RDE       LOCK_LOSS when leaving LOCKED
 CMA, RDE                    the timer reaches the timeout                       CMA       seq_eq_restart, SEQ_TIMEOUT
 SETTLE, FRAME, FINE         the timer reaches the timeout                       SETTLE    seq_restart, SEQ_TIMEOUT
-FINE, LOCKED                alias verdict of false lock, fixes not below LIMIT  SETTLE    seq_restart, SEQ_TIMEOUT
+FINE                        alias verdict of false lock, fixes not below LIMIT  SETTLE    seq_restart, SEQ_TIMEOUT
 any                         SEQ_CTRL.RESTART written with ENABLE = 1            SETTLE    seq_restart
 any but MANUAL              ENABLE = 0                                          MANUAL
 ==========================  ==================================================  ========  =====================================
@@ -988,7 +988,7 @@ order below is taken, and the others have no effect.
 1. ENABLE = 0.
 2. A write of SEQ_CTRL.RESTART.
 3. Frame sync falls to hunt, in FRAME, FINE or LOCKED.
-4. An alias verdict, in FINE or LOCKED.
+4. An alias verdict, in FINE.
 5. The progress conditions of the table.
 6. A timeout.
 
