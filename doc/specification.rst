@@ -91,6 +91,11 @@ Equalizer tap I or Q        16        S1.14, 1.0 is 16384
 LLR                         5         saturated to ±15
 ==========================  ========  =============================================
 
+The AGC target is the RMS of each component over every conditioned sample,
+with signal and noise together. With the centre-spike tap bank the symbol
+centres lie at an RMS amplitude of about 4·√2 times the target, noise
+included, which is 515 at the reset target of 91.
+
 Every phase difference and innovation is taken modulo 2^16 and read as signed.
 This is how the Kalman smoother, EM and the moving average cross ±π.
 

@@ -10,11 +10,12 @@ The correction of a sample uses five estimates per polarization. DC is taken
 from a leaky mean of the raw beat sums. The phase coefficient C removes the
 part of Q that is correlated with I, which is Gram-Schmidt orthogonalization.
 The gains G_I and G_Q then bring each component to the target RMS on its own,
-which also corrects the I/Q gain imbalance. The estimates are updated once
-per beat from the statistics of an earlier beat, as described in section
-Estimate updates. The loops settle at the programmed gains and then shift
-down in five gears to track with gains 32 times smaller, so that their own
-noise stays well below that of the timing interpolator.
+which also corrects the I/Q gain imbalance. The RMS is taken over every
+sample with signal and noise together, not at the symbol centres alone. The
+estimates are updated once per beat from the statistics of an earlier beat,
+as described in section Estimate updates. The loops settle at the programmed
+gains and then shift down in five gears to track with gains 32 times smaller,
+so that their own noise stays well below that of the timing interpolator.
 
 In the text, a >> s is an arithmetic shift right by s bits, which rounds
 toward minus infinity, and sat(a) limits a to the range −511 to +511.
