@@ -267,10 +267,12 @@ window in the pipeline uses it.
 * After aresetn the engine computes bank 0 with n0_default and binds it.
 * commit_start computes the committed bank with the newest N0 of the source as
   sampled in the commit_start cycle, and binds the bank to the new slot when
-  the set is complete. A commit stops an N0 job in progress and drops a
-  pending N0 change of its own bank, whose N0 it already carries. A stopped
-  change is not redone, because the committed bank carries its N0 from the
-  epoch flip on.
+  the set is complete. pkd_ctrl holds a commit while gains_busy is high, so
+  commit_start meets an N0 job only when that job started in the cycle
+  before, the last cycle of the commit check. The commit then stops the job.
+  It also drops a pending N0 change of its own bank, whose N0 it already
+  carries. A stopped change is not redone, because the committed bank
+  carries its N0 from the epoch flip on.
 * A commit counts as open for the smoother from its commit_start until the
   first taken pilot of the committed bank's epoch, and that pilot still finds
   it open. The release of aresetn opens one for bank 0. No N0 job starts
