@@ -91,6 +91,11 @@ Equalizer tap I or Q        16        S1.14, 1.0 is 16384
 LLR                         5         saturated to ±15
 ==========================  ========  =============================================
 
+The AGC target is the RMS of each component over every conditioned sample,
+with signal and noise together. With the centre-spike tap bank the symbol
+centres lie at an RMS amplitude of about 4·√2 times the target, noise
+included, which is 515 at the reset target of 91.
+
 Every phase difference and innovation is taken modulo 2^16 and read as signed.
 This is how the Kalman smoother, EM and the moving average cross ±π.
 
@@ -172,9 +177,9 @@ conjugated, with only the products that both overlap counted.
 
 The pilots of each polarization come from a 9-bit Fibonacci LFSR with polynomial
 x^9 + x^5 + 1. At each step b = s[8] ^ s[4] and the state becomes {s[7:0], b}.
-It starts from its seed at every superframe start and takes two steps, i then
-q, at every grid point outside the training. The seeds are 0x1A5 for X and 0x0F3
-for Y.
+The code bit of each step is b. The LFSR starts from its seed at every
+superframe start and takes two steps, i then q, at every grid point outside
+the training. The seeds are 0x1A5 for X and 0x0F3 for Y.
 
 Data constellations
 -------------------
@@ -301,10 +306,12 @@ aresetn. A commit made in lock with no commit pending and the gain engine idle
 can therefore be held until the first row of the active epoch reaches the
 output stage. The check starts in the cycle after out_epoch changes, so HELD
 falls 2 cycles after that row enters the output stage. The hold ends at most
-(K + 1)·P/15 + 189 cycles after the input beat that carries the row's first
-symbol, with K and P of the active bank. This is the latency limit of
-(K + 1)·P/15 + 200 cycles less the 13 cycles of the output stage, plus the 2
-cycles to the start of the check. At P = 256 and K = 4 the bound is 274 cycles.
+(K + 1)·P/R + 189 cycles after the input beat that carries the row's first
+symbol, with K and P of the active bank and R = 15·LANES/16 the symbols of an
+input beat (15 at LANES = 16, 3.75 at LANES = 4). This is the latency limit of
+(K + 1)·P/R + 200 cycles less the 13 cycles of the output stage, plus the 2
+cycles to the start of the check. At LANES = 16, P = 256 and K = 4 the bound is
+274 cycles. The limit of (K + 1)·P/15 + 200 cycles holds at LANES = 16 only.
 
 After a flip, that row holds the first training symbol of the superframe that
 starts the new epoch. With the output FIFO empty and m_axis_tready high, HELD
@@ -334,12 +341,12 @@ a cycle (0.0615 at +100 ppm).
 Let B be the rows of the old epoch held in the store at the flip, at most
 ceil((K_old·P_old + 31) / S). The last of them need pilots of the new epoch up
 to (K_old − 1)·P symbols after the superframe start, so they can leave up to
-(K_old − 1)·P/15 cycles after a row of the new epoch would otherwise be ready.
+(K_old − 1)·P/R cycles after a row of the new epoch would otherwise be ready.
 The first rows of the new epoch therefore leave at most
-E = B + (K_old − 1)·P/15 cycles later than the latency limit of the new
+E = B + (K_old − 1)·P/R cycles later than the latency limit of the new
 settings allows, and this excess falls by 0.0615 cycles per cycle. A
 superframe whose first payload symbol enters t cycles after the flip has a
-latency of at most (K + 1)·P/15 + 200 + max(0, E − 0.0615·t) cycles, with K
+latency of at most (K + 1)·P/R + 200 + max(0, E − 0.0615·t) cycles, with K
 and P of the new settings, and the latency is within its limit again after at
 most 16.3·E cycles. For K·P falling from 1,024 (P = 256, K = 4) to 16 (P = 16,
 K = 1) at LANES = 16, B is at most 76 rows, E at most 80 cycles and the
@@ -948,7 +955,8 @@ from the inputs of that cycle.
   which sync_state is 0 and freq_acq_done is low, on every restart, in MANUAL
   and by aresetn.
 * An alias verdict is an alias_valid pulse. It says true lock when alias_false
-  is 0 and false lock when alias_false is 1.
+  is 0 and false lock when alias_false is 1. The alias check runs in FINE only,
+  so no verdict arrives in LOCKED.
 * CMA has converged when eq_converged is high. pkd_eq_adapt raises it after
   EQ_CONV.HOLD measurement blocks in a row with a mean CMA cost at or below
   EQ_CONV.THRESHOLD (chapter Equalizer adaptation, section Convergence
@@ -971,11 +979,10 @@ RDE                         a training is found                                 
 FRAME                       sync_state = 2, FREQ_DONE = 1, no shift waiting     FINE      alias fixes set to 0
 FINE                        alias verdict of true lock, no alias_step pulse     LOCKED    SEQ_LOCKED
 FINE                        alias verdict of false lock, fixes below LIMIT      FINE      alias fix
-LOCKED                      alias verdict of false lock, fixes below LIMIT      FINE      alias fix, LOCK_LOSS
 FRAME, FINE, LOCKED         frame sync falls to hunt                            RDE       LOCK_LOSS when leaving LOCKED
 CMA, RDE                    the timer reaches the timeout                       CMA       seq_eq_restart, SEQ_TIMEOUT
 SETTLE, FRAME, FINE         the timer reaches the timeout                       SETTLE    seq_restart, SEQ_TIMEOUT
-FINE, LOCKED                alias verdict of false lock, fixes not below LIMIT  SETTLE    seq_restart, SEQ_TIMEOUT
+FINE                        alias verdict of false lock, fixes not below LIMIT  SETTLE    seq_restart, SEQ_TIMEOUT
 any                         SEQ_CTRL.RESTART written with ENABLE = 1            SETTLE    seq_restart
 any but MANUAL              ENABLE = 0                                          MANUAL
 ==========================  ==================================================  ========  =====================================
@@ -986,7 +993,7 @@ order below is taken, and the others have no effect.
 1. ENABLE = 0.
 2. A write of SEQ_CTRL.RESTART.
 3. Frame sync falls to hunt, in FRAME, FINE or LOCKED.
-4. An alias verdict, in FINE or LOCKED.
+4. An alias verdict, in FINE.
 5. The progress conditions of the table.
 6. A timeout.
 
