@@ -1122,7 +1122,7 @@ MANUAL, and the timeouts and SEQ_ALIAS take their reset values. Neither reset
 pulses seq_restart, sets an interrupt or counts.
 
 Product configuration and accuracy
-===========================
+==================================
 
 The product runs at LANES = 16 and acquires from reset with the sequencer on,
 the equalizer adapting from the centre spike and the Kalman gains following

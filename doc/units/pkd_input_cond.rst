@@ -110,8 +110,8 @@ bounds below follow cond_agc_target two cycles before the update.
 Each update then takes the steps below, in order, with the W values and the
 counts held before it.
 
-#. W is in range when |W| ≤ 16·N·T² (a power error within ±1/4) and lost
-   when |W| > 32·N·T² (a power error beyond ±1/2).
+#. W is in range when \|W\| ≤ 16·N·T² (a power error within ±1/4) and lost
+   when \|W\| > 32·N·T² (a power error beyond ±1/2).
 #. The settle count S (0 to 128) is cleared when any W is lost. Otherwise it
    counts up to 128 while all four W are in range, and an update with a W
    out of range clears it only while S is below 128.
