@@ -14,6 +14,21 @@ module pkd_alias_check_chk (
 );
 
   // ==========================================================================
+  // Cycles since aresetn
+  // ==========================================================================
+  // A look back of n cycles is taken only once n edges have passed since the
+  // reset, because a one-cycle reset leaves the values from before it there.
+  logic [7:0] run_cycles_reg;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      run_cycles_reg <= '0;
+    end else if (run_cycles_reg != '1) begin
+      run_cycles_reg <= run_cycles_reg + 8'd1;
+    end
+  end
+
+  // ==========================================================================
   // Average
   // ==========================================================================
   a_no_verdict_when_stopped :
@@ -25,11 +40,13 @@ module pkd_alias_check_chk (
   // A one-bit history of 16 cycles is cheap in simulation.
   /* verilator lint_off TICKCOUNT */
   a_verdict_latency :
-  assert property (@(posedge clk) disable iff (!aresetn) alias_valid |-> $past(valid_1_reg, 16));
+  assert property (@(posedge clk) disable iff (!aresetn)
+      run_cycles_reg >= 8'd16 && alias_valid |-> $past(valid_1_reg, 16));
   /* verilator lint_on TICKCOUNT */
 
   a_no_sample_while_skipping :
-  assert property (@(posedge clk) disable iff (!aresetn) valid_1_reg |-> $past(skip_reg == 9'd0));
+  assert property (@(posedge clk) disable iff (!aresetn)
+      $past(aresetn) && valid_1_reg |-> $past(skip_reg == 9'd0));
 
 endmodule
 

@@ -361,10 +361,12 @@ module pkd_ctrl_chk #(
   assert property (disable iff (!presetn || !aresetn) alias_step == seq_alias_fix);
 
   step_follows_check :
-  assert property (disable iff (!presetn || !aresetn) alias_step |-> (alias_step_down == $past(alias_down)));
+  assert property (disable iff (!presetn || !aresetn)
+      $past(presetn && aresetn) && alias_step |-> (alias_step_down == $past(alias_down)));
 
   step_direction_holds :
-  assert property (disable iff (!presetn || !aresetn) !alias_step |-> $stable(alias_step_down));
+  assert property (disable iff (!presetn || !aresetn)
+      $past(presetn && aresetn) && !alias_step |-> $stable(alias_step_down));
 
   // ==========================================================================
   // Coverage of the sequencer and the interrupt sources

@@ -110,11 +110,8 @@ module pkd_demap_chk #(
       m_axis_tlast && lane_valid == '0 && pilot == '0 && !sf_start && m_axis_tdata == '0);
 
   a_discard_written :
-  assert property (@(posedge clk) disable iff (!aresetn) sf_discard |-> $past(
-      fifo_valid
-  ) && $past(
-      fifo_count
-  ) < 5'(FIFO_DEPTH));
+  assert property (@(posedge clk) disable iff (!aresetn)
+      $past(aresetn) && sf_discard |-> $past(fifo_valid) && $past(fifo_count) < 5'(FIFO_DEPTH));
 
   a_pilot_in_lanes :
   assert property (@(posedge clk) disable iff (!aresetn)
@@ -128,7 +125,7 @@ module pkd_demap_chk #(
   // ==========================================================================
   a_sf_sent :
   assert property (@(posedge clk) disable iff (!aresetn)
-      sf_sent == $past(accepted && m_axis_tlast && !discard));
+      $past(aresetn) |-> sf_sent == $past(accepted && m_axis_tlast && !discard));
 
   // A window spans at least 64 pilots, so the dividers are idle at a start.
   a_divider_idle :

@@ -94,15 +94,18 @@ module pkd_eq_adapt_chk (
   // Properties
   // ==========================================================================
   a_change_loads :
-  assert property (@(posedge clk) disable iff (!aresetn) !$stable(taps) |-> taps_load);
+  assert property (@(posedge clk) disable iff (!aresetn)
+      $past(aresetn) && !$stable(taps) |-> taps_load);
 
   // The mask follows a change of the tap count one cycle later.
   a_window_zero :
-  assert property (@(posedge clk) disable iff (!aresetn) $stable(tap_count) |-> !outside_nonzero);
+  assert property (@(posedge clk) disable iff (!aresetn)
+      $past(aresetn) && $stable(tap_count) |-> !outside_nonzero);
 
   // A masked tap keeps no guard bits, so it comes back exactly zero.
   a_window_guard_half :
-  assert property (@(posedge clk) disable iff (!aresetn) $stable(tap_count) |-> !outside_guarded);
+  assert property (@(posedge clk) disable iff (!aresetn)
+      $past(aresetn) && $stable(tap_count) |-> !outside_guarded);
 
   a_write_loads :
   assert property (@(posedge clk) disable iff (!aresetn)
@@ -135,7 +138,7 @@ module pkd_eq_adapt_chk (
 
   a_detect_blind :
   assert property (@(posedge clk) disable iff (!aresetn)
-      sing_detect |-> $past(mode == `PKD_EQ_MODE_CMA || mode == `PKD_EQ_MODE_RDE));
+      $past(aresetn) && sing_detect |-> $past(mode == `PKD_EQ_MODE_CMA || mode == `PKD_EQ_MODE_RDE));
 
   a_detect_reloads :
   assert property (@(posedge clk) disable iff (!aresetn)

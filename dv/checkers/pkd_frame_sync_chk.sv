@@ -213,13 +213,9 @@ module pkd_frame_sync_chk #(
       (m_valid && tag_sync && last_sync_reg && (epoch != last_epoch_reg)) |-> sf_start);
 
   a_flip_needs_commit :
-  assert property (@(posedge clk) disable iff (!aresetn) epoch_flip |-> ($past(
-      commit_pending
-  ) || $past(
-      commit_pending, 2
-  ) || $past(
-      commit_pending, 3
-  )));
+  assert property (@(posedge clk) disable iff (!aresetn)
+      settled_reg >= 4'd3 && epoch_flip |->
+      $past(commit_pending) || $past(commit_pending, 2) || $past(commit_pending, 3));
 
   // ==========================================================================
   // Lock control
@@ -229,11 +225,8 @@ module pkd_frame_sync_chk #(
       start_confirm |-> (first_bits[event_lane] && second_bits[event_lane]));
 
   a_lock_from_confirm :
-  assert property (@(posedge clk) disable iff (!aresetn) (sync_state == 2'd2 && $past(
-      sync_state
-  ) != 2'd2) |-> ($past(
-      sync_state
-  ) == 2'd1));
+  assert property (@(posedge clk) disable iff (!aresetn)
+      $past(aresetn) && sync_state == 2'd2 && $past(sync_state) != 2'd2 |-> $past(sync_state) == 2'd1);
 
   // The pilot searched for never lies in a row that has already gone past,
   // and the lock start never lies before the beat being tagged.

@@ -20,15 +20,27 @@ module pkd_freq_loop_chk (
 );
 
   // ==========================================================================
+  // Cycles since aresetn
+  // ==========================================================================
+  // A look back of n cycles is taken only once n edges have passed since the
+  // reset, because a one-cycle reset leaves the values from before it there.
+  logic [7:0] run_cycles_reg;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      run_cycles_reg <= '0;
+    end else if (run_cycles_reg != '1) begin
+      run_cycles_reg <= run_cycles_reg + 8'd1;
+    end
+  end
+
+  // ==========================================================================
   // Step writes
   // ==========================================================================
   // Every change of the step is seen by the loop's pair check.
   a_step_has_version :
-  assert property (@(posedge clk) disable iff (!aresetn) (step != $past(
-      step
-  )) |-> (step_version != $past(
-      step_version
-  )));
+  assert property (@(posedge clk) disable iff (!aresetn)
+      $past(aresetn) && step != $past(step) |-> step_version != $past(step_version));
 
   a_one_writer :
   assert property (@(posedge clk) disable iff (!aresetn) $onehot0(
@@ -36,9 +48,8 @@ module pkd_freq_loop_chk (
   ));
 
   a_loop_latency :
-  assert property (@(posedge clk) disable iff (!aresetn || seq_restart) write_loop |-> $past(
-      pilot_valid, 4
-  ));
+  assert property (@(posedge clk) disable iff (!aresetn || seq_restart)
+      run_cycles_reg >= 8'd4 && write_loop |-> $past(pilot_valid, 4));
 
   a_loop_only_when_active :
   assert property (@(posedge clk) disable iff (!aresetn) write_loop |-> loop_active);
@@ -50,9 +61,8 @@ module pkd_freq_loop_chk (
   assert property (@(posedge clk) disable iff (!aresetn) acq_pending |-> !loop_active);
 
   a_done_follows_estimate :
-  assert property (@(posedge clk) disable iff (!aresetn || seq_restart) acq_done |-> $past(
-      write_estimate
-  ));
+  assert property (@(posedge clk) disable iff (!aresetn || seq_restart)
+      $past(aresetn) && acq_done |-> $past(write_estimate));
 
 endmodule
 

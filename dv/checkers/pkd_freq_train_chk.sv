@@ -21,6 +21,21 @@ module pkd_freq_train_chk #(
   localparam ESTIMATE_LATENCY = 175;
 
   // ==========================================================================
+  // Cycles since aresetn
+  // ==========================================================================
+  // A look back of n cycles is taken only once n edges have passed since the
+  // reset, because a one-cycle reset leaves the values from before it there.
+  logic [7:0] run_cycles_reg;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      run_cycles_reg <= '0;
+    end else if (run_cycles_reg != '1) begin
+      run_cycles_reg <= run_cycles_reg + 8'd1;
+    end
+  end
+
+  // ==========================================================================
   // Sequence and buffer
   // ==========================================================================
   a_state_legal :
@@ -37,9 +52,8 @@ module pkd_freq_train_chk #(
   // The estimate leaves a fixed number of cycles after the training's last beat.
   /* verilator lint_off TICKCOUNT */
   a_estimate_latency :
-  assert property (@(posedge clk) disable iff (!aresetn) estimate_valid |-> $past(
-      capture_last, ESTIMATE_LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!aresetn)
+      run_cycles_reg >= 8'(ESTIMATE_LATENCY) && estimate_valid |-> $past(capture_last, ESTIMATE_LATENCY));
   /* verilator lint_on TICKCOUNT */
 
   a_estimate_pulse :

@@ -40,6 +40,21 @@ module pkd_input_cond_chk #(
   localparam logic [2:0] GEAR_TOP = 3'd5;
 
   // ==========================================================================
+  // Cycles since aresetn
+  // ==========================================================================
+  // A look back of n cycles is taken only once n edges have passed since the
+  // reset, because a one-cycle reset leaves the values from before it there.
+  logic [7:0] run_cycles_reg;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      run_cycles_reg <= '0;
+    end else if (run_cycles_reg != '1) begin
+      run_cycles_reg <= run_cycles_reg + 8'd1;
+    end
+  end
+
+  // ==========================================================================
   // Output range
   // ==========================================================================
   logic out_of_range;
@@ -58,7 +73,8 @@ module pkd_input_cond_chk #(
   assert property (@(posedge clk) disable iff (!aresetn) s_valid |-> ##LATENCY m_valid);
 
   a_latency_out :
-  assert property (@(posedge clk) disable iff (!aresetn) m_valid |-> $past(s_valid, LATENCY));
+  assert property (@(posedge clk) disable iff (!aresetn)
+      run_cycles_reg >= 8'(LATENCY) && m_valid |-> $past(s_valid, LATENCY));
 
   a_output_range :
   assert property (@(posedge clk) disable iff (!aresetn) m_valid |-> !out_of_range);
@@ -106,11 +122,11 @@ module pkd_input_cond_chk #(
 
   a_gear_steps :
   assert property (@(posedge clk) disable iff (!aresetn)
-      gear != $past(gear) |-> gear == '0 || gear == $past(gear) + 3'd1);
+      $past(aresetn) && gear != $past(gear) |-> gear == '0 || gear == $past(gear) + 3'd1);
 
   a_phase_on_update :
   assert property (@(posedge clk) disable iff (!aresetn)
-      (gear != $past(gear)) || (settle_count != $past(settle_count)) |-> $past(update));
+      $past(aresetn) && ((gear != $past(gear)) || (settle_count != $past(settle_count))) |-> $past(update));
 
 endmodule
 

@@ -75,6 +75,21 @@ module pkd_mimo_eq_chk #(
   end
 
   // ==========================================================================
+  // Cycles since aresetn
+  // ==========================================================================
+  // A look back of n cycles is taken only once n edges have passed since the
+  // reset, because a one-cycle reset leaves the values from before it there.
+  logic [7:0] run_cycles_reg;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      run_cycles_reg <= '0;
+    end else if (run_cycles_reg != '1) begin
+      run_cycles_reg <= run_cycles_reg + 8'd1;
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
   a_input_run :
@@ -89,7 +104,8 @@ module pkd_mimo_eq_chk #(
   assert property (@(posedge clk) disable iff (!aresetn) s_valid |-> ##LATENCY m_valid);
 
   a_latency_out :
-  assert property (@(posedge clk) disable iff (!aresetn) m_valid |-> $past(s_valid, LATENCY));
+  assert property (@(posedge clk) disable iff (!aresetn)
+      run_cycles_reg >= 8'(LATENCY) && m_valid |-> $past(s_valid, LATENCY));
 
   a_lanes_kept :
   assert property (@(posedge clk) disable iff (!aresetn)

@@ -53,6 +53,21 @@ module pkd_phase_out_chk #(
   end
 
   // ==========================================================================
+  // Cycles since aresetn
+  // ==========================================================================
+  // A look back of n cycles is taken only once n edges have passed since the
+  // reset, because a one-cycle reset leaves the values from before it there.
+  logic [7:0] run_cycles_reg;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      run_cycles_reg <= '0;
+    end else if (run_cycles_reg != '1) begin
+      run_cycles_reg <= run_cycles_reg + 8'd1;
+    end
+  end
+
+  // ==========================================================================
   // Rows in order, none lost or repeated
   // ==========================================================================
   logic [ROW_W-1:0] rows_in[0:DEPTH-1];
@@ -153,7 +168,8 @@ module pkd_phase_out_chk #(
 
   // The DD error of a row follows it by a fixed six cycles.
   dd_error_follows_row :
-  assert property (disable iff (!aresetn || !reset_seen) m_dd_valid |-> $past(m_valid, 6));
+  assert property (disable iff (!aresetn || !reset_seen)
+      run_cycles_reg >= 8'd6 && m_dd_valid |-> $past(m_valid, 6));
 
 endmodule
 

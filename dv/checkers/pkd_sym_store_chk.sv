@@ -155,7 +155,8 @@ module pkd_sym_store_chk #(
       (m_rec_next == m_rec_head));
 
   row_of_current_generation :
-  assert property (disable iff (!aresetn) m_valid |-> (m_tag[`PKD_TAG_GEN] == $past(lock_gen)));
+  assert property (disable iff (!aresetn)
+      $past(aresetn) && m_valid |-> (m_tag[`PKD_TAG_GEN] == $past(lock_gen)));
 
   // ==========================================================================
   // Lane rule and order

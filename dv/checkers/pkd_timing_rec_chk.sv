@@ -74,13 +74,29 @@ module pkd_timing_rec_chk #(
   end
 
   // ==========================================================================
+  // Cycles since aresetn
+  // ==========================================================================
+  // A look back of n cycles is taken only once n edges have passed since the
+  // reset, because a one-cycle reset leaves the values from before it there.
+  logic [7:0] run_cycles_reg;
+
+  always_ff @(posedge clk) begin
+    if (!aresetn) begin
+      run_cycles_reg <= '0;
+    end else if (run_cycles_reg != '1) begin
+      run_cycles_reg <= run_cycles_reg + 8'd1;
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
   a_latency_in :
   assert property (@(posedge clk) disable iff (!aresetn) s_valid |-> ##LATENCY m_valid);
 
   a_latency_out :
-  assert property (@(posedge clk) disable iff (!aresetn) m_valid |-> $past(s_valid, LATENCY));
+  assert property (@(posedge clk) disable iff (!aresetn)
+      run_cycles_reg >= 8'(LATENCY) && m_valid |-> $past(s_valid, LATENCY));
 
   a_step_range :
   assert property (@(posedge clk) disable iff (!aresetn)
@@ -119,9 +135,8 @@ module pkd_timing_rec_chk #(
   // Every T/2 sample from the interpolator leaves in a symbol or waits as the
   // carried sample.
   a_samples_kept :
-  assert property (@(posedge clk) disable iff (!aresetn) m_valid && $past(
-      aresetn, 2
-  ) |-> 2 * (symbols_out_reg + 32'(symbols)) + 32'($past(
+  assert property (@(posedge clk) disable iff (!aresetn)
+      run_cycles_reg >= 8'd2 && m_valid |-> 2 * (symbols_out_reg + 32'(symbols)) + 32'($past(
       gear_carry
   )) == $past(
       samples_in_reg
