@@ -4,6 +4,7 @@ checkers/pkd_alias_check_chk.sv
 checkers/pkd_ctrl_chk.sv
 checkers/pkd_demap_chk.sv
 checkers/pkd_em_chk.sv
+checkers/pkd_em_prior_chk.sv
 checkers/pkd_eq_adapt_chk.sv
 checkers/pkd_frame_sync_chk.sv
 checkers/pkd_freq_loop_chk.sv

@@ -174,16 +174,6 @@ module pkd_em_chk #(
     end
   end
 
-  // an is at most V0 + 255·V1 with V0 at most 1, so a V1 below 2 keeps the
-  // U9.11 prior variance clear of its limit.
-  localparam logic [23:0] V1_LIMIT = 24'h10_0000;
-
-  prior_variance_in_range :
-  assert property (disable iff (!aresetn || !reset_seen)
-    s_valid |-> s_rec_head[`PKD_REC_V1] < V1_LIMIT &&
-    (!s_tag[`PKD_TAG_GRID] || s_tag[`PKD_TAG_GRID_LANE] == '0 ||
-     s_rec_next[`PKD_REC_V1] < V1_LIMIT));
-
   valid_after_fixed_latency :
   assert property (disable iff (!aresetn || !reset_seen) m_valid == valid_pipe[LATENCY-1]);
 

@@ -33,7 +33,11 @@ module pkd_kalman_chk (
     input logic                   switch_ready,
     input logic                   switch_now,
     input logic [           19:0] switch_ref,
-    input logic [           13:0] switch_dist
+    input logic [           13:0] switch_dist,
+    input logic                   job_start,
+    input logic [           23:0] job_pn_var,
+    input logic [           23:0] set_n0,
+    input logic [`PKD_COEF_W-1:0] set_coef
 );
 
   // ==========================================================================
@@ -242,13 +246,53 @@ module pkd_kalman_chk (
   assert property (@(posedge clk) disable iff (!aresetn) start_n0 |-> engine_idle && free_found);
 
   // ==========================================================================
-  // Record ranges
+  // Gain set scale and slope
   // ==========================================================================
-  // REC_LLR_SCALE holds round(2^34 / N0) down to N0 = 65, below the range of
-  // the specification, so a limited value flags an N0 outside it.
-  a_llr_scale_unsaturated :
+  // PN_VAR is taken at the start of a job, because the engine reads it only
+  // then. Every N0 from 0 to 2^24 - 1 is legal, and a zero divisor gives an
+  // all-ones quotient.
+  localparam logic [39:0] QUOTIENT_MAX = '1;
+  localparam logic [63:0] LLR_MAX = (64'd1 << `PKD_REC_LLR_W) - 64'd1;
+  localparam logic [63:0] S_MAX = (64'd1 << 29) - 64'd1;
+  localparam logic [63:0] V1_MAX = (64'd1 << 24) - 64'd1;
+
+  logic [23:0] job_pn_var_reg;
+
+  always_ff @(posedge clk) begin
+    if (job_start) begin
+      job_pn_var_reg <= job_pn_var;
+    end
+  end
+
+  // The set's fields sit in the record from REC_J0 upwards.
+  logic [`PKD_REC_W-1:0] set_record;
+  logic [39:0] llr_quotient;
+  logic [39:0] s_quotient;
+  logic [63:0] llr_rounded;
+  logic [63:0] s_limited;
+  logic [63:0] v1_rounded;
+  logic [63:0] expected_llr;
+  logic [63:0] expected_v1;
+
+  assign set_record = {set_coef, {(`PKD_REC_W - `PKD_COEF_W) {1'b0}}};
+
+  always_comb begin
+    llr_quotient = (set_n0 == '0) ? QUOTIENT_MAX : 40'((64'd1 << 35) / 64'(set_n0));
+    s_quotient = (set_n0 == '0) ? QUOTIENT_MAX : 40'((64'(job_pn_var_reg) << 11) / 64'(set_n0));
+    llr_rounded = (64'(llr_quotient) + 64'd1) >> 1;
+    expected_llr = (llr_rounded > LLR_MAX) ? LLR_MAX : llr_rounded;
+    s_limited = (64'(s_quotient) > S_MAX) ? S_MAX : 64'(s_quotient);
+    v1_rounded = (s_limited + 64'd16) >> 5;
+    expected_v1 = (v1_rounded > V1_MAX) ? V1_MAX : v1_rounded;
+  end
+
+  a_set_llr_scale :
   assert property (@(posedge clk) disable iff (!aresetn)
-      rec_valid |-> rec_data[`PKD_REC_LLR_SCALE] != {`PKD_REC_LLR_W{1'b1}});
+      slot_write |-> 64'(set_record[`PKD_REC_LLR_SCALE]) == expected_llr);
+
+  a_set_v1 :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      slot_write |-> 64'(set_record[`PKD_REC_V1]) == expected_v1);
 
   // ==========================================================================
   // Pilot register and launch
@@ -327,5 +371,9 @@ bind pkd_kalman pkd_kalman_chk u_pkd_kalman_chk (
     .switch_ready    (u_slots.switch_ready_reg),
     .switch_now      (u_slots.switch_now),
     .switch_ref      (u_slots.switch_ref_reg),
-    .switch_dist     (u_slots.switch_dist_reg)
+    .switch_dist     (u_slots.switch_dist_reg),
+    .job_start       (u_slots.start_commit || u_slots.start_n0),
+    .job_pn_var      (u_slots.job_cfg[`PKD_CFG_PN_VAR]),
+    .set_n0          (u_slots.job_n0_used_reg),
+    .set_coef        (u_slots.set_coef)
 );

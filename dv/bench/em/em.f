@@ -9,3 +9,4 @@
 ../../../rtl/pkd_em_lane.v
 ../../../rtl/pkd_em.v
 ../../checkers/pkd_em_chk.sv
+../../checkers/pkd_em_prior_chk.sv
