@@ -353,8 +353,12 @@ class DecisionDirectedTracking(AdaptationTest):
         self.compare("perfectly equalized twin", self.perfect_twin(settings, starts), delivered, dd_starts, settings)
         fixed_ber, twin_ber, fixed_gmi, twin_gmi = self.compare(
             "adaptive twin", self.adaptive_twin(settings, dd_starts), delivered, dd_starts, settings)
-        assert fixed_ber <= BER_MARGIN * twin_ber, f"BER {fixed_ber:.4g} over {BER_MARGIN} x twin {twin_ber:.4g}"
-        assert abs(fixed_gmi - twin_gmi) <= GMI_MARGIN, f"GMI {fixed_gmi:.4f} against twin {twin_gmi:.4f}"
+        misses = []
+        if not fixed_ber <= BER_MARGIN * twin_ber:
+            misses.append(f"BER {fixed_ber:.4g} over {BER_MARGIN} x twin {twin_ber:.4g}")
+        if not abs(fixed_gmi - twin_gmi) <= GMI_MARGIN:
+            misses.append(f"GMI {fixed_gmi:.4f} against twin {twin_gmi:.4f}")
+        assert not misses, f"against the adaptive twin: {'; '.join(misses)}"
 
 
 @pyuvm.test()

@@ -252,16 +252,24 @@ class LockTest(TrafficTest):
             raise AssertionError(f"LOCKED not reached in {record['symbols_run']:.0f} symbols; states seen "
                                  f"{record['states']}, {self.final['ACQ_RESTART_COUNT']} restarts")
         errors = []
+        misses = []
         try:
             errors += self.check_locked(record)
+            if self.measure_twin and self.delivered:
+                misses += self.against_twin()
         finally:
+            record["errors"] = (errors + misses)[:6]
             if getattr(self, "accuracy", None) is not None:
                 record["ber_ratio"] = round(self.accuracy.fixed_ber / self.accuracy.twin_ber, 4)
                 record["gmi_difference"] = round(self.accuracy.fixed_gmi - self.accuracy.twin_gmi, 4)
             self.write_record(record)
-        for text in errors:
+        for text in errors + misses:
             self.logger.error(text)
-        assert not errors, f"{len(errors)} errors: {errors[0]}"
+
+        # Lock, order and pilots are asserted ahead of the twin, so that a BER
+        # or GMI miss never stands for a failure of acquisition.
+        assert not errors, f"{len(errors)} errors after lock: {errors[0]}"
+        assert not misses, f"against the twin: {'; '.join(misses)}"
 
     def check_locked(self, record):
         errors = []
@@ -283,10 +291,7 @@ class LockTest(TrafficTest):
         pilots = self.check_pilots(record)
         record["pilots_ok"] = not pilots
         errors += pilots
-        try:
-            errors += self.check_after_lock()
-        finally:
-            record["errors"] = errors[:6]
+        errors += self.check_after_lock()
         return errors
 
     # -------------------------------------------------------------------------
@@ -485,8 +490,6 @@ class LockTest(TrafficTest):
             errors.append("a channel superframe delivered twice")
         self.logger.info(f"{len(got)} superframes delivered in order from channel symbol {first}, "
                          f"{len(expected)} expected, bit error rate of the first {delivered[0]['rate']:.4f}")
-        if self.measure_twin:
-            errors += self.against_twin()
         return errors
 
     # -------------------------------------------------------------------------

@@ -298,7 +298,10 @@ class RangeTest(MonitorTest):
     used in the run.
     """
 
-    measure = True
+    # The twin is compared after the monitor and saturation checks, so that a
+    # BER or GMI miss cannot hide a failure of those.
+    measure = False
+    measure_last = True
     symbols = 22_000
     min_windows = 1
 
@@ -315,6 +318,8 @@ class RangeTest(MonitorTest):
             assert gains.v2 < V2_MAX, f"REC_V2 saturates at N0 {n0}"
             assert ratio_input < RATIO_INPUT_MAX, f"EM ratio scale saturates at N0 {n0}"
             assert em.ratio_scale(gains.llr_scale, self.frame.format)[0] < 1 << 16, f"EM ratio mantissa at N0 {n0}"
+        if self.measure_last:
+            self.measure_against_twin()
 
 
 def pilot_n0(derotated, known):
@@ -390,8 +395,20 @@ class FeedbackRangeTest(RangeTest):
             f"twin N0 did not settle in {TWIN_N0_PASSES} passes: {history}"
         return results
 
-    def check_phase(self):
-        super().check_phase()
+    def measure_against_twin(self):
+        # Check the count even when BER or GMI miss, because a short
+        # comparison must not pass for an accuracy miss.
+        self.compared_superframes = None
+        try:
+            super().measure_against_twin()
+        except AssertionError:
+            self.check_compared()
+            raise
+        self.check_compared()
+
+    def check_compared(self):
+        if self.compared_superframes is None:
+            return
         switches = self.env.scoreboard.chain.kalman.switches
         used = [item[3] for item in switches]
         self.logger.info(f"N0 of the smoother after each switch: {used}, twin {self.twin_n0:.1f}, "
@@ -472,7 +489,7 @@ class CounterSlipsAndSent(RangeTest):
     seed = 331
     frame = range_frame(0, 1e-4)
     snr_db = 5.0
-    measure = False
+    measure_last = False
 
     async def after_traffic(self):
         await super().after_traffic()
