@@ -183,7 +183,7 @@ def main():
     owners = {b["name"]: everything[b.get("model", b["name"])] for b in benches}
 
     passed = failed = known_failed = 0
-    passing = []
+    listed_passing = []
     with ThreadPoolExecutor(max_workers=args.jobs) as builds, \
             ThreadPoolExecutor(max_workers=args.jobs) as runs:
         built = {}
@@ -196,9 +196,9 @@ def main():
             bench, build_code, code, build_seconds, run_seconds, log = future.result()
             name = bench["name"]
             if build_code != 0:
-                listed, other, fixed = [], [f"model {owners[name]['name']} did not build"], []
+                listed, other, passing = [], [f"model {owners[name]['name']} did not build"], []
             else:
-                listed, other, fixed = sort_failures(bench, code, known)
+                listed, other, passing = sort_failures(bench, code, known)
             if other:
                 failed += 1
                 verdict = "FAIL"
@@ -216,14 +216,14 @@ def main():
                 print(f"    failed as listed: {case}: {known[(name, case)][1]}", flush=True)
             for text in other:
                 print(f"    failed otherwise: {text}", flush=True)
-            for case in fixed:
+            for case in passing:
                 print(f"    listed but passes now: {case}", flush=True)
-            passing += [f"{name} {case}" for case in fixed]
+            listed_passing += [f"{name} {case}" for case in passing]
 
     if known_failed:
         print(f"{known_failed} benches fail only on listed known issues and do not fail the run")
-    if passing:
-        print(f"{len(passing)} listed test cases pass now: {', '.join(passing)}")
+    if listed_passing:
+        print(f"{len(listed_passing)} listed test cases pass now: {', '.join(listed_passing)}")
     print(f"benches: {passed} passed, {failed} failed")
     return 1 if failed or passed + known_failed == 0 else 0
 
