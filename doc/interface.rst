@@ -85,7 +85,7 @@ The registers sit on the APB4 slave and are reset by presetn. Every register
 is 32 bits wide at a word-aligned byte offset, and bits not listed read as
 zero. A transfer has one wait state, so it takes a setup cycle and two access
 cycles, with pready low in the first access cycle and high in the second. Only
-the busy time of the tap window (section Tap window) adds wait states. A write
+the tap window (section Tap window) adds wait states. A write
 takes effect at the clock edge that ends the first access cycle, and a read
 returns the value held in the first access cycle. pprot is ignored, and so is
 pstrb on reads. pready is low while presetn is low.
@@ -403,6 +403,11 @@ A write of 1 to STEP_ALIAS pulses alias_step in the next cycle with
 alias_step_down taken from the STEP_DOWN bit of the same write. The NCO step
 moves by one alias, 2^24/P in step units, at the clock edge after that.
 
+The NCO is held in reset by aresetn. While aresetn is low, a FREQ_CTRL write
+with STEP_ALIAS set is refused with PSLVERR and changes no field of FREQ_CTRL.
+A write with STEP_ALIAS clear completes normally and sets the other fields,
+which frequency recovery uses from the release of aresetn.
+
 FREQ_STATUS and ALIAS_STATUS show the state of frequency recovery and the
 alias check, as in the table below. Both read as zero while aresetn is low,
 and their counts are reset by aresetn.
@@ -459,6 +464,15 @@ The tap bank takes up to ten cycles to apply a request. An access to TAP_DATA
 or TAP_CTRL is therefore given further wait states until at least 12 cycles
 have passed since the previous request reached the tap bank, and it is then
 performed on the changed bank.
+
+aresetn holds the tap bank in reset. While aresetn is low, a read or write of
+TAP_DATA and every write to TAP_CTRL are refused with PSLVERR, without wait
+states, and change nothing. TAP_INDEX and reads of TAP_CTRL are not affected.
+An access to TAP_DATA or TAP_CTRL whose first access cycle is the first cycle
+after the release of aresetn is given one further wait state, because the
+read register of the tap bank still holds its reset value in that cycle. It
+is then performed on the reset bank, and a read returns the centre-spike
+state.
 
 Equalizer adaptation
 --------------------
@@ -627,7 +641,11 @@ SEQ_ALIAS            3:0     LIMIT         4         alias corrections allowed b
 
 ENABLE resets to 0 in this release, so the sequencer is in MANUAL after
 presetn and the output is enabled by frame lock alone. RESTART acts only when
-ENABLE is 1 after the write. A timeout in CMA or RDE returns the taps to the
+ENABLE is 1 after the write. The sequencer is held in reset by aresetn, so a
+SEQ_CTRL write with both ENABLE and RESTART set is refused with PSLVERR while
+aresetn is low and changes nothing. Any other SEQ_CTRL write completes
+normally, and with ENABLE set the release of aresetn starts acquisition from
+SETTLE. A timeout in CMA or RDE returns the taps to the
 centre spike and repeats CMA, and one in another state restarts acquisition
 from SETTLE. AGC_SETTLED and COND_GEAR come from input conditioning and
 are shown in MANUAL too. At gear g the DC, I/Q and AGC loops step 2^g times
@@ -673,6 +691,10 @@ no register and starts no action.
 * A write with pstrb other than 4'b1111.
 * A write to an RO register.
 * A write to TAP_INDEX with TAP = 15.
+* A transfer whose target is held in reset by aresetn, when aresetn is low in
+  its first access cycle. These transfers are a read or write of TAP_DATA, a
+  write to TAP_CTRL, a FREQ_CTRL write with STEP_ALIAS set and a SEQ_CTRL
+  write with ENABLE and RESTART both set.
 
 Reads of WO registers complete without error.
 
@@ -715,15 +737,23 @@ Alias verdict in the cycle of an alias_step pulse      the verdict is ignored
 
 The rules for resets are these. A transfer whose setup phase falls in the
 first cycle after presetn is released completes normally with one wait
-state. A transfer in the first cycle after aresetn is released completes
-normally, because the registers are in the presetn domain. A commit requested
+state. The registers are in the presetn domain, so transfers complete
+normally while aresetn is low, except those that would pass a request to
+logic held in reset by aresetn. These are refused with PSLVERR and change
+nothing, as listed in section Errors. A transfer whose first access cycle is
+the first cycle after aresetn is released completes normally, with one more
+wait state for TAP_DATA and TAP_CTRL (section Tap window). A request accepted
+before aresetn falls is cleared by the reset together with the state it was
+sent to change. A commit requested
 while aresetn is low is held, and it is checked after the bank 0 commit that
 the release of aresetn implies, once the gain engine is idle. An aresetn
 during a check abandons the check, and the request is checked again after the
 release. presetn cancels a
 held commit, a commit being checked and the wait for an epoch flip
 (commit_pending falls), and it resets the last accepted set to the reset
-values of the programmed registers. The datapath keeps both banks and the
+values of the programmed registers. A cancelled check also stops the
+reciprocal division of its P, so the next accepted set carries
+RECIP_P = round(2^21 / P) of its own P. The datapath keeps both banks and the
 epoch through presetn. aresetn clears commit_pending and loads both banks
 from the last accepted set, so a commit that was accepted but not yet flipped
 takes effect through aresetn.
