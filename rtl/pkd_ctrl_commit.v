@@ -184,8 +184,12 @@ module pkd_ctrl_commit #(
   wire [ DIV_NUM_W-1:0] divide_numer = {1'b1, {(DIV_NUM_W - 1) {1'b0}}} + {14'd0, check_p[8:1]};
   wire                  divide_done;
 
-  // The sequence starts the divider only when it is idle, and quotient bits
-  // above RECIP_W are nonzero only for a P that the check refuses.
+  // The divider ignores start while busy, so it is reset by either reset with
+  // the check sequence. A check cancelled by presetn would otherwise leave it
+  // running, and the next check would take the cancelled quotient.
+  wire                  divide_resetn = aresetn && presetn;
+
+  // Quotient bits above RECIP_W are nonzero only for a P that the check refuses
   /* verilator lint_off UNUSEDSIGNAL */
   wire                  divide_busy;
   wire [ DIV_NUM_W-1:0] divide_quot;
@@ -196,7 +200,7 @@ module pkd_ctrl_commit #(
       .DEN_W(DIV_DEN_W)
   ) u_recip_div (
       .clk    (clk),
-      .aresetn(aresetn),
+      .aresetn(divide_resetn),
       .start  (divide_start),
       .numer  (divide_numer),
       .denom  (check_p),

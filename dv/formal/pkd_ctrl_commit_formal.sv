@@ -187,6 +187,17 @@ module pkd_ctrl_commit_formal #(
       if (commit_start) begin
         assert (commit_bank != active_epoch);
       end
+
+      // The divider runs only in DIVIDE, so every check finds it idle
+      if (dut.state_reg != 2'd2) begin
+        assert (!dut.divide_busy);
+      end
+      if ((dut.state_reg == 2'd0) || (dut.state_reg == 2'd1)) begin
+        assert (!dut.divide_done);
+      end
+      if (dut.state_reg == 2'd2) begin
+        assert (dut.divide_busy || dut.divide_done);
+      end
     end
   end
 
@@ -221,6 +232,14 @@ module pkd_ctrl_commit_formal #(
   start_targets_free_bank :
   assert property (@(posedge clk) disable iff (!checking_reg)
       commit_start |-> commit_bank != active_epoch);
+
+  divider_idle_outside_divide :
+  assert property (@(posedge clk) disable iff (!checking_reg)
+      (dut.state_reg != 2'd2) |-> !dut.divide_busy);
+
+  divider_runs_in_divide :
+  assert property (@(posedge clk) disable iff (!checking_reg)
+      (dut.state_reg == 2'd2) |-> dut.divide_busy || dut.divide_done);
 `endif
 
 endmodule
