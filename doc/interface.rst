@@ -692,9 +692,9 @@ no register and starts no action.
 * A write to an RO register.
 * A write to TAP_INDEX with TAP = 15.
 * A transfer whose target is held in reset by aresetn, when aresetn is low in
-  its first access cycle. These transfers are a read or write of TAP_DATA, a
-  write to TAP_CTRL, a FREQ_CTRL write with STEP_ALIAS set and a SEQ_CTRL
-  write with ENABLE and RESTART both set.
+  the cycle before pready rises. These transfers are a read or write of
+  TAP_DATA, a write to TAP_CTRL, a FREQ_CTRL write with STEP_ALIAS set and a
+  SEQ_CTRL write with ENABLE and RESTART both set.
 
 Reads of WO registers complete without error.
 

@@ -178,6 +178,13 @@ module pkd_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_TAP_INDEX = 10'h01C;
   localparam [ADDR_W-1:0] ADDR_TAP_DATA = 10'h01D;
   localparam [ADDR_W-1:0] ADDR_TAP_CTRL = 10'h01E;
+  localparam [ADDR_W-1:0] ADDR_SEQ_CTRL = 10'h030;
+  localparam [ADDR_W-1:0] ADDR_FREQ_CTRL = 10'h03C;
+
+  // Request bits of words held in the unit blocks
+  localparam SEQ_ENABLE = 0;
+  localparam SEQ_RESTART = 1;
+  localparam FREQ_STEP_ALIAS = 4;
 
   // ==========================================================================
   // Reset values and field sizes
@@ -202,6 +209,7 @@ module pkd_ctrl_regs #(
   localparam TAP_INVALID = 4'd15;
   localparam TAP_BUSY_W = 4;
   localparam [TAP_BUSY_W-1:0] TAP_BUSY_CYCLES = 4'd12;
+  localparam [TAP_BUSY_W-1:0] TAP_RELEASE_CYCLES = 4'd1;
 
   localparam [4:0] BUILD_LANES = LANES[4:0];
   localparam [4:0] BUILD_MIN_SYMBOLS = (LANES == 16) ? 5'd14 : 5'd3;
@@ -263,14 +271,27 @@ module pkd_ctrl_regs #(
   wire [         ADDR_W-1:0] word = paddr[`PKD_APB_ADDR_W-1:2];
   wire                       aligned = (paddr[1:0] == 2'b00);
   wire                       is_tap_access = (word == ADDR_TAP_DATA) || (word == ADDR_TAP_CTRL);
-  wire                       tap_stall = is_tap_access && (tap_busy_reg != {TAP_BUSY_W{1'b0}});
+
+  wire                       tap_ctrl_write = pwrite && (word == ADDR_TAP_CTRL);
+  wire                       tap_request = (word == ADDR_TAP_DATA) || tap_ctrl_write;
+  wire                       step_request = (word == ADDR_FREQ_CTRL) && pwdata[FREQ_STEP_ALIAS];
+  wire                       restart_bits = pwdata[SEQ_ENABLE] && pwdata[SEQ_RESTART];
+  wire                       restart_request = (word == ADDR_SEQ_CTRL) && restart_bits;
+  wire                       unit_request = pwrite && (step_request || restart_request);
+  wire                       tap_busy = (tap_busy_reg != {TAP_BUSY_W{1'b0}});
+
+  // Requests to logic held in reset by aresetn are refused without wait states
+  wire                       datapath_refused = !aresetn && (tap_request || unit_request);
+  wire                       tap_stall = is_tap_access && aresetn && tap_busy;
   wire                       access = psel && penable && !pready_reg;
   wire                       perform = access && !tap_stall;
 
-  // The sequencer's row shift yields to a tap window access of the same cycle
+  // The sequencer's row shift yields to a tap window access of the same cycle.
+  // It is not taken while aresetn is low, because the sequencer drops the
+  // request at that edge and the shift would reach the bank after the reset.
   wire                       tap_idle = (tap_busy_reg == {TAP_BUSY_W{1'b0}});
   wire                       tap_used = perform && is_tap_access;
-  wire                       shift_accept = seq_shift_request && tap_idle && !tap_used;
+  wire                       shift_accept = aresetn && seq_shift_request && tap_idle && !tap_used;
 
   reg                        mapped;
   reg                        read_only;
@@ -397,7 +418,7 @@ module pkd_ctrl_regs #(
 
   wire write_error = pwrite && ((pstrb != 4'b1111) || read_only ||
                      ((word == ADDR_TAP_INDEX) && (pwdata[3:0] == TAP_INVALID)));
-  wire error = !mapped || !aligned || write_error;
+  wire error = !mapped || !aligned || write_error || datapath_refused;
   wire write = perform && pwrite && !error;
 
   // ==========================================================================
@@ -468,6 +489,12 @@ module pkd_ctrl_regs #(
         end
         default:             ;
       endcase
+    end
+
+    // The tap bank read register is cleared by aresetn, so the window stays
+    // busy for the first cycle after the release.
+    if (!aresetn) begin
+      tap_busy_next = TAP_RELEASE_CYCLES;
     end
   end
 

@@ -188,20 +188,31 @@ Resets
 
 The registers of pkd_ctrl are reset by the domains listed below.
 
-======================================  ==========================================
-State                                   Reset by
-======================================  ==========================================
-register file, request copy and flag    presetn
-last accepted set                       presetn, to the programmed reset values
-commit sequence, commit_pending         presetn or aresetn
-banks, active_epoch, commit_start       aresetn
-sequencer state, timer and requests     presetn or aresetn
-======================================  ==========================================
+========================================  ===========================================
+State                                     Reset by
+========================================  ===========================================
+register file, request copy and flag      presetn
+tap window busy counter                   presetn, and held at 1 while aresetn is low
+last accepted set                         presetn, to the programmed reset values
+commit sequence, divider, commit_pending  presetn or aresetn
+banks, active_epoch, commit_start         aresetn
+sequencer state, timer and requests       presetn or aresetn
+========================================  ===========================================
 
 While aresetn is low both banks load the last accepted set, or the reset
 values of the programmed registers when presetn is low in the same cycle.
 The release of aresetn acts as a commit of bank 0 without a commit_start
 pulse, because the Kalman smoother computes bank 0 by itself after its own
-reset. The divider shares aresetn with the commit sequence, so an aresetn in
-the middle of a check abandons it, and the request stays held because its
-flag is reset only by presetn. The check then runs again after the release.
+reset. The divider is reset with the commit sequence by either reset, so a
+reset in the middle of a check abandons the division too, and the next check
+always finds the divider idle. After an aresetn the request stays held,
+because its flag is reset only by presetn, and the check runs again after
+the release.
+
+While aresetn is low, pkd_ctrl_regs refuses the transfers that would pass a
+request to a unit held in reset: a read or write of TAP_DATA, a write to
+TAP_CTRL, a FREQ_CTRL write with STEP_ALIAS set and a SEQ_CTRL write with
+ENABLE and RESTART set. The refusal is decided in the first access cycle,
+like the other errors. The tap window busy counter is held at 1 while aresetn
+is low, so a tap window access in the first cycle after the release waits
+one cycle for the read register of the tap bank.

@@ -26,6 +26,11 @@ module pkd_ctrl_chk #(
     input wire                       epoch_flip,
     input wire                       commit_accepted,
     input wire [                7:0] commit_error,
+    input wire                       divide_start,
+    input wire                       divide_busy,
+
+    // Requests from the register file to logic reset by aresetn
+    input wire [5:0] datapath_pulses,
 
     // Interrupts and counters
     input wire [ 10:0] irq_events,
@@ -113,8 +118,33 @@ module pkd_ctrl_chk #(
   ));
 
   // ==========================================================================
+  // Requests to logic in datapath reset
+  // ==========================================================================
+  localparam [`PKD_APB_ADDR_W-1:0] OFFSET_TAP_DATA = 'h074;
+  localparam [`PKD_APB_ADDR_W-1:0] OFFSET_TAP_CTRL = 'h078;
+  localparam [`PKD_APB_ADDR_W-1:0] OFFSET_SEQ_CTRL = 'h0C0;
+  localparam [`PKD_APB_ADDR_W-1:0] OFFSET_FREQ_CTRL = 'h0F0;
+
+  wire datapath_request = (paddr == OFFSET_TAP_DATA) || (pwrite && (paddr == OFFSET_TAP_CTRL)) ||
+      (pwrite && (paddr == OFFSET_FREQ_CTRL) && pwdata[4]) ||
+      (pwrite && (paddr == OFFSET_SEQ_CTRL) && (pwdata[1:0] == 2'b11));
+
+  // No wait state is added while aresetn is low, so the refusal follows at once
+  refused_in_datapath_reset :
+  assert property (disable iff (!presetn)
+      psel && penable && !pready && !aresetn && datapath_request |=> pready && pslverr);
+
+  // A request pulse follows a transfer performed with aresetn high
+  no_request_from_reset_cycle :
+  assert property (disable iff (!presetn) !$past(aresetn) |-> (datapath_pulses == '0));
+
+  // ==========================================================================
   // Commit and banks
   // ==========================================================================
+  // Every check finds the divider idle, so its start is never lost
+  check_finds_divider_idle :
+  assert property (disable iff (!presetn || !aresetn) divide_start |-> !divide_busy);
+
   // A bank changes only while the other bank is in use and no flip is awaited
   bank0_quiet_in_use :
   assert property (disable iff (!aresetn) $past(
@@ -493,6 +523,16 @@ bind pkd_ctrl pkd_ctrl_chk #(
     .epoch_flip(epoch_flip),
     .commit_accepted(commit_accepted),
     .commit_error(commit_error),
+    .divide_start(u_commit.divide_start),
+    .divide_busy(u_commit.divide_busy),
+    .datapath_pulses({
+      tap_write,
+      bank_reset,
+      row_reload,
+      row_shift,
+      manual_alias_step,
+      seq_restart_write
+    }),
     .irq_events(u_regs.u_irq.irq_events),
     .irq_status(u_regs.u_irq.irq_status_reg),
     .counts(u_regs.u_counters.live_counts),

@@ -188,6 +188,29 @@ TAP_CTRL_BANK_RESET = 1 << 0
 TAP_CTRL_ROW_RELOAD = 1 << 1
 TAP_CTRL_ROW_SHIFT = 1 << 2
 
+FREQ_CTRL_STEP_ALIAS = 1 << 4
+FREQ_CTRL_STEP_DOWN = 1 << 5
+
+
+def refused_in_datapath_reset(name, write, value=0):
+    """A transfer that gives PSLVERR and changes nothing while aresetn is low.
+
+    These transfers pass a request to logic that aresetn holds in reset. Every
+    other transfer completes as usual while aresetn is low.
+    """
+    if name == "TAP_DATA":
+        return True
+    if not write:
+        return False
+    if name == "TAP_CTRL":
+        return True
+    if name == "FREQ_CTRL":
+        return bool(value & FREQ_CTRL_STEP_ALIAS)
+    if name == "SEQ_CTRL":
+        both = SEQ_CTRL_ENABLE | SEQ_CTRL_RESTART
+        return value & both == both
+    return False
+
 
 # =============================================================================
 # Field packing
