@@ -85,8 +85,8 @@ registered as a one-cycle restart request, so both reach the sequencer in the
 cycle after the write.
 
 The sequencer's row shift request is passed to the tap bank in a cycle in
-which the busy counter is zero and no access to TAP_DATA or TAP_CTRL is
-performed. It then pulses row_shift with its own shift, loads the busy
+which aresetn is high, the busy counter is zero and no access to TAP_DATA or
+TAP_CTRL is performed. It then pulses row_shift with its own shift, loads the busy
 counter with 12 and is acknowledged to the sequencer in the same cycle.
 
 Sequencer
