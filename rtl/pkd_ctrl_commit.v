@@ -184,9 +184,8 @@ module pkd_ctrl_commit #(
   wire [ DIV_NUM_W-1:0] divide_numer = {1'b1, {(DIV_NUM_W - 1) {1'b0}}} + {14'd0, check_p[8:1]};
   wire                  divide_done;
 
-  // The divider ignores start while busy, so it is reset by either reset with
-  // the check sequence. A check cancelled by presetn would otherwise leave it
-  // running, and the next check would take the cancelled quotient.
+  // The divider ignores start while busy. It is reset by either reset with the
+  // check sequence, to avoid a cancelled division ending in the next check.
   wire                  divide_resetn = aresetn && presetn;
 
   // Quotient bits above RECIP_W are nonzero only for a P that the check refuses

@@ -189,7 +189,6 @@ TAP_CTRL_ROW_RELOAD = 1 << 1
 TAP_CTRL_ROW_SHIFT = 1 << 2
 
 FREQ_CTRL_STEP_ALIAS = 1 << 4
-FREQ_CTRL_STEP_DOWN = 1 << 5
 
 
 def refused_in_datapath_reset(name, write, value=0):
