@@ -26,7 +26,8 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 # the repository history. The register changes that were made to the earlier
 # form on other branches, and merged after the block module, are merged into
 # the reference from EQUIV_CHANGES: the DD steps and the alias average at
-# reset, and AGC_SETTLED and COND_GEAR in SEQ_STATUS.
+# reset, AGC_SETTLED and COND_GEAR in SEQ_STATUS, and the transfers refused
+# while aresetn is low.
 EQUIV_REF     := 34af742b20ba0843b89948dbf551e12d1f44e884
 EQUIV_CHANGES := 0d7e9feef304eac22a2bcf2200639e73f0d070af \
                  d1b428b6b9d1b6e934525af3f3d97672a7b89c69 \
