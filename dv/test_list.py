@@ -15,6 +15,7 @@ REGISTER_CASES = [
     "RegisterMapAgainstDatasheet", "FreqAliasStepByRegister", "CommitDatapathResetInCheck",
 ]
 RESET_CASES = ["DatapathResetMidTraffic", "RegisterResetMidTraffic", "MonitorsAfterDatapathReset"]
+RESET_TRAFFIC_CASES = ["OutputMarkersInDatapathReset", "OneCycleDatapathResetAtLock"]
 
 SYNC_CASES = [
     "ConfirmFailsOnYPilots", "LockMissOnYTraining", "StaleExpectationAfterOutage", "LockAfterOutageWithoutEarlierLock",
@@ -132,6 +133,23 @@ BENCHES = [
         "name": "top_lanes4_timing",
         "model": "top_lanes4",
         "module": "test_timing",
+    },
+    # Register accesses in and right after each reset, and resets in traffic
+    {
+        "name": "top_lanes4_reset_access",
+        "model": "top_lanes4",
+        "module": "test_reset_access",
+    },
+    {
+        "name": "top_lanes4_reset_traffic",
+        "model": "top_lanes4",
+        "module": "test_resets",
+        "testcases": RESET_TRAFFIC_CASES,
+    },
+    {
+        "name": "top_lanes4_small_n0",
+        "model": "top_lanes4",
+        "module": "test_small_n0",
     },
     # Monitors, N0 feedback and the soft-output range. The cases that miss a
     # target run as a bench of their own (README, Known issues).
@@ -365,6 +383,22 @@ BENCHES = [
         "model": "top_lanes16",
         "module": "test_lock",
         "testcases": ["LockQam64Plus250MHzMinus100ppm"],
+    },
+    {
+        "name": "top_lanes16_reset_access",
+        "model": "top_lanes16",
+        "module": "test_reset_access",
+    },
+    {
+        "name": "top_lanes16_reset_traffic",
+        "model": "top_lanes16",
+        "module": "test_resets",
+        "testcases": RESET_TRAFFIC_CASES,
+    },
+    {
+        "name": "top_lanes16_small_n0",
+        "model": "top_lanes16",
+        "module": "test_small_n0",
     },
     {
         "name": "settings_lanes16",

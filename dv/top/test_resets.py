@@ -6,7 +6,7 @@ import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from top.rx_env import RESET_CYCLES, TrafficTest, default_controls
+from top.rx_env import RESET_CYCLES, TrafficTest, default_controls, whole_superframes
 from top.top_settings import pn_var_at
 from top.test_monitors import MonitorTest
 from pkdmodel import channel, regs
@@ -203,3 +203,141 @@ class MonitorsAfterDatapathReset(MonitorTest):
             self.final = await self.read_set()
             if self.final is not None:
                 break
+
+
+# =============================================================================
+# Output markers in the first cycle of aresetn
+# =============================================================================
+TUSER_LANE_VALID = 0xFFFF
+
+
+def held_ready(pattern, control):
+    """The ready pattern, with m_axis_tready held low while control["hold"] is set."""
+    while True:
+        pause = next(pattern)
+        yield True if control["hold"] else pause
+
+
+@pyuvm.test()
+class OutputMarkersInDatapathReset(ResetTest):
+    """aresetn falls while a beat of an open superframe is held on m_axis.
+
+    tuser and tlast must read as zero in every cycle with tvalid low, the
+    first cycle of aresetn included, and the output after the relock must
+    equal the model.
+    """
+
+    seed = 204
+
+    def ready_pattern(self):
+        self.ready_control = {"hold": False}
+        return held_ready(super().ready_pattern(), self.ready_control)
+
+    async def watch_markers(self, errors):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.m_axis_tvalid.value):
+                continue
+            tuser = int(dut.m_axis_tuser.value)
+            tlast = int(dut.m_axis_tlast.value)
+            if (tuser or tlast) and len(errors) < 8:
+                errors.append(f"cycle {self.env.counter.count}: tvalid low with tuser {tuser:#x}, tlast {tlast}, "
+                              f"aresetn {int(dut.aresetn.value)}")
+
+    async def run_phase(self):
+        self.raise_objection()
+        errors = []
+        await self.begin(default_controls())
+        cocotb.start_soon(self.watch_markers(errors))
+        output = channel.generate(self.channel_config())
+        self.send(output.beats)
+        while len(self.env.output.received) < 200:
+            await RisingEdge(self.dut.clk)
+
+        # stall the output until a beat inside a superframe is held
+        self.ready_control["hold"] = True
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if (int(dut.m_axis_tvalid.value) and not int(dut.m_axis_tready.value) and not int(dut.m_axis_tlast.value)
+                    and int(dut.m_axis_tuser.value) & TUSER_LANE_VALID):
+                held = int(dut.m_axis_tuser.value)
+                break
+
+        # aresetn in the next cycle, in which that beat is still held
+        await RisingEdge(dut.clk)
+        self.env.scoreboard.mark("aresetn")
+        dut.aresetn.value = 0
+        await ReadOnly()
+        first = (int(dut.m_axis_tvalid.value), int(dut.m_axis_tuser.value), int(dut.m_axis_tlast.value))
+        await RisingEdge(dut.clk)
+        self.ready_control["hold"] = False
+        await self.cycles(RESET_CYCLES - 1)
+        dut.aresetn.value = 1
+
+        await self.env.input.wait_sent()
+        await self.cycles(self.drain_cycles)
+        assert first == (0, 0, 0), (f"first cycle of aresetn with tuser {held:#x} held: tvalid, tuser, tlast "
+                                    f"{first[0]}, {first[1]:#x}, {first[2]}")
+        assert not errors, errors
+        state = await self.read("SYNC_STATUS")
+        assert state & 0x3 == 2, f"SYNC_STATUS {state:#x} after relock"
+        self.drop_objection()
+
+
+# =============================================================================
+# One-cycle datapath reset at lock
+# =============================================================================
+SHORT_RESETS = 2
+OUTPUT_BEFORE_SECOND = 150
+
+
+@pyuvm.test()
+class OneCycleDatapathResetAtLock(ResetTest):
+    """aresetn low for exactly one cycle at frame lock, with an input beat in every cycle.
+
+    The first pulse comes as soon as SYNC_STATUS reads lock and the second
+    after the relock has sent output. The block must relock after each, no
+    checker may fire, and the output must equal the model.
+    """
+
+    seed = 205
+    symbols = 40_000
+    ready_fraction = 1.0
+    min_superframes = 4
+
+    async def run_phase(self):
+        self.raise_objection()
+        errors = []
+        cocotb.start_soon(self.status_in_reset(errors))
+        await self.begin(default_controls())
+        output = channel.generate(self.channel_config())
+        self.send(output.beats)
+        dut = self.dut
+        for pulse in range(SHORT_RESETS):
+            while (await self.read("SYNC_STATUS")) & 0x3 != 2:
+                pass
+            if pulse:
+                seen = len(self.env.output.received)
+                while len(self.env.output.received) < seen + OUTPUT_BEFORE_SECOND:
+                    await RisingEdge(dut.clk)
+            await RisingEdge(dut.clk)
+            self.env.scoreboard.mark("aresetn")
+            dut.aresetn.value = 0
+            await RisingEdge(dut.clk)
+            dut.aresetn.value = 1
+            self.logger.info(f"one-cycle aresetn {pulse + 1} at cycle {self.env.counter.count - 1}")
+
+        await self.env.input.wait_sent()
+        await self.cycles(self.drain_cycles)
+        state = await self.read("SYNC_STATUS")
+        assert state & 0x3 == 2, f"SYNC_STATUS {state:#x} at the end, no relock"
+        received = self.env.output.received
+        start = max((number for number, item in enumerate(received) if item is None), default=-1) + 1
+        complete = whole_superframes(received[start:])
+        assert len(complete) >= 2, f"{len(complete)} whole superframes after the last reset"
+        assert not errors, errors[:4]
+        self.drop_objection()

@@ -278,3 +278,24 @@ def largest_span(lanes=16):
     while -(-(span + 1 + 31) // min_symbols(lanes)) + 44 <= STORE_BEATS:
         span += 1
     return span
+
+
+# =============================================================================
+# Accesses refused in datapath reset
+# =============================================================================
+FREQ_CTRL_STEP_ALIAS = 1 << 4
+
+
+def refused_in_datapath_reset(name, write, value=0):
+    """An access whose target logic aresetn holds in reset, refused with PSLVERR and changing nothing.
+
+    The registers themselves are in the presetn domain, so every other access
+    completes normally while aresetn is low.
+    """
+    if name == "TAP_DATA":
+        return True
+    if name == "TAP_CTRL":
+        return write
+    if name == "FREQ_CTRL":
+        return write and bool(value & FREQ_CTRL_STEP_ALIAS)
+    return False
