@@ -18,6 +18,7 @@ HELD_ACCESS_CYCLES = 6
 STEP_FIELD = (1 << 24) - 1
 TAP_WORD = 0xFA991234
 TAP_SPIKE = 16384
+TAP_BUSY_CYCLES = 16
 ACTIVE_NAMES = ("ACTIVE_FRAME", "ACTIVE_MODE", "ACTIVE_PN_VAR", "ACTIVE_RECIP_P")
 
 
@@ -71,7 +72,7 @@ class ApbPort:
         self.test = test
         self.dut = test.dut
 
-    async def transfer(self, name, write=False, value=0, limit=TRANSFER_LIMIT):
+    async def transfer(self, name, write=False, value=0, limit=TRANSFER_LIMIT, at_access=None):
         dut = self.dut
         dut.psel.value = 1
         dut.penable.value = 0
@@ -83,6 +84,8 @@ class ApbPort:
         await RisingEdge(dut.clk)
 
         dut.penable.value = 1
+        if at_access is not None:
+            at_access()
         while True:
             await ReadOnly()
             ready = int(dut.pready.value)
@@ -102,11 +105,11 @@ class ApbPort:
         dut.pwrite.value = 0
         return result
 
-    async def write(self, name, value, limit=TRANSFER_LIMIT):
-        return await self.transfer(name, True, value, limit)
+    async def write(self, name, value, limit=TRANSFER_LIMIT, at_access=None):
+        return await self.transfer(name, True, value, limit, at_access)
 
-    async def read(self, name):
-        return await self.transfer(name)
+    async def read(self, name, at_access=None):
+        return await self.transfer(name, at_access=at_access)
 
     async def program(self, settings):
         for name, value in (("CFG_FRAME", regs.frame_word(settings)), ("CFG_MODE", regs.mode_word(settings)),
@@ -139,12 +142,30 @@ class ResetAccessTest(RxBaseTest):
         self.failures.append(text)
         self.logger.error(text)
 
-    def expect_normal(self, what, transfer):
-        """A transfer that completes as the Access section gives it: one wait state, no PSLVERR."""
-        if not transfer.ready or transfer.error or transfer.wait_states != ONE_WAIT_STATE:
-            self.fail(f"{what}: expected pready after one wait state without PSLVERR, seen {transfer.describe()}")
+    def expect_normal(self, what, transfer, wait_states=ONE_WAIT_STATE):
+        """A transfer that completes without PSLVERR after the given wait states."""
+        if not transfer.ready or transfer.error or transfer.wait_states != wait_states:
+            self.fail(f"{what}: expected pready after {wait_states} wait states without PSLVERR, "
+                      f"seen {transfer.describe()}")
             return False
         return True
+
+    async def release_datapath_reset(self, access, name, write=False, value=0):
+        """Release aresetn with a transfer in the first cycle after it, and return the transfer and its wait states.
+
+        With access "setup" the setup phase is the first cycle after the
+        release, and with "access" the first access cycle is, the setup phase
+        being the last cycle of the reset.
+        """
+        if access == "setup":
+            self.dut.aresetn.value = 1
+            return await self.port.transfer(name, write, value), ONE_WAIT_STATE
+
+        def release():
+            self.dut.aresetn.value = 1
+
+        transfer = await self.port.transfer(name, write, value, at_access=release)
+        return transfer, regs.wait_states_after_datapath_reset(name)
 
     def expect_refused(self, what, transfer):
         if not transfer.ready or not transfer.error:
@@ -256,76 +277,92 @@ class CommitRegisterResetInCheck(ResetAccessTest):
 
 
 # =============================================================================
-# Tap window and alias step in datapath reset
+# Tap window, alias step and sequencer start in datapath reset
 # =============================================================================
 SPIKE_INDEX = tap_index(7)
 PLAIN_INDEX = tap_index(3)
 FIRST_ACCESSES = ("TAP_DATA write", "TAP_DATA read", "TAP_CTRL write", "FREQ_CTRL write")
+RELEASE_PHASES = ("setup", "access")
 THRESHOLD_FIVE = 5 << 12
+SEQ_STATE_FIELD = 0x7
+FIRST_VALUES = {
+    "TAP_DATA": TAP_WORD,
+    "TAP_CTRL": regs.TAP_CTRL_ROW_RELOAD,
+    "FREQ_CTRL": regs.FREQ_CTRL_RESET | regs.FREQ_CTRL_STEP_ALIAS,
+}
 
 
 @pyuvm.test()
 class DatapathResetRefusesTapAndAlias(ResetAccessTest):
-    """TAP_DATA, TAP_CTRL and FREQ_CTRL.STEP_ALIAS are refused while aresetn holds their logic.
+    """TAP_DATA, TAP_CTRL, FREQ_CTRL.STEP_ALIAS and a sequencer start are refused while aresetn is low.
 
-    Each of four aresetn pulses carries the refused transfers, and the first
-    cycle after each release starts one of them, which must then complete
-    normally and act. FREQ_STEP stays 0 and the sequencer in MANUAL, so only
-    an alias step moves FREQ_STATUS.STEP.
+    Every aresetn pulse carries all the refused transfers, and the release
+    of each starts one of the first four, with its setup phase or its first
+    access cycle in the first cycle after the release. That transfer must
+    complete normally and act. FREQ_STEP stays 0 and the sequencer in MANUAL,
+    so only an alias step moves FREQ_STATUS.STEP.
     """
+
+    async def refused_in_reset(self, what, index):
+        port = self.port
+        self.expect_normal(f"{what}, TAP_INDEX write", await port.write("TAP_INDEX", index))
+        self.expect_refused(f"{what}, TAP_DATA write {TAP_WORD:#x}", await port.write("TAP_DATA", TAP_WORD))
+        self.expect_refused(f"{what}, TAP_DATA read", await port.read("TAP_DATA"))
+        self.expect_refused(f"{what}, TAP_CTRL write ROW_RELOAD",
+                            await port.write("TAP_CTRL", regs.TAP_CTRL_ROW_RELOAD))
+        alias_write = regs.FREQ_CTRL_RESET | regs.FREQ_CTRL_STEP_ALIAS | THRESHOLD_FIVE
+        assert regs.refused_in_datapath_reset("FREQ_CTRL", True, alias_write)
+        self.expect_refused(f"{what}, FREQ_CTRL write {alias_write:#x}", await port.write("FREQ_CTRL", alias_write))
+        assert regs.refused_in_datapath_reset("SEQ_CTRL", True, regs.SEQ_CTRL_START)
+        self.expect_refused(f"{what}, SEQ_CTRL write ENABLE and RESTART",
+                            await port.write("SEQ_CTRL", regs.SEQ_CTRL_START))
+        await self.expect_value(f"{what}, FREQ_CTRL after the refused write", "FREQ_CTRL", regs.FREQ_CTRL_RESET)
+        await self.expect_value(f"{what}, SEQ_CTRL after the refused write", "SEQ_CTRL", 0)
 
     async def run_phase(self):
         self.raise_objection()
         await self.begin()
         port = self.port
         alias = round(2**24 / Settings().p)
-        for first in FIRST_ACCESSES:
-            index = SPIKE_INDEX if first == "TAP_DATA read" else PLAIN_INDEX
-            await port.write("TAP_INDEX", index)
-            self.dut.aresetn.value = 0
-            await self.cycles(2)
+        for phase in RELEASE_PHASES:
+            for first in FIRST_ACCESSES:
+                name = first.split()[0]
+                write = first.endswith("write")
+                index = PLAIN_INDEX if write else SPIKE_INDEX
+                await port.write("TAP_INDEX", index)
+                self.dut.aresetn.value = 0
+                await self.cycles(2)
+                await self.refused_in_reset(f"aresetn low ({first} at the release, {phase} phase)", index)
+                await self.cycles(3)
 
-            # refused transfers
-            what = f"aresetn low ({first} after it)"
-            self.expect_normal(f"{what}, TAP_INDEX write", await port.write("TAP_INDEX", index))
-            self.expect_refused(f"{what}, TAP_DATA write {TAP_WORD:#x}", await port.write("TAP_DATA", TAP_WORD))
-            self.expect_refused(f"{what}, TAP_DATA read", await port.read("TAP_DATA"))
-            self.expect_refused(f"{what}, TAP_CTRL write ROW_RELOAD",
-                                await port.write("TAP_CTRL", regs.TAP_CTRL_ROW_RELOAD))
-            alias_write = regs.FREQ_CTRL_RESET | regs.FREQ_CTRL_STEP_ALIAS | THRESHOLD_FIVE
-            assert regs.refused_in_datapath_reset("FREQ_CTRL", True, alias_write)
-            self.expect_refused(f"{what}, FREQ_CTRL write {alias_write:#x}", await port.write("FREQ_CTRL", alias_write))
-            await self.expect_value(f"{what}, FREQ_CTRL after the refused write", "FREQ_CTRL", regs.FREQ_CTRL_RESET)
-            await self.cycles(4)
-
-            # the access in the first cycle after the release
-            self.dut.aresetn.value = 1
-            what = f"{first} in the first cycle after aresetn"
-            if first == "TAP_DATA write":
-                self.expect_normal(what, await port.write("TAP_DATA", TAP_WORD))
-            elif first == "TAP_DATA read":
-                transfer = await port.read("TAP_DATA")
-                if self.expect_normal(what, transfer) and transfer.data != TAP_SPIKE:
+                # the transfer at the release
+                what = f"{first} with its {phase} phase in the first cycle after aresetn"
+                transfer, wait_states = await self.release_datapath_reset(phase, name, write,
+                                                                          FIRST_VALUES.get(name, 0))
+                completed = self.expect_normal(what, transfer, wait_states)
+                if first == "TAP_DATA read" and completed and transfer.data != TAP_SPIKE:
                     self.fail(f"{what}: expected the centre tap {TAP_SPIKE:#x}, seen {transfer.data:#x}")
-            elif first == "TAP_CTRL write":
-                self.expect_normal(what, await port.write("TAP_CTRL", regs.TAP_CTRL_ROW_RELOAD))
-                # a request that reached the tap bank stalls the next window access
-                transfer = await port.read("TAP_DATA")
-                if not transfer.ready or transfer.error or transfer.wait_states <= ONE_WAIT_STATE:
-                    self.fail(f"{what}: expected the next TAP_DATA read to wait for the tap bank, "
-                              f"seen {transfer.describe()}")
-            else:
-                self.expect_normal(what, await port.write("FREQ_CTRL", regs.FREQ_CTRL_RESET
-                                                          | regs.FREQ_CTRL_STEP_ALIAS))
-            await self.cycles(8)
+                if first == "TAP_CTRL write":
+                    # a request that reached the tap bank stalls the next window access
+                    transfer = await port.read("TAP_DATA")
+                    if not transfer.ready or transfer.error or transfer.wait_states <= ONE_WAIT_STATE:
+                        self.fail(f"{what}: expected the next TAP_DATA read to wait for the tap bank, "
+                                  f"seen {transfer.describe()}")
+                await self.cycles(8)
 
-            # nothing of the refused transfers is left
-            await port.write("TAP_INDEX", index)
-            tap = TAP_WORD if first == "TAP_DATA write" else TAP_SPIKE if index == SPIKE_INDEX else 0
-            await self.expect_value(f"{what}, TAP_DATA afterwards", "TAP_DATA", tap)
-            step = alias if first == "FREQ_CTRL write" else 0
-            await self.expect_value(f"{what}, FREQ_STATUS.STEP afterwards", "FREQ_STATUS", step, STEP_FIELD)
-            await self.expect_value(f"{what}, FREQ_CTRL afterwards", "FREQ_CTRL", regs.FREQ_CTRL_RESET)
+                # nothing of the refused transfers is left
+                await port.write("TAP_INDEX", index)
+                tap = TAP_WORD if first == "TAP_DATA write" else TAP_SPIKE if index == SPIKE_INDEX else 0
+                await self.expect_value(f"{what}, TAP_DATA afterwards", "TAP_DATA", tap)
+                step = alias if first == "FREQ_CTRL write" else 0
+                await self.expect_value(f"{what}, FREQ_STATUS.STEP afterwards", "FREQ_STATUS", step, STEP_FIELD)
+                await self.expect_value(f"{what}, FREQ_CTRL afterwards", "FREQ_CTRL", regs.FREQ_CTRL_RESET)
+                await self.expect_value(f"{what}, SEQ_STATUS.STATE afterwards", "SEQ_STATUS",
+                                        regs.SEQ_STATE_MANUAL, SEQ_STATE_FIELD)
+
+                # undo what a wrongly accepted transfer left, so each pulse starts alike
+                await port.write("FREQ_CTRL", regs.FREQ_CTRL_RESET)
+                await port.write("SEQ_CTRL", 0)
         self.report()
         self.drop_objection()
 
@@ -388,7 +425,12 @@ class RegisterWritesInDatapathReset(ResetAccessTest):
 
 @pyuvm.test()
 class RegisterWritesAfterDatapathReset(ResetAccessTest):
-    """A write to every writable register in the first cycle after an aresetn pulse of its own."""
+    """A write to every writable register in the first cycle after an aresetn pulse of its own.
+
+    Each register takes two pulses, one with the setup phase of the write in
+    the first cycle after the release and one with its first access cycle
+    there.
+    """
 
     seed = 32
 
@@ -398,19 +440,22 @@ class RegisterWritesAfterDatapathReset(ResetAccessTest):
         port = self.port
         for register in self.writable():
             name = register.name
-            value = self.sweep_value(register, AFTER_SET)
-            self.dut.aresetn.value = 0
-            await self.cycles(RESET_CYCLES)
-            self.dut.aresetn.value = 1
-            what = f"{name} write {value:#010x} in the first cycle after aresetn"
-            self.expect_normal(what, await port.write(name, value))
-            if register.access == regs.RW:
-                await self.expect_value(what, name, value & register.mask)
-            if name == "COMMIT":
-                # the boot hold and the bank 0 commit of the release come first
-                await self.cycles(2 * ENGINE_CYCLES)
-                if await self.wait_commit_done():
-                    await self.expect_active(what, AFTER_SET)
+            for phase in RELEASE_PHASES:
+                value = self.sweep_value(register, AFTER_SET)
+                self.dut.aresetn.value = 0
+                await self.cycles(RESET_CYCLES - 1)
+                what = f"{name} write {value:#010x} with its {phase} phase in the first cycle after aresetn"
+                transfer, wait_states = await self.release_datapath_reset(phase, name, True, value)
+                self.expect_normal(what, transfer, wait_states)
+                if register.access == regs.RW:
+                    await self.expect_value(what, name, value & register.mask)
+                if name == "COMMIT":
+                    # the boot hold and the bank 0 commit of the release come first
+                    await self.cycles(2 * ENGINE_CYCLES)
+                    if await self.wait_commit_done():
+                        await self.expect_active(what, AFTER_SET)
+                # the busy time of a tap request ends before the next pulse
+                await self.cycles(TAP_BUSY_CYCLES)
         self.report()
         self.drop_objection()
 

@@ -281,15 +281,18 @@ def largest_span(lanes=16):
 
 
 # =============================================================================
-# Accesses refused in datapath reset
+# Accesses in and right after datapath reset
 # =============================================================================
 FREQ_CTRL_STEP_ALIAS = 1 << 4
+SEQ_CTRL_START = SEQ_CTRL_ENABLE | SEQ_CTRL_RESTART
+TAP_WINDOW = ("TAP_DATA", "TAP_CTRL")
 
 
 def refused_in_datapath_reset(name, write, value=0):
-    """An access whose target logic aresetn holds in reset, refused with PSLVERR and changing nothing.
+    """A transfer refused with PSLVERR, changing nothing, when aresetn is low in its first access cycle.
 
-    The registers themselves are in the presetn domain, so every other access
+    These would pass a request to logic that aresetn holds in reset. The
+    registers themselves are in the presetn domain, so every other transfer
     completes normally while aresetn is low.
     """
     if name == "TAP_DATA":
@@ -298,4 +301,15 @@ def refused_in_datapath_reset(name, write, value=0):
         return write
     if name == "FREQ_CTRL":
         return write and bool(value & FREQ_CTRL_STEP_ALIAS)
+    if name == "SEQ_CTRL":
+        return write and value & SEQ_CTRL_START == SEQ_CTRL_START
     return False
+
+
+def wait_states_after_datapath_reset(name):
+    """Wait states of a transfer whose first access cycle is the first cycle after aresetn.
+
+    The tap bank's read register still holds its reset value in that cycle, so
+    the tap window takes one more.
+    """
+    return 2 if name in TAP_WINDOW else 1
