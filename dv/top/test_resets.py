@@ -280,12 +280,19 @@ class OutputMarkersInDatapathReset(ResetTest):
 
         await self.env.input.wait_sent()
         await self.cycles(self.drain_cycles)
-        assert first == (0, 0, 0), (f"first cycle of aresetn with tuser {held:#x} held: tvalid, tuser, tlast "
-                                    f"{first[0]}, {first[1]:#x}, {first[2]}")
-        assert not errors, errors
+        if first != (0, 0, 0):
+            errors.insert(0, f"first cycle of aresetn with tuser {held:#x} held: tvalid {first[0]}, "
+                             f"tuser {first[1]:#x}, tlast {first[2]}")
         state = await self.read("SYNC_STATUS")
-        assert state & 0x3 == 2, f"SYNC_STATUS {state:#x} after relock"
+        if state & 0x3 != 2:
+            errors.append(f"SYNC_STATUS {state:#x} after relock")
+        self.marker_errors = errors
         self.drop_objection()
+
+    def check_phase(self):
+        # the output is compared with the model first, so its result is logged either way
+        super().check_phase()
+        assert not self.marker_errors, self.marker_errors
 
 
 # =============================================================================

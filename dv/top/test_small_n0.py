@@ -6,26 +6,26 @@ import pyuvm
 from top.rx_env import default_controls
 from top.test_carrier import CarrierTest
 from top.test_settings import delivered, match_transmitter
-from top.top_settings import pn_var_at
+from pkdmodel import regs
 from pkdmodel.beat import Settings
 
-LINEWIDTH = 1e-5
 N0_VALID = 1 << 31
 N0_FEEDBACK = 1 << 8
 MON_AVG_LOG2 = 8
 
 
 class SmallN0Test(CarrierTest):
-    """64-QAM at P = 16 and M = 128 without added noise, in MANUAL, with a small N0.
+    """64-QAM at P = 16 and M = 128 without noise or phase noise, in MANUAL, with a small N0.
 
-    N0_DEFAULT is written before the traffic. Every checker must stay quiet,
-    the output must equal the model, and every data bit of every delivered
-    superframe must be right.
+    CFG_PN_VAR keeps its reset value, so V1 of the gain sets is 2 or more for
+    every N0 up to 159. N0_DEFAULT is written before the traffic. Every
+    checker must stay quiet, the output must equal the model, and every data
+    bit of every delivered superframe must be right.
     """
 
-    frame = Settings(format=2, p=16, m=128, k=2, pn_var=pn_var_at(LINEWIDTH))
+    frame = Settings(format=2, p=16, m=128, k=2, pn_var=regs.PN_VAR_RESET)
     snr_db = None
-    linewidth = LINEWIDTH
+    linewidth = 0.0
     symbols = 24_000
     min_superframes = 4
     measure = False
