@@ -284,6 +284,7 @@ PLAIN_INDEX = tap_index(3)
 FIRST_ACCESSES = ("TAP_DATA write", "TAP_DATA read", "TAP_CTRL write", "FREQ_CTRL write")
 RELEASE_PHASES = ("setup", "access")
 THRESHOLD_FIVE = 5 << 12
+SEQ_CTRL_START = regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART
 SEQ_STATE_FIELD = 0x7
 FIRST_VALUES = {
     "TAP_DATA": TAP_WORD,
@@ -313,9 +314,9 @@ class DatapathResetRefusesTapAndAlias(ResetAccessTest):
         alias_write = regs.FREQ_CTRL_RESET | regs.FREQ_CTRL_STEP_ALIAS | THRESHOLD_FIVE
         assert regs.refused_in_datapath_reset("FREQ_CTRL", True, alias_write)
         self.expect_refused(f"{what}, FREQ_CTRL write {alias_write:#x}", await port.write("FREQ_CTRL", alias_write))
-        assert regs.refused_in_datapath_reset("SEQ_CTRL", True, regs.SEQ_CTRL_START)
+        assert regs.refused_in_datapath_reset("SEQ_CTRL", True, SEQ_CTRL_START)
         self.expect_refused(f"{what}, SEQ_CTRL write ENABLE and RESTART",
-                            await port.write("SEQ_CTRL", regs.SEQ_CTRL_START))
+                            await port.write("SEQ_CTRL", SEQ_CTRL_START))
         await self.expect_value(f"{what}, FREQ_CTRL after the refused write", "FREQ_CTRL", regs.FREQ_CTRL_RESET)
         await self.expect_value(f"{what}, SEQ_CTRL after the refused write", "SEQ_CTRL", 0)
 

@@ -188,6 +188,28 @@ TAP_CTRL_BANK_RESET = 1 << 0
 TAP_CTRL_ROW_RELOAD = 1 << 1
 TAP_CTRL_ROW_SHIFT = 1 << 2
 
+FREQ_CTRL_STEP_ALIAS = 1 << 4
+
+
+def refused_in_datapath_reset(name, write, value=0):
+    """A transfer that gives PSLVERR and changes nothing while aresetn is low.
+
+    These transfers pass a request to logic that aresetn holds in reset. Every
+    other transfer completes as usual while aresetn is low.
+    """
+    if name == "TAP_DATA":
+        return True
+    if not write:
+        return False
+    if name == "TAP_CTRL":
+        return True
+    if name == "FREQ_CTRL":
+        return bool(value & FREQ_CTRL_STEP_ALIAS)
+    if name == "SEQ_CTRL":
+        both = SEQ_CTRL_ENABLE | SEQ_CTRL_RESTART
+        return value & both == both
+    return False
+
 
 # =============================================================================
 # Field packing
@@ -281,29 +303,9 @@ def largest_span(lanes=16):
 
 
 # =============================================================================
-# Accesses in and right after datapath reset
+# Transfers right after datapath reset
 # =============================================================================
-FREQ_CTRL_STEP_ALIAS = 1 << 4
-SEQ_CTRL_START = SEQ_CTRL_ENABLE | SEQ_CTRL_RESTART
 TAP_WINDOW = ("TAP_DATA", "TAP_CTRL")
-
-
-def refused_in_datapath_reset(name, write, value=0):
-    """A transfer refused with PSLVERR, changing nothing, when aresetn is low in its first access cycle.
-
-    These would pass a request to logic that aresetn holds in reset. The
-    registers themselves are in the presetn domain, so every other transfer
-    completes normally while aresetn is low.
-    """
-    if name == "TAP_DATA":
-        return True
-    if name == "TAP_CTRL":
-        return write
-    if name == "FREQ_CTRL":
-        return write and bool(value & FREQ_CTRL_STEP_ALIAS)
-    if name == "SEQ_CTRL":
-        return write and value & SEQ_CTRL_START == SEQ_CTRL_START
-    return False
 
 
 def wait_states_after_datapath_reset(name):
