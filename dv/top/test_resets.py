@@ -209,6 +209,9 @@ class MonitorsAfterDatapathReset(MonitorTest):
 # Output markers in the first cycle of aresetn
 # =============================================================================
 TUSER_LANE_VALID = 0xFFFF
+FIRST_PART = 0.45
+MIN_OUTPUT_BEFORE = 200
+HOLD_SEARCH_CYCLES = 400
 
 
 def held_ready(pattern, control):
@@ -251,21 +254,29 @@ class OutputMarkersInDatapathReset(ResetTest):
         errors = []
         await self.begin(default_controls())
         cocotb.start_soon(self.watch_markers(errors))
-        output = channel.generate(self.channel_config())
-        self.send(output.beats)
-        while len(self.env.output.received) < 200:
-            await RisingEdge(self.dut.clk)
+        beats = channel.generate(self.channel_config()).beats
+        split = int(len(beats) * FIRST_PART)
+
+        # The source drops the beat it holds when aresetn falls, which would
+        # move the sampling phase, so the input is idle at the reset and the
+        # output drains the rows still in the datapath.
+        self.send(beats[:split])
+        await self.env.input.wait_sent()
+        assert len(self.env.output.received) >= MIN_OUTPUT_BEFORE, (
+            f"{len(self.env.output.received)} output beats before the reset")
 
         # stall the output until a beat inside a superframe is held
         self.ready_control["hold"] = True
         dut = self.dut
-        while True:
+        held = None
+        for _ in range(HOLD_SEARCH_CYCLES):
             await RisingEdge(dut.clk)
             await ReadOnly()
-            if (int(dut.m_axis_tvalid.value) and not int(dut.m_axis_tready.value) and not int(dut.m_axis_tlast.value)
-                    and int(dut.m_axis_tuser.value) & TUSER_LANE_VALID):
+            if (int(dut.m_axis_tvalid.value) and not int(dut.m_axis_tready.value)
+                    and not int(dut.m_axis_tlast.value) and int(dut.m_axis_tuser.value) & TUSER_LANE_VALID):
                 held = int(dut.m_axis_tuser.value)
                 break
+        assert held is not None, f"no beat of an open superframe on m_axis in {HOLD_SEARCH_CYCLES} cycles"
 
         # aresetn in the next cycle, in which that beat is still held
         await RisingEdge(dut.clk)
@@ -275,6 +286,7 @@ class OutputMarkersInDatapathReset(ResetTest):
         first = (int(dut.m_axis_tvalid.value), int(dut.m_axis_tuser.value), int(dut.m_axis_tlast.value))
         await RisingEdge(dut.clk)
         self.ready_control["hold"] = False
+        self.send(beats[split:])
         await self.cycles(RESET_CYCLES - 1)
         dut.aresetn.value = 1
 
