@@ -168,8 +168,9 @@ class ResetAccessTest(RxBaseTest):
         return transfer, regs.wait_states_after_datapath_reset(name)
 
     def expect_refused(self, what, transfer):
-        if not transfer.ready or not transfer.error:
-            self.fail(f"{what}: expected PSLVERR, seen {transfer.describe()}")
+        """A refused transfer keeps the one wait state of every transfer and gives PSLVERR."""
+        if not transfer.ready or not transfer.error or transfer.wait_states != ONE_WAIT_STATE:
+            self.fail(f"{what}: expected PSLVERR after one wait state, seen {transfer.describe()}")
             return False
         return True
 
