@@ -210,7 +210,6 @@ class MonitorsAfterDatapathReset(MonitorTest):
 # =============================================================================
 TUSER_LANE_VALID = 0xFFFF
 FIRST_PART = 0.45
-MIN_OUTPUT_BEFORE = 200
 HOLD_SEARCH_CYCLES = 400
 
 
@@ -262,8 +261,7 @@ class OutputMarkersInDatapathReset(ResetTest):
         # output drains the rows still in the datapath.
         self.send(beats[:split])
         await self.env.input.wait_sent()
-        assert len(self.env.output.received) >= MIN_OUTPUT_BEFORE, (
-            f"{len(self.env.output.received)} output beats before the reset")
+        assert whole_superframes(self.env.output.received), "no whole superframe sent before the reset"
 
         # stall the output until a beat inside a superframe is held
         self.ready_control["hold"] = True
