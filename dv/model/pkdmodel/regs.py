@@ -300,3 +300,18 @@ def largest_span(lanes=16):
     while -(-(span + 1 + 31) // min_symbols(lanes)) + 44 <= STORE_BEATS:
         span += 1
     return span
+
+
+# =============================================================================
+# Transfers right after datapath reset
+# =============================================================================
+TAP_WINDOW = ("TAP_DATA", "TAP_CTRL")
+
+
+def wait_states_after_datapath_reset(name):
+    """Wait states of a transfer whose first access cycle is the first cycle after aresetn.
+
+    The tap bank's read register still holds its reset value in that cycle, so
+    the tap window takes one more.
+    """
+    return 2 if name in TAP_WINDOW else 1
