@@ -468,8 +468,9 @@ have passed since the previous request reached the tap bank, and it is then
 performed on the changed bank.
 
 aresetn holds the tap bank in reset. While aresetn is low, a read or write of
-TAP_DATA and every write to TAP_CTRL are refused with PSLVERR, without wait
-states, and change nothing. TAP_INDEX and reads of TAP_CTRL are not affected.
+TAP_DATA and every write to TAP_CTRL are refused with PSLVERR, without
+further wait states, and change nothing. TAP_INDEX and reads of TAP_CTRL are
+not affected. aresetn ends the busy time of an earlier request.
 An access to TAP_DATA or TAP_CTRL whose first access cycle is the first cycle
 after the release of aresetn is given one further wait state, because the
 read register of the tap bank still holds its reset value in that cycle. It
