@@ -188,18 +188,21 @@ output stage decides the fate of each row in the cycle it reaches the stage,
 which is 9 cycles after its s_valid. out_enable and lock_gen are sampled in
 that cycle.
 
-The stage is either idle or sending one superframe. A row opens a superframe
-when all of the following hold:
+The stage is either idle or sending one superframe. A superframe start is due
+when its row carries TAG_SF_START and TAG_SYNC, TAG_GEN equals lock_gen and
+out_enable is high. A due start opens a superframe when all of the following
+hold:
 
 * the stage is idle, or the superframe being sent ends in this row,
-* the row carries TAG_SF_START and TAG_SYNC, and TAG_GEN equals lock_gen,
-* out_enable is high,
-* the FIFO holds at most 14 beats, counting a beat that the same row writes
-  for the superframe it ends.
+* the row does not cut the superframe being sent,
+* no discard beat is owed after this cycle (section Cut superframes),
+* the FIFO holds at most 14 beats, counting a beat that the stage writes in
+  the same cycle.
 
-A superframe whose start passed before out_enable rose is therefore not sent,
-and neither is the superframe in which lock was declared, because its start
-row does not carry TAG_SYNC.
+A due start that does not open a superframe discards it, as section Cut
+superframes describes. A superframe whose start passed before out_enable rose
+is not sent and not flagged, and neither is the superframe in which lock was
+declared, because its start row does not carry TAG_SYNC.
 
 On opening, the stage latches the superframe length L = CFG_M·CFG_P and the
 format from the row's settings, and the row's TAG_GEN. Positions
@@ -227,17 +230,18 @@ discard        zero
 
 tlast is set on the row that holds position L − 1. A row with no lane in
 lane_valid and no tlast is not written to the FIFO. Rows reaching an idle stage
-are dropped.
+are dropped, and those of a discarded superframe are flagged by its discard
+beat.
 
 Cut superframes
 ~~~~~~~~~~~~~~~
 
 The FIFO count covers every beat written and not yet taken at m_axis, including
-the two held after the RAM. One entry is kept free while a superframe is open.
-A row that would be written finds space only when the FIFO holds at most 14 beats, judged on the
-count at the start of the cycle without the beat that may leave in it. The
-superframe being sent is cut in the first cycle in which one of the following
-holds:
+those held after the RAM. One entry is kept free while a superframe is open.
+A row that would be written finds space only when the FIFO holds at most 14
+beats, judged on the count at the start of the cycle without the beat that may
+leave in it. The superframe being sent is cut in the first cycle in which one
+of the following holds:
 
 * a row to be written finds 15 beats in the FIFO,
 * out_enable is low,
@@ -247,23 +251,53 @@ holds:
   TAG_SF_LANE in that row.
 
 A cut drops the row of that cycle, if any, and writes into the kept entry a
-beat with tlast and discard set, lane_valid, pilot and sf_start clear, the
-superframe's format and all-zero tdata. sf_discard is high for one cycle, in
-the cycle after the cut. The stage is then idle, and output resumes at the next
-superframe start that finds space. The cutting row cannot open a superframe
-itself.
+discard beat, which has tlast and discard set, lane_valid, pilot, sf_start and
+sf_lane clear, the superframe's format and all-zero tdata. The stage is then
+idle.
+
+A superframe is discarded whole when its start is due but does not open,
+because the FIFO is too full, because the same row cuts the superframe being
+sent, or because discard beats are still owed. One discard beat is owed for
+each such superframe, and its rows are dropped. While the stage is idle and a
+beat is owed, a discard beat is written in every cycle in which the FIFO holds
+at most 15 beats, so it may take the last entry. An owed beat carries the
+format of the latest superframe discarded whole. No superframe opens while a
+beat stays owed, so the owed beats always precede the next superframe sent. The
+count of owed beats saturates at 2^32 − 1.
+
+The FEC thus sees each superframe that the block discards as one beat with
+discard set, either as the last beat of a cut superframe or as a beat alone in
+place of a superframe discarded whole. Superframes that are neither sent nor
+discarded are those given under Superframe tracking. sf_discard is high for one
+cycle in the cycle after each discard beat is written, so the SF_DISCARD
+interrupt source and DISCARD_COUNT count discard beats as they enter the FIFO.
+Once every owed beat is written, DISCARD_COUNT equals the number of discarded
+superframes.
 
 Output FIFO
 ~~~~~~~~~~~
 
 The FIFO holds 16 beats of tdata, tuser and tlast in two pkd_ram_sp banks of 8
-words, one for even entries and one for odd entries. A write and a read can
-both proceed in one cycle when they use different banks. When they meet on one
-bank the write goes first and the read follows in the next cycle, after which
-the two alternate banks in step. Two registers after the RAM hold the beat on
-m_axis and the next one, so m_axis_tvalid can stay high on consecutive cycles.
-Beats leave in the order they were written, and m_axis_tdata, m_axis_tuser and
-m_axis_tlast hold while m_axis_tvalid is high and m_axis_tready is low.
+words, one for even entries and one for odd entries. A beat is registered on
+entry and written to its bank in the next cycle. Three registers after the RAM
+hold the beat on m_axis and the two behind it. A read is issued whenever the
+RAM holds a beat and one of the three is free for it, counting a read still in
+flight and the beat that leaves in the same cycle.
+
+A read and a write on different banks proceed together. When the registered
+beat and a read need the same bank, the read goes first and the beat moves to
+a second register. From there it is written in the next cycle, ahead of a read
+of the same bank. A read is therefore delayed only after a cycle in which all
+three output registers were full, and the third register covers that cycle.
+
+m_axis_tvalid is low only when every beat in the FIFO was written in the last
+three cycles. After a ready drop the output sends one beat per cycle until it
+has caught up, so each cycle with m_axis_tready low raises the FIFO level by
+the beat written in it and costs no further output cycle. A sink that is ready
+in more cycles than rows are written causes a cut only by a stall longer than
+section Cut superframes allows. Beats leave in the order they were written,
+and m_axis_tdata, m_axis_tuser and m_axis_tlast hold while m_axis_tvalid is
+high and m_axis_tready is low.
 
 sf_sent
 ~~~~~~~
