@@ -25,6 +25,7 @@ module pkd_out_fifo #(
   localparam COUNT_W = 5;
   localparam BANK_DEPTH = DEPTH / 2;
   localparam BANK_ADDR_W = PTR_W - 1;
+  localparam [2:0] HOLD_PLACES = 3'd3;
 
   // --------------------------------------------------------------------------
   // Occupancy
@@ -42,47 +43,57 @@ module pkd_out_fifo #(
   end
 
   // --------------------------------------------------------------------------
-  // Write register
+  // Entry and waiting registers
   // --------------------------------------------------------------------------
-  reg             write_pending_reg;
-  reg [WIDTH-1:0] write_data_reg;
-
-  always @(posedge clk) begin
-    if (!aresetn) begin
-      write_pending_reg <= 1'b0;
-    end else begin
-      write_pending_reg <= s_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    write_data_reg <= s_data;
-  end
+  // A beat moves to the waiting register when a read takes its bank, and is
+  // always written from there in the next cycle.
+  reg             entry_valid_reg;
+  reg [WIDTH-1:0] entry_data_reg;
+  reg             waiting_valid_reg;
+  reg [WIDTH-1:0] waiting_data_reg;
 
   // --------------------------------------------------------------------------
   // Pointers and bank arbitration
   // --------------------------------------------------------------------------
-  reg [PTR_W-1:0] write_ptr_reg;
-  reg [PTR_W-1:0] read_ptr_reg;
-  reg [COUNT_W-1:0] stored_reg;
+  reg  [  PTR_W-1:0] write_ptr_reg;
+  reg  [  PTR_W-1:0] read_ptr_reg;
+  reg  [COUNT_W-1:0] stored_reg;
 
-  // Beats held after the RAM: in flight from a read, on m and in the skid
-  reg read_inflight_reg;
-  reg read_bank_reg;
-  reg out_valid_reg;
-  reg skid_valid_reg;
+  // Beats held after the RAM
+  reg                read_inflight_reg;
+  reg                read_bank_reg;
+  reg                out_valid_reg;
+  reg  [        1:0] skid_count_reg;
 
-  wire write_bank = write_ptr_reg[0];
-  wire read_bank = read_ptr_reg[0];
+  wire               write_bank = write_ptr_reg[0];
+  wire               read_bank = read_ptr_reg[0];
 
-  // A read must leave room for its beat, counting the one that leaves now.
-  wire [        1:0] held = {1'b0, read_inflight_reg} + {1'b0, out_valid_reg} +
-      {1'b0, skid_valid_reg} - {1'b0, pop};
-  wire read_wanted = (stored_reg != {COUNT_W{1'b0}}) && (held < 2'd2);
+  wire [        2:0] held = {2'b00, read_inflight_reg} + {2'b00, out_valid_reg} +
+      {1'b0, skid_count_reg} - {2'b00, pop};
+  wire               read_wanted = (stored_reg != {COUNT_W{1'b0}}) && (held < HOLD_PLACES);
 
-  // A write goes first when both need the same bank, and the read then
-  // follows in the next cycle on the other bank's turn.
-  wire read_issue = read_wanted && !(write_pending_reg && (write_bank == read_bank));
+  wire               bank_clash = read_wanted && (read_bank == write_bank);
+  wire               read_issue = read_wanted && !(waiting_valid_reg && (read_bank == write_bank));
+  wire               write_issue = waiting_valid_reg || (entry_valid_reg && !bank_clash);
+  wire [  WIDTH-1:0] write_data = waiting_valid_reg ? waiting_data_reg : entry_data_reg;
+  wire               waiting_load = entry_valid_reg && (waiting_valid_reg || bank_clash);
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      entry_valid_reg   <= 1'b0;
+      waiting_valid_reg <= 1'b0;
+    end else begin
+      entry_valid_reg   <= s_valid;
+      waiting_valid_reg <= waiting_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_data_reg <= s_data;
+    if (waiting_load) begin
+      waiting_data_reg <= entry_data_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -92,13 +103,13 @@ module pkd_out_fifo #(
       read_inflight_reg <= 1'b0;
       read_bank_reg     <= 1'b0;
     end else begin
-      if (write_pending_reg) begin
+      if (write_issue) begin
         write_ptr_reg <= write_ptr_reg + 1'b1;
       end
       if (read_issue) begin
         read_ptr_reg <= read_ptr_reg + 1'b1;
       end
-      stored_reg <= stored_reg + {{(COUNT_W - 1) {1'b0}}, write_pending_reg} -
+      stored_reg <= stored_reg + {{(COUNT_W - 1) {1'b0}}, write_issue} -
           {{(COUNT_W - 1) {1'b0}}, read_issue};
       read_inflight_reg <= read_issue;
       read_bank_reg <= read_bank;
@@ -114,7 +125,7 @@ module pkd_out_fifo #(
 
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire bank_write = write_pending_reg && (write_bank == bank);
+      wire bank_write = write_issue && (write_bank == bank);
       wire bank_read = read_issue && (read_bank == bank);
       wire [BANK_ADDR_W-1:0] bank_addr = bank_write ? write_ptr_reg[PTR_W-1:1] :
           read_ptr_reg[PTR_W-1:1];
@@ -127,7 +138,7 @@ module pkd_out_fifo #(
           .ce   (bank_write || bank_read),
           .we   (bank_write),
           .addr (bank_addr),
-          .wdata(write_data_reg),
+          .wdata(write_data),
           .rdata(bank_rdata[bank])
       );
     end
@@ -138,40 +149,46 @@ module pkd_out_fifo #(
   // --------------------------------------------------------------------------
   // Output and skid registers
   // --------------------------------------------------------------------------
-  reg [WIDTH-1:0] out_data_reg;
-  reg [WIDTH-1:0] skid_data_reg;
+  reg  [WIDTH-1:0] out_data_reg;
+  reg  [WIDTH-1:0] skid_head_reg;
+  reg  [WIDTH-1:0] skid_tail_reg;
 
-  wire out_free = !out_valid_reg || m_ready;
+  wire             out_free = !out_valid_reg || m_ready;
+  wire             skid_to_out = out_free && (skid_count_reg != 2'd0);
+  wire             read_to_out = out_free && (skid_count_reg == 2'd0) && read_inflight_reg;
+  wire             read_to_skid = read_inflight_reg && !read_to_out;
+
+  // The read beat lands behind the skid beats that stay
+  wire             read_to_tail = (skid_count_reg == 2'd2) ||
+      ((skid_count_reg == 2'd1) && !skid_to_out);
 
   always @(posedge clk) begin
     if (!aresetn) begin
       out_valid_reg  <= 1'b0;
-      skid_valid_reg <= 1'b0;
-    end else if (out_free) begin
-      if (skid_valid_reg) begin
-        out_valid_reg  <= 1'b1;
-        skid_valid_reg <= read_inflight_reg;
-      end else begin
-        out_valid_reg  <= read_inflight_reg;
-        skid_valid_reg <= 1'b0;
+      skid_count_reg <= 2'd0;
+    end else begin
+      if (out_free) begin
+        out_valid_reg <= skid_to_out || read_to_out;
       end
-    end else if (read_inflight_reg) begin
-      skid_valid_reg <= 1'b1;
+      skid_count_reg <= skid_count_reg - {1'b0, skid_to_out} + {1'b0, read_to_skid};
     end
   end
 
   always @(posedge clk) begin
-    if (out_free) begin
-      if (skid_valid_reg) begin
-        out_data_reg <= skid_data_reg;
-        if (read_inflight_reg) begin
-          skid_data_reg <= read_data;
-        end
-      end else if (read_inflight_reg) begin
-        out_data_reg <= read_data;
-      end
-    end else if (read_inflight_reg) begin
-      skid_data_reg <= read_data;
+    if (skid_to_out) begin
+      out_data_reg <= skid_head_reg;
+    end else if (read_to_out) begin
+      out_data_reg <= read_data;
+    end
+
+    if (read_to_skid && !read_to_tail) begin
+      skid_head_reg <= read_data;
+    end else if (skid_to_out) begin
+      skid_head_reg <= skid_tail_reg;
+    end
+
+    if (read_to_skid && read_to_tail) begin
+      skid_tail_reg <= read_data;
     end
   end
 

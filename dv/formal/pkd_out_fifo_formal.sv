@@ -6,7 +6,8 @@
 module pkd_out_fifo_formal #(
     parameter WIDTH = 4,
     parameter DEPTH = 8,
-    parameter WAIT_LIMIT = 6
+    parameter WAIT_LIMIT = 6,
+    parameter RECENT = 3
 ) (
     input wire clk,
     input wire aresetn,
@@ -75,6 +76,28 @@ module pkd_out_fifo_formal #(
       .checking  (checking)
   );
 
+  // Beats accepted in the last RECENT cycles, which are the only ones that may
+  // be held while m_valid is low.
+  reg  [ RECENT-1:0] recent_reg;
+  reg  [COUNT_W-1:0] recent_count;
+
+  integer            recent_index;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      recent_reg <= {RECENT{1'b0}};
+    end else begin
+      recent_reg <= {recent_reg[RECENT-2:0], s_valid};
+    end
+  end
+
+  always @* begin
+    recent_count = {COUNT_W{1'b0}};
+    for (recent_index = 0; recent_index < RECENT; recent_index = recent_index + 1) begin
+      recent_count = recent_count + {{(COUNT_W - 1) {1'b0}}, recent_reg[recent_index]};
+    end
+  end
+
   // Stalled beat
   reg             held_reg;
   reg [WIDTH-1:0] held_data_reg;
@@ -117,6 +140,9 @@ module pkd_out_fifo_formal #(
         assert (m_valid);
         assert (m_data == held_data_reg);
       end
+      if (!m_valid) begin
+        assert (in_flight <= recent_count);
+      end
       assert (count == in_flight);
       assert (count <= CAPACITY);
       assert (wait_count < WAIT_LIMIT);
@@ -138,6 +164,9 @@ module pkd_out_fifo_formal #(
       m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
+
+  only_recent_beats_wait :
+  assert property (@(posedge clk) disable iff (!checking) !m_valid |-> in_flight <= recent_count);
 
   count_counts_beats :
   assert property (@(posedge clk) disable iff (!checking) count == in_flight);
