@@ -69,11 +69,18 @@ pilot           31:16   lanes holding a pilot symbol
 sf_start        32      the superframe's first payload symbol is in this beat
 sf_lane         36:33   lane of that symbol
 format          38:37   format of the beat's symbols
-discard         39      the superframe was cut and is void
+discard         39      the superframe was discarded and is void
 ==============  ======  =====================================================
 
 Training symbols are not sent, so the first beat of a superframe carries the
 symbols after the training. tlast marks the last beat of every superframe.
+
+When m_axis_tready stays low too long, the block discards superframes and
+keeps lock. Every discarded superframe is flagged by one beat with tlast and
+discard set and all other fields and tdata zero except format. The beat either
+ends the beats already sent of a cut superframe or stands alone in place of a
+superframe of which nothing was sent. The specification gives the rules in its
+chapter Demapper and output stage, section Cut superframes.
 
 Registers
 =========
@@ -530,7 +537,7 @@ Bit     Name                Reset   Event
 0       COMMIT_REFUSED      0       the commit check refused a set
 1       EPOCH_FLIP          0       frame sync flipped the settings epoch
 2       LOSS_OF_FRAME       0       frame sync declared loss of frame
-3       SF_DISCARD          0       the output stage cut a superframe
+3       SF_DISCARD          0       the output stage wrote a discard beat
 4       SINGULARITY         0       equalizer adaptation reloaded the second row (sing_restart)
 5       SEQ_LOCKED          0       the sequencer entered LOCKED
 6       SEQ_TIMEOUT         0       a sequencer timeout restarted acquisition

@@ -41,9 +41,11 @@ module pkd_out_stage #(
   localparam POS_W = 18;
   localparam TRAIN_LEN = `PKD_TRAIN_LEN;
   localparam COUNT_W = 5;
+  localparam OWED_W = 32;
 
   // The last entry is kept for the beat that ends a cut superframe.
   localparam [COUNT_W-1:0] ROW_SPACE_LIMIT = 5'd14;
+  localparam [COUNT_W-1:0] DISCARD_SPACE_LIMIT = 5'd15;
 
   localparam signed [POS_W-1:0] LANES_POS = LANES[POS_W-1:0];
   localparam signed [POS_W-1:0] PAYLOAD_START = TRAIN_LEN;
@@ -100,9 +102,43 @@ module pkd_out_stage #(
   wire write_row = open_reg && s_valid && !cut && needs_write;
   wire close_row = open_reg && s_valid && !cut && ends_here;
 
-  wire [COUNT_W-1:0] count_after = fifo_count + {{(COUNT_W - 1) {1'b0}}, write_row};
-  wire start_ok = s_valid && s_sf_start && s_sync && (s_gen == lock_gen) && out_enable;
-  wire open_row = start_ok && !cut && (!open_reg || close_row) && (count_after <= ROW_SPACE_LIMIT);
+  // --------------------------------------------------------------------------
+  // Discard beats owed
+  // --------------------------------------------------------------------------
+  // Every due start that does not open owes one discard beat, which is
+  // written while the stage is idle and the FIFO has an entry left. No
+  // superframe is open while a beat is owed.
+  reg  [ OWED_W-1:0] owed_reg;
+  reg  [        1:0] owed_format_reg;
+
+  wire               owed_any = (owed_reg != {OWED_W{1'b0}});
+  wire               owed_last = (owed_reg == {{(OWED_W - 1) {1'b0}}, 1'b1});
+  wire               owed_write = !open_reg && owed_any && (fifo_count <= DISCARD_SPACE_LIMIT);
+  wire               owed_clear = !owed_any || (owed_last && owed_write);
+
+  wire [COUNT_W-1:0] count_after = fifo_count + {{(COUNT_W - 1) {1'b0}}, write_row || owed_write};
+  wire start_due = s_valid && s_sf_start && s_sync && (s_gen == lock_gen) && out_enable;
+  wire open_row = start_due && !cut && (!open_reg || close_row) && owed_clear &&
+      (count_after <= ROW_SPACE_LIMIT);
+  wire start_lost = start_due && !open_row;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      owed_reg        <= {OWED_W{1'b0}};
+      owed_format_reg <= 2'd0;
+    end else begin
+      if (start_lost && !owed_write) begin
+        if (owed_reg != {OWED_W{1'b1}}) begin
+          owed_reg <= owed_reg + 1'b1;
+        end
+      end else if (owed_write && !start_lost) begin
+        owed_reg <= owed_reg - 1'b1;
+      end
+      if (start_lost) begin
+        owed_format_reg <= s_format;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // State update
@@ -161,10 +197,11 @@ module pkd_out_stage #(
     row_tuser[`PKD_TUSER_FORMAT]      = sf_format_reg;
 
     discard_tuser                     = {TUSER_W{1'b0}};
-    discard_tuser[`PKD_TUSER_FORMAT]  = sf_format_reg;
+    discard_tuser[`PKD_TUSER_FORMAT]  = cut ? sf_format_reg : owed_format_reg;
     discard_tuser[`PKD_TUSER_DISCARD] = 1'b1;
   end
 
+  wire               discard_write = cut || owed_write;
   wire [ENTRY_W-1:0] row_entry = {ends_here, row_tuser, row_tdata};
   wire [ENTRY_W-1:0] discard_entry = {1'b1, discard_tuser, {TDATA_W{1'b0}}};
 
@@ -174,15 +211,15 @@ module pkd_out_stage #(
     if (!aresetn) begin
       sf_discard_reg <= 1'b0;
     end else begin
-      sf_discard_reg <= cut;
+      sf_discard_reg <= discard_write;
     end
   end
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign fifo_valid = write_row || cut;
-  assign fifo_data  = cut ? discard_entry : row_entry;
+  assign fifo_valid = write_row || discard_write;
+  assign fifo_data  = discard_write ? discard_entry : row_entry;
   assign sf_discard = sf_discard_reg;
 
 endmodule

@@ -16,6 +16,9 @@ module pkd_demap_chk #(
     input logic                    sf_discard,
     input logic                    fifo_valid,
     input logic [             4:0] fifo_count,
+    input logic                    stage_open,
+    input logic [            31:0] discards_owed,
+    input logic                    start_lost,
     input logic                    sf_sent,
     input logic [             1:0] pilot_slip,
     input logic                    n0_update,
@@ -116,6 +119,22 @@ module pkd_demap_chk #(
       fifo_count
   ) < 5'(FIFO_DEPTH));
 
+  // A discard beat owed for a superframe discarded whole is written before any
+  // later superframe opens.
+  a_nothing_owed_while_open :
+  assert property (@(posedge clk) disable iff (!aresetn) stage_open |-> discards_owed == '0);
+
+  a_lost_start_owes_beat :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      start_lost && discards_owed != '1 |=> discards_owed != '0);
+
+  c_start_lost :
+  cover property (@(posedge clk) disable iff (!aresetn) start_lost);
+
+  c_owed_beat_written :
+  cover property (@(posedge clk) disable iff (!aresetn)
+      !stage_open && discards_owed != '0 && fifo_valid);
+
   a_pilot_in_lanes :
   assert property (@(posedge clk) disable iff (!aresetn)
       m_axis_tvalid |-> (pilot & ~lane_valid) == '0);
@@ -165,6 +184,9 @@ bind pkd_demap pkd_demap_chk #(
     .sf_discard   (sf_discard),
     .fifo_valid       (fifo_valid),
     .fifo_count       (fifo_count),
+    .stage_open       (u_out_stage.open_reg),
+    .discards_owed    (u_out_stage.owed_reg),
+    .start_lost       (u_out_stage.start_lost),
     .sf_sent          (sf_sent),
     .pilot_slip       (pilot_slip),
     .n0_update        (n0_update),

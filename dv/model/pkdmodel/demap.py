@@ -127,17 +127,24 @@ class DemapModel:
     # -------------------------------------------------------------------------
     # Stage decisions
     # -------------------------------------------------------------------------
+    def _discard_beat(self, fmt):
+        return LlrBeat(np.zeros((POLS, self.lanes, LLR_SLOTS), dtype=np.int64), Tuser(format=fmt, discard=1), 1)
+
     def _cut(self):
-        beat = LlrBeat(
-            np.zeros((POLS, self.lanes, LLR_SLOTS), dtype=np.int64),
-            Tuser(format=self.open.format, discard=1),
-            1,
-        )
+        beat = self._discard_beat(self.open.format)
         self.open.beats.append(beat)
         self.open.discarded = True
         self.written.append(beat)
         self.superframes.append(self.open)
         self.open = None
+
+    def _discard_whole(self, tag, banks):
+        """A due start that does not open leaves one discard beat in place of its superframe."""
+        superframe = Superframe(tag.gen, banks[tag.epoch].format, discarded=True)
+        beat = self._discard_beat(superframe.format)
+        superframe.beats.append(beat)
+        self.written.append(beat)
+        self.superframes.append(superframe)
 
     def event(self, out_enable=True, lock_gen=None):
         """A cycle without a row: out_enable low or a new lock_gen cuts."""
@@ -156,6 +163,8 @@ class DemapModel:
         lock_gen = tag.gen if lock_gen is None else lock_gen
         self.events = self.monitor.row(phase_row, lock_gen, avg_log2)
 
+        due = tag.sf_start and tag.sync and tag.gen == lock_gen and out_enable
+
         # cut conditions
         if self.open is not None:
             ends_here = self.position + lanes > self.length - 1 and self.position <= self.length - 1
@@ -164,12 +173,14 @@ class DemapModel:
             if (not out_enable or lock_gen != self.open.gen or not tag.sync or tag.gen != self.open.gen
                     or bad_start):
                 self._cut()
+                if due:
+                    self._discard_whole(tag, banks)
                 return self.written[before:]
 
         # opening
         ends_here = self.open is not None and self.position + lanes > self.length - 1
         idle = self.open is None
-        if (idle or ends_here) and tag.sf_start and tag.sync and tag.gen == lock_gen and out_enable and space:
+        if (idle or ends_here) and due and space:
             if ends_here:
                 self._write(phase_row, llr)
             settings = banks[tag.epoch]
@@ -179,10 +190,14 @@ class DemapModel:
             self._write(phase_row, llr)
             return self.written[before:]
         if self.open is None:
+            if due:
+                self._discard_whole(tag, banks)
             return self.written[before:]
 
         if not space and self._has_content(phase_row):
             self._cut()
+            if due:
+                self._discard_whole(tag, banks)
             return self.written[before:]
         self._write(phase_row, llr)
         return self.written[before:]
