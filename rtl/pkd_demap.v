@@ -322,6 +322,7 @@ module pkd_demap #(
   wire               fifo_valid;
   wire [ENTRY_W-1:0] fifo_data;
   wire [        4:0] fifo_count;
+  wire               out_valid;
   wire [ENTRY_W-1:0] out_entry;
 
   pkd_out_stage #(
@@ -357,7 +358,7 @@ module pkd_demap #(
       .s_valid(fifo_valid),
       .s_data (fifo_data),
       .count  (fifo_count),
-      .m_valid(m_axis_tvalid),
+      .m_valid(out_valid),
       .m_data (out_entry),
       .m_ready(m_axis_tready)
   );
@@ -409,8 +410,10 @@ module pkd_demap #(
   // --------------------------------------------------------------------------
   assign sf_sent      = sf_sent_reg;
   assign m_axis_tdata = out_entry[TDATA_W-1:0];
-  // tuser and tlast are held low between beats, because the FIFO entries are
-  // not reset and both must be known from reset on.
+  // The FIFO resets at the next edge, so its valid is masked in the first cycle
+  // of a reset. tuser and tlast are held low between beats, because the FIFO
+  // entries are not reset and both must be known from reset on.
+  assign m_axis_tvalid = out_valid & aresetn;
   assign m_axis_tuser = m_axis_tvalid ? out_entry[TDATA_W+TUSER_W-1:TDATA_W] : {TUSER_W{1'b0}};
   assign m_axis_tlast = m_axis_tvalid & out_entry[ENTRY_W-1];
   assign out_epoch    = out_epoch_reg;

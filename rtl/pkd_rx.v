@@ -703,11 +703,6 @@ module pkd_rx #(
   // ==========================================================================
   // In MANUAL the sequencer passes frame lock through
   wire out_enable = seq_out_enable;
-  wire demap_tvalid;
-
-  // The output stage resets at the next edge, so its valid is masked in the
-  // first cycle of a reset.
-  assign m_axis_tvalid = demap_tvalid & aresetn;
 
   pkd_demap #(
       .LANES(LANES)
@@ -727,7 +722,7 @@ module pkd_rx #(
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tuser (m_axis_tuser),
       .m_axis_tlast (m_axis_tlast),
-      .m_axis_tvalid(demap_tvalid),
+      .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
       .out_epoch        (out_epoch),
       .sf_discard       (sf_discard),

@@ -90,7 +90,12 @@ module pkd_demap_chk #(
   ));
 
   a_no_output_in_reset :
-  assert property (@(posedge clk) !aresetn |=> !m_axis_tvalid);
+  assert property (@(posedge clk) !aresetn |-> !m_axis_tvalid);
+
+  // Checked in reset too, because the FIFO's output registers hold their
+  // beat into the first reset cycle.
+  a_markers_zero_between_beats :
+  assert property (@(posedge clk) !m_axis_tvalid |-> m_axis_tuser == '0 && !m_axis_tlast);
 
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!aresetn) fifo_count <= 5'(FIFO_DEPTH));
