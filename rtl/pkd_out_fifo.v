@@ -68,9 +68,11 @@ module pkd_out_fifo #(
   wire               write_bank = write_ptr_reg[0];
   wire               read_bank = read_ptr_reg[0];
 
+  // All three places are taken only with a beat on m, so m_ready alone frees
+  // one. This keeps m_ready off the adder and ahead of the bank enables.
   wire [        2:0] held = {2'b00, read_inflight_reg} + {2'b00, out_valid_reg} +
-      {1'b0, skid_count_reg} - {2'b00, pop};
-  wire               read_wanted = (stored_reg != {COUNT_W{1'b0}}) && (held < HOLD_PLACES);
+      {1'b0, skid_count_reg};
+  wire               read_wanted = (stored_reg != {COUNT_W{1'b0}}) && ((held < HOLD_PLACES) || m_ready);
 
   wire               bank_clash = read_wanted && (read_bank == write_bank);
   wire               read_issue = read_wanted && !(waiting_valid_reg && (read_bank == write_bank));
