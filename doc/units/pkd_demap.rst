@@ -255,6 +255,18 @@ discard beat, which has tlast and discard set, lane_valid, pilot, sf_start and
 sf_lane clear, the superframe's format and all-zero tdata. The stage is then
 idle.
 
+With m_axis_tready high, the FIFO holds the beats written in the last four
+cycles, which is its steady level. When m_axis_tready falls from that level,
+every beat written from four cycles before the fall stays in the FIFO until
+m_axis_tready rises, and the count of the cycle in which it rises does not yet
+include the beat that leaves. A row can therefore find 15 beats no earlier than
+11 cycles after the fall, so m_axis_tready may stay low for 10 cycles without a
+cut. A longer stall cuts the superframe being sent when 15 beats have been
+written since four cycles before the fall and a further row to be written
+arrives before or in the cycle in which m_axis_tready rises. Rows write a beat
+in most cycles, so a stall of 11 cycles often cuts, and each cycle without a
+written beat lets the stall last one cycle longer.
+
 A superframe is discarded whole when its start is due but does not open,
 because the FIFO is too full, because the same row cuts the superframe being
 sent, or because discard beats are still owed. One discard beat is owed for
