@@ -408,14 +408,14 @@ module pkd_demap #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign sf_sent      = sf_sent_reg;
-  assign m_axis_tdata = out_entry[TDATA_W-1:0];
+  assign sf_sent       = sf_sent_reg;
+  assign m_axis_tdata  = out_entry[TDATA_W-1:0];
   // The FIFO resets at the next edge, so its valid is masked in the first cycle
   // of a reset. tuser and tlast are held low between beats, because the FIFO
   // entries are not reset and both must be known from reset on.
   assign m_axis_tvalid = out_valid & aresetn;
-  assign m_axis_tuser = m_axis_tvalid ? out_entry[TDATA_W+TUSER_W-1:TDATA_W] : {TUSER_W{1'b0}};
-  assign m_axis_tlast = m_axis_tvalid & out_entry[ENTRY_W-1];
-  assign out_epoch    = out_epoch_reg;
+  assign m_axis_tuser  = m_axis_tvalid ? out_entry[TDATA_W+TUSER_W-1:TDATA_W] : {TUSER_W{1'b0}};
+  assign m_axis_tlast  = m_axis_tvalid & out_entry[ENTRY_W-1];
+  assign out_epoch     = out_epoch_reg;
 
 endmodule

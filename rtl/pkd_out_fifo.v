@@ -47,38 +47,37 @@ module pkd_out_fifo #(
   // --------------------------------------------------------------------------
   // A beat moves to the waiting register when a read takes its bank, and is
   // always written from there in the next cycle.
-  reg             entry_valid_reg;
+  reg entry_valid_reg;
   reg [WIDTH-1:0] entry_data_reg;
-  reg             waiting_valid_reg;
+  reg waiting_valid_reg;
   reg [WIDTH-1:0] waiting_data_reg;
 
   // --------------------------------------------------------------------------
   // Pointers and bank arbitration
   // --------------------------------------------------------------------------
-  reg  [  PTR_W-1:0] write_ptr_reg;
-  reg  [  PTR_W-1:0] read_ptr_reg;
-  reg  [COUNT_W-1:0] stored_reg;
+  reg [PTR_W-1:0] write_ptr_reg;
+  reg [PTR_W-1:0] read_ptr_reg;
+  reg [COUNT_W-1:0] stored_reg;
 
   // Beats held after the RAM
-  reg                read_inflight_reg;
-  reg                read_bank_reg;
-  reg                out_valid_reg;
-  reg  [        1:0] skid_count_reg;
+  reg read_inflight_reg;
+  reg read_bank_reg;
+  reg out_valid_reg;
+  reg [1:0] skid_count_reg;
 
-  wire               write_bank = write_ptr_reg[0];
-  wire               read_bank = read_ptr_reg[0];
+  wire write_bank = write_ptr_reg[0];
+  wire read_bank = read_ptr_reg[0];
 
   // All three places are taken only with a beat on m, so m_ready alone frees
   // one. This keeps m_ready off the adder and ahead of the bank enables.
-  wire [        2:0] held = {2'b00, read_inflight_reg} + {2'b00, out_valid_reg} +
-      {1'b0, skid_count_reg};
-  wire               read_wanted = (stored_reg != {COUNT_W{1'b0}}) && ((held < HOLD_PLACES) || m_ready);
+  wire [2:0] held = {2'b00, read_inflight_reg} + {2'b00, out_valid_reg} + {1'b0, skid_count_reg};
+  wire read_wanted = (stored_reg != {COUNT_W{1'b0}}) && ((held < HOLD_PLACES) || m_ready);
 
-  wire               bank_clash = read_wanted && (read_bank == write_bank);
-  wire               read_issue = read_wanted && !(waiting_valid_reg && (read_bank == write_bank));
-  wire               write_issue = waiting_valid_reg || (entry_valid_reg && !bank_clash);
-  wire [  WIDTH-1:0] write_data = waiting_valid_reg ? waiting_data_reg : entry_data_reg;
-  wire               waiting_load = entry_valid_reg && (waiting_valid_reg || bank_clash);
+  wire bank_clash = read_wanted && (read_bank == write_bank);
+  wire read_issue = read_wanted && !(waiting_valid_reg && (read_bank == write_bank));
+  wire write_issue = waiting_valid_reg || (entry_valid_reg && !bank_clash);
+  wire [WIDTH-1:0] write_data = waiting_valid_reg ? waiting_data_reg : entry_data_reg;
+  wire waiting_load = entry_valid_reg && (waiting_valid_reg || bank_clash);
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -151,18 +150,17 @@ module pkd_out_fifo #(
   // --------------------------------------------------------------------------
   // Output and skid registers
   // --------------------------------------------------------------------------
-  reg  [WIDTH-1:0] out_data_reg;
-  reg  [WIDTH-1:0] skid_head_reg;
-  reg  [WIDTH-1:0] skid_tail_reg;
+  reg [WIDTH-1:0] out_data_reg;
+  reg [WIDTH-1:0] skid_head_reg;
+  reg [WIDTH-1:0] skid_tail_reg;
 
-  wire             out_free = !out_valid_reg || m_ready;
-  wire             skid_to_out = out_free && (skid_count_reg != 2'd0);
-  wire             read_to_out = out_free && (skid_count_reg == 2'd0) && read_inflight_reg;
-  wire             read_to_skid = read_inflight_reg && !read_to_out;
+  wire out_free = !out_valid_reg || m_ready;
+  wire skid_to_out = out_free && (skid_count_reg != 2'd0);
+  wire read_to_out = out_free && (skid_count_reg == 2'd0) && read_inflight_reg;
+  wire read_to_skid = read_inflight_reg && !read_to_out;
 
   // The read beat lands behind the skid beats that stay
-  wire             read_to_tail = (skid_count_reg == 2'd2) ||
-      ((skid_count_reg == 2'd1) && !skid_to_out);
+  wire read_to_tail = (skid_count_reg == 2'd2) || ((skid_count_reg == 2'd1) && !skid_to_out);
 
   always @(posedge clk) begin
     if (!aresetn) begin

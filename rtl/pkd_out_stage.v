@@ -108,13 +108,13 @@ module pkd_out_stage #(
   // Every due start that does not open owes one discard beat, which is
   // written while the stage is idle and the FIFO has an entry left. No
   // superframe is open while a beat is owed.
-  reg  [ OWED_W-1:0] owed_reg;
-  reg  [        1:0] owed_format_reg;
+  reg [OWED_W-1:0] owed_reg;
+  reg [1:0] owed_format_reg;
 
-  wire               owed_any = (owed_reg != {OWED_W{1'b0}});
-  wire               owed_last = (owed_reg == {{(OWED_W - 1) {1'b0}}, 1'b1});
-  wire               owed_write = !open_reg && owed_any && (fifo_count <= DISCARD_SPACE_LIMIT);
-  wire               owed_clear = !owed_any || (owed_last && owed_write);
+  wire owed_any = (owed_reg != {OWED_W{1'b0}});
+  wire owed_last = (owed_reg == {{(OWED_W - 1) {1'b0}}, 1'b1});
+  wire owed_write = !open_reg && owed_any && (fifo_count <= DISCARD_SPACE_LIMIT);
+  wire owed_clear = !owed_any || (owed_last && owed_write);
 
   wire [COUNT_W-1:0] count_after = fifo_count + {{(COUNT_W - 1) {1'b0}}, write_row || owed_write};
   wire start_due = s_valid && s_sf_start && s_sync && (s_gen == lock_gen) && out_enable;
@@ -205,7 +205,7 @@ module pkd_out_stage #(
   wire [ENTRY_W-1:0] row_entry = {ends_here, row_tuser, row_tdata};
   wire [ENTRY_W-1:0] discard_entry = {1'b1, discard_tuser, {TDATA_W{1'b0}}};
 
-  reg sf_discard_reg;
+  reg                sf_discard_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
