@@ -299,17 +299,20 @@ flight and the beat that leaves in the same cycle.
 A read and a write on different banks proceed together. When the registered
 beat and a read need the same bank, the read goes first and the beat moves to
 a second register. From there it is written in the next cycle, ahead of a read
-of the same bank. A read is therefore delayed only after a cycle in which all
-three output registers were full, and the third register covers that cycle.
+of the same bank. A read is therefore delayed only after a cycle in which the
+three places after the RAM were all taken, and the third place covers that
+cycle.
 
 m_axis_tvalid is low only when every beat in the FIFO was written in the last
 three cycles. After a ready drop the output sends one beat per cycle until it
-has caught up, so each cycle with m_axis_tready low raises the FIFO level by
-the beat written in it and costs no further output cycle. A sink that is ready
-in more cycles than rows are written causes a cut only by a stall longer than
-section Cut superframes allows. Beats leave in the order they were written,
-and m_axis_tdata, m_axis_tuser and m_axis_tlast hold while m_axis_tvalid is
-high and m_axis_tready is low.
+has caught up, so each cycle with m_axis_tready low costs no further output
+cycle. Above the steady level given under Cut superframes, the FIFO level is
+then the number of cycles with m_axis_tready low less the number of cycles
+without a written beat. A sink that is ready in more cycles than rows are
+written keeps that difference bounded, and it can cause a cut only once the
+difference reaches 11. Beats leave in the order they were written, and
+m_axis_tdata, m_axis_tuser and m_axis_tlast hold while m_axis_tvalid is high
+and m_axis_tready is low.
 
 sf_sent
 ~~~~~~~
