@@ -267,8 +267,11 @@ class StoreModel:
 # Pair FIFO timing
 # =============================================================================
 ROW_ENTRY_DELAY = 2
-QUEUE_READ_LIMIT = 3
 QUEUE_DELAY = 2
+
+# A read cycle reads only while the queue holds at most two entries fewer than its size
+ROW_QUEUE = 5
+RECORD_QUEUE = 7
 
 
 @dataclass
@@ -283,7 +286,8 @@ class Entry:
 class PairFifo:
     """Entries of one pair FIFO with the cycles of their RAM write and read."""
 
-    def __init__(self):
+    def __init__(self, queue_size):
+        self.read_limit = queue_size - 2
         self.clear()
 
     def clear(self):
@@ -317,8 +321,8 @@ class PairFifo:
                 entry.written = cycle
 
     def read(self, cycle):
-        """A read cycle with at most three entries queued reads the word of the oldest entry not yet read."""
-        if len(self.queue(cycle)) > QUEUE_READ_LIMIT:
+        """A read cycle with at most read_limit entries queued reads the word of the oldest entry not yet read."""
+        if len(self.queue(cycle)) > self.read_limit:
             return
         pending = [entry for entry in self.entries if entry.read is None]
         if not pending or pending[0].written is None or pending[0].written >= cycle:
@@ -356,8 +360,8 @@ class TimedStore:
         self.flush_cycle = None
         self.packer = RowPacker(lanes)
         self.arriving = []
-        self.rows = PairFifo()
-        self.records = PairFifo()
+        self.rows = PairFifo(ROW_QUEUE)
+        self.records = PairFifo(RECORD_QUEUE)
         self.dropped = []
         self.refused = []
 

@@ -146,6 +146,30 @@ def test_row_of_two_blocks_takes_its_first_record_along():
     assert left == [(25, 5, 5, 6), (26, 6, 6, 6)]
 
 
+def test_record_reads_go_on_with_five_queued():
+    # Records 5 to 12 in 1 to 8. Entry 0 is written 2 and read 3, entry 1
+    # written 4 and read 5, entries 2 and 3 written 6 and read 7, entries 4
+    # and 5 written 8 and read 9, when four records are queued. The read of
+    # 11 finds six queued and is held.
+    store = TimedStore(LANES)
+    records = {cycle: record(4 + cycle) for cycle in range(1, 9)}
+    assert run(store, records=records, last=14) == []
+    assert [entry.read for entry in store.records.entries] == [3, 5, 7, 7, 9, 9, None, None]
+    assert [entry.written for entry in store.records.entries] == [2, 4, 6, 6, 8, 8, 10, 10]
+
+
+def test_rows_of_two_blocks_leave_one_per_cycle():
+    # Records 5 to 10 are queued by 11 as above. Rows of blocks 5 to 8, each
+    # touching the next block, enter 22 to 25, are written 24 and 26, read 25
+    # and 27 and queued 27 and 29. Rows 5 and 6 leave 27 and 28 and remove
+    # records 5 and 6. The read of 29 finds four records queued and reads
+    # records 11 and 12, and rows 7 and 8 leave 29 and 30.
+    beats = {20 + index: row_beat(5 + index, grid_lane=2) for index in range(4)}
+    records = {cycle: record(4 + cycle) for cycle in range(1, 9)}
+    left = run(TimedStore(LANES), beats, records, last=40)
+    assert left == [(27, 5, 5, 6), (28, 6, 6, 7), (29, 7, 7, 8), (30, 8, 8, 9)]
+
+
 # =============================================================================
 # Flush
 # =============================================================================
