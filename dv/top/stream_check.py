@@ -14,12 +14,15 @@ class Comparison:
     beats: int = 0
     discards: int = 0
     skipped: int = 0
+    unsent: int = 0
     llr_mismatches: int = 0
     errors: list = field(default_factory=list)
 
 
 def same_superframe_start(got, want):
     """First beats that carry the same markers and nearly the same LLRs."""
+    if want is None:
+        return False
     if got.tuser != want.tuser or got.tlast != want.tlast:
         return False
     return np.count_nonzero(got.llr != want.llr) <= got.llr.size // 10
@@ -88,36 +91,43 @@ def lane_run_errors(llr_beats, lanes):
 
 
 def compare_streams(got_beats, model_superframes, backpressure):
-    """Every delivered superframe is a model superframe, whole or cut short by a discard beat."""
+    """Every model superframe in turn is delivered whole or, under backpressure, flagged by a discard beat.
+
+    A flagged superframe is a leading part of the model superframe followed by
+    one discard beat, or the discard beat alone when none of it was written.
+    A superframe that is neither delivered nor flagged is missing, and so is
+    every superframe between two delivered ones that the stream passes over.
+    """
     result = Comparison()
     groups, tail = split_superframes(got_beats)
     pointer = 0
-    may_skip = False
     for number, group in enumerate(groups):
-        head = group[0]
-        if is_discard_beat(head) and len(group) == 1:
-            # a cut with nothing written before it
-            result.discards += 1
-            may_skip = True
-            continue
-        found = None
-        for index in range(pointer, len(model_superframes)):
-            candidate = model_superframes[index]
-            if candidate.beats and same_superframe_start(head, candidate.beats[0]):
-                found = index
-                break
-            if not (may_skip or backpressure):
-                break
-        if found is None:
-            result.errors.append(f"superframe {number}: first beat ({describe(head)}) matches no expected "
-                                 f"superframe from {pointer} on")
+        if pointer >= len(model_superframes):
+            result.errors.append(f"superframe {number}: {len(group)} beats past the model's "
+                                 f"{len(model_superframes)} superframes")
             break
-        if found > pointer:
-            result.skipped += found - pointer
-        want = model_superframes[found].beats
-        cut = is_discard_beat(group[-1]) and group[-1] is not group[0]
+        head = group[0]
+        cut = is_discard_beat(group[-1])
         body = group[:-1] if cut else group
-        want_body = [item for item in want if not is_discard_beat(item)]
+
+        # a superframe the stream passed over
+        found = pointer
+        if body and not same_superframe_start(head, first_beat(model_superframes[pointer])):
+            found = None
+            for index in range(pointer + 1, len(model_superframes)):
+                if same_superframe_start(head, first_beat(model_superframes[index])):
+                    found = index
+                    break
+            if found is None:
+                result.errors.append(f"superframe {number}: first beat ({describe(head)}) matches no expected "
+                                     f"superframe from {pointer} on")
+                break
+            result.skipped += found - pointer
+            result.errors.append(f"superframe {number}: expected superframes {pointer} to {found - 1} missing, "
+                                 f"neither delivered nor flagged")
+
+        model = model_superframes[found]
+        want_body = [item for item in model.beats if not is_discard_beat(item)]
         limit = min(len(body), len(want_body))
         for index in range(limit):
             got_beat = body[index]
@@ -135,19 +145,22 @@ def compare_streams(got_beats, model_superframes, backpressure):
                                      f"expected {values}")
         if len(body) > len(want_body):
             result.errors.append(f"superframe {number}: {len(body)} beats, expected {len(want_body)}")
-        if not cut:
-            if model_superframes[found].discarded or len(body) != len(want_body):
-                result.errors.append(f"superframe {number}: delivered whole with {len(body)} beats, "
-                                     f"expected {len(want_body)}"
-                                     f"{' and a cut' if model_superframes[found].discarded else ''}")
-        else:
+        if cut:
             result.discards += 1
+            if not (model.discarded or backpressure):
+                result.errors.append(f"superframe {number}: cut after {len(body)} beats without backpressure")
+            if model.discarded and len(body) > len(want_body):
+                result.errors.append(f"superframe {number}: cut after {len(body)} beats, the model after "
+                                     f"{len(want_body)}")
+        elif model.discarded or len(body) != len(want_body):
+            result.errors.append(f"superframe {number}: delivered whole with {len(body)} beats, "
+                                 f"expected {len(want_body)}{' and a cut' if model.discarded else ''}")
         result.beats += limit
         result.superframes += 1
-        may_skip = cut
         pointer = found + 1
         if len(result.errors) > MAX_REPORTED:
             break
+    result.unsent = len(model_superframes) - pointer
     if tail and not result.errors and pointer < len(model_superframes):
         want_body = [item for item in model_superframes[pointer].beats if not is_discard_beat(item)]
         for index, item in enumerate(tail[: len(want_body)]):
@@ -157,3 +170,7 @@ def compare_streams(got_beats, model_superframes, backpressure):
                 break
             result.beats += 1
     return result
+
+
+def first_beat(superframe):
+    return superframe.beats[0] if superframe.beats else None

@@ -53,11 +53,24 @@ def test_lost_beat_fails():
     assert compare_streams(got, frames, backpressure=False).errors
 
 
-def test_cut_superframe_then_skip_passes():
+def test_cut_and_flagged_superframes_pass():
+    frames = model_stream()
+    got = frames[0].beats + frames[1].beats[:3] + [discard_beat(), discard_beat()] + frames[3].beats
+    result = compare_streams(got, frames, backpressure=True)
+    assert not result.errors and result.discards == 2 and result.skipped == 0 and result.superframes == 4
+
+
+def test_superframe_missing_under_backpressure_fails():
     frames = model_stream()
     got = frames[0].beats + frames[1].beats[:3] + [discard_beat()] + frames[3].beats
     result = compare_streams(got, frames, backpressure=True)
-    assert not result.errors and result.discards == 1 and result.skipped == 1
+    assert result.errors and result.skipped == 1
+
+
+def test_cut_without_backpressure_fails():
+    frames = model_stream()
+    got = frames[0].beats + frames[1].beats[:3] + [discard_beat()] + frames[2].beats + frames[3].beats
+    assert compare_streams(got, frames, backpressure=False).errors
 
 
 def test_skip_without_cut_or_backpressure_fails():
