@@ -19,6 +19,8 @@ RESET_CASES = ["DatapathResetMidTraffic", "RegisterResetMidTraffic", "MonitorsAf
 SYNC_CASES = [
     "ConfirmFailsOnYPilots", "LockMissOnYTraining", "StaleExpectationAfterOutage", "LockAfterOutageWithoutEarlierLock",
 ]
+STORE_RATE_CASES = ["StoreRateP19M93K4", "StoreRateP20M84K3", "StoreRateP18M119K1"]
+
 BENCHES = [
     {
         "name": "eq_lanes16",
@@ -371,6 +373,19 @@ BENCHES = [
         "model": "top_lanes16",
         "module": "test_settings",
         "testcases": SETTINGS_CASES + ["PilotSpacingRise", "StoreDrain"],
+    },
+    # Store row rate at P = 18 to 20, where nearly every row touches two blocks
+    {
+        "name": "store_rate_lanes16",
+        "model": "top_lanes16",
+        "module": "test_store_rate",
+        "testcases": STORE_RATE_CASES,
+    },
+    {
+        "name": "store_rate_lanes4",
+        "model": "top_lanes4",
+        "module": "test_store_rate",
+        "testcases": STORE_RATE_CASES,
     },
 ]
 
