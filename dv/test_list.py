@@ -20,6 +20,10 @@ SYNC_CASES = [
     "ConfirmFailsOnYPilots", "LockMissOnYTraining", "StaleExpectationAfterOutage", "LockAfterOutageWithoutEarlierLock",
 ]
 STORE_RATE_CASES = ["StoreRateP19M93K4", "StoreRateP20M84K3", "StoreRateP18M119K1"]
+OUTPUT_FLOW_CASES = [
+    "StallOnePointSixSuperframes", "StallTwoPointSixSuperframes", "ReadyRandomDuty85To100", "ReadyDropOneIn200",
+    "ReadyDropOneIn32", "ReadyDropOneIn24",
+]
 
 BENCHES = [
     {
@@ -386,6 +390,19 @@ BENCHES = [
         "model": "top_lanes4",
         "module": "test_store_rate",
         "testcases": STORE_RATE_CASES,
+    },
+    # Discarded superframes and ready drops at the output stage
+    {
+        "name": "output_flow_lanes16",
+        "model": "top_lanes16",
+        "module": "test_output_flow",
+        "testcases": OUTPUT_FLOW_CASES,
+    },
+    {
+        "name": "output_flow_lanes4",
+        "model": "top_lanes4",
+        "module": "test_output_flow",
+        "testcases": OUTPUT_FLOW_CASES,
     },
 ]
 
