@@ -80,7 +80,8 @@ class DemapModel:
 
     The FIFO occupancy depends on m_axis_tready cycle by cycle, so the caller
     passes whether a row finds space. With space always given the model gives
-    the complete output stream.
+    the complete output stream. Owed discard beats are written as soon as a
+    call finds space with the stage idle, which keeps the order the FEC sees.
     """
 
     def __init__(self, lanes=MAX_LANES):
@@ -89,6 +90,7 @@ class DemapModel:
 
     def reset(self):
         self.open = None
+        self.owed = []
         self.position = 0
         self.length = 0
         self.previous_epoch = 0
@@ -127,22 +129,39 @@ class DemapModel:
     # -------------------------------------------------------------------------
     # Stage decisions
     # -------------------------------------------------------------------------
+    def _discard_beat(self, fmt):
+        return LlrBeat(np.zeros((POLS, self.lanes, LLR_SLOTS), dtype=np.int64), Tuser(format=fmt, discard=1), 1)
+
     def _cut(self):
-        beat = LlrBeat(
-            np.zeros((POLS, self.lanes, LLR_SLOTS), dtype=np.int64),
-            Tuser(format=self.open.format, discard=1),
-            1,
-        )
+        beat = self._discard_beat(self.open.format)
         self.open.beats.append(beat)
         self.open.discarded = True
         self.written.append(beat)
         self.superframes.append(self.open)
         self.open = None
 
-    def event(self, out_enable=True, lock_gen=None):
-        """A cycle without a row: out_enable low or a new lock_gen cuts."""
+    def _discard_whole(self, tag, banks):
+        """A due start that does not open owes one discard beat."""
+        self.owed.append(Superframe(tag.gen, banks[tag.epoch].format, discarded=True))
+
+    def _write_owed(self):
+        # every owed beat carries the format of the latest superframe discarded whole
+        if self.open is not None or not self.owed:
+            return
+        latest = self.owed[-1].format
+        for superframe in self.owed:
+            beat = self._discard_beat(latest)
+            superframe.beats.append(beat)
+            self.written.append(beat)
+            self.superframes.append(superframe)
+        self.owed = []
+
+    def event(self, out_enable=True, lock_gen=None, space=True):
+        """A cycle without a row: out_enable low or a new lock_gen cuts, and owed beats find space."""
         if self.open is not None and (not out_enable or (lock_gen is not None and lock_gen != self.open.gen)):
             self._cut()
+        if space:
+            self._write_owed()
 
     def row(self, phase_row, banks, out_enable=True, lock_gen=None, space=True, avg_log2=AVG_LOG2_RESET):
         """Take one row from phase output and return the beats written.
@@ -156,6 +175,8 @@ class DemapModel:
         lock_gen = tag.gen if lock_gen is None else lock_gen
         self.events = self.monitor.row(phase_row, lock_gen, avg_log2)
 
+        due = bool(tag.sf_start and tag.sync and tag.gen == lock_gen and out_enable)
+
         # cut conditions
         if self.open is not None:
             ends_here = self.position + lanes > self.length - 1 and self.position <= self.length - 1
@@ -164,12 +185,23 @@ class DemapModel:
             if (not out_enable or lock_gen != self.open.gen or not tag.sync or tag.gen != self.open.gen
                     or bad_start):
                 self._cut()
+                if due:
+                    self._discard_whole(tag, banks)
                 return self.written[before:]
+
+        # owed discard beats
+        if space:
+            self._write_owed()
 
         # opening
         ends_here = self.open is not None and self.position + lanes > self.length - 1
         idle = self.open is None
-        if (idle or ends_here) and tag.sf_start and tag.sync and tag.gen == lock_gen and out_enable and space:
+        if (idle or ends_here) and due:
+            if not space or self.owed:
+                if ends_here:
+                    self._cut()
+                self._discard_whole(tag, banks)
+                return self.written[before:]
             if ends_here:
                 self._write(phase_row, llr)
             settings = banks[tag.epoch]
