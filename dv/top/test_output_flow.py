@@ -195,15 +195,15 @@ class StallTwoPointSixSuperframes(LongStallTest):
 
 @pyuvm.test()
 class ReadyRandomDuty85To100(OutputFlowTest):
-    """tready random with a duty of 85 to 100 %, drawn again every 97 cycles."""
+    """tready random with a duty of 85 to 100 %, drawn again every half superframe."""
 
     seed = 723
     frame = Settings(format=FMT_QAM16, p=48, m=45, k=2)
-    symbols = 36_000
+    symbols = 48_000
     min_discards = 1
 
     def flow_pattern(self):
-        return random_duty(self.seed + 1000, 97)
+        return random_duty(self.seed + 1000, self.superframe_cycles // 2)
 
 
 # =============================================================================
