@@ -262,14 +262,14 @@ class ReadyDropTest(OutputFlowTest):
             while pointer < len(taken) and taken[pointer] < cycle:
                 pointer += 1
             # beat number pointer is the next to leave, and it was visible by due[pointer]
-            if pointer < len(due) and due[pointer] < cycle and len(errors) < MAX_REPORTED:
+            if pointer < len(due) and due[pointer] < cycle:
                 errors.append(f"cycle {cycle} after the reset: m_axis_tvalid low with beat {pointer} waiting, "
                               f"which left in cycle {due[pointer]} of the reference run")
         stalls = [cycle - release for cycle in self.stalls if cycle > release]
         self.logger.info(f"{len(stalls)} stall cycles in the run under test, {len(errors)} cycles with a beat "
                          f"waiting and m_axis_tvalid low")
         assert stalls, "no cycle with m_axis_tready low and a beat on m_axis"
-        assert not errors, errors
+        assert not errors, errors[:MAX_REPORTED]
 
 
 @pyuvm.test()
