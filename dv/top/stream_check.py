@@ -50,8 +50,10 @@ def split_superframes(beats):
 
 
 def is_discard_beat(llr_beat):
-    return (llr_beat.tuser.discard == 1 and llr_beat.tlast == 1 and llr_beat.tuser.lane_valid == 0
-            and not np.any(llr_beat.llr))
+    """tlast and discard set, and every other field and tdata zero except format."""
+    tuser = llr_beat.tuser
+    return (tuser.discard == 1 and llr_beat.tlast == 1 and tuser.lane_valid == 0 and tuser.pilot == 0
+            and tuser.sf_start == 0 and tuser.sf_lane == 0 and not np.any(llr_beat.llr))
 
 
 def lane_run_errors(llr_beats, lanes):
