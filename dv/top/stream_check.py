@@ -149,6 +149,9 @@ def compare_streams(got_beats, model_superframes, backpressure):
             result.errors.append(f"superframe {number}: {len(body)} beats, expected {len(want_body)}")
         if cut:
             result.discards += 1
+            if body and group[-1].tuser.format != model.format:
+                result.errors.append(f"superframe {number}: discard beat of format {group[-1].tuser.format}, "
+                                     f"the superframe's format is {model.format}")
             if not (model.discarded or backpressure):
                 result.errors.append(f"superframe {number}: cut after {len(body)} beats without backpressure")
             if model.discarded and len(body) > len(want_body):
