@@ -16,10 +16,8 @@ class StoreRateTest(TrafficTest):
     """Noiseless traffic in MANUAL with the timing loop on and tready high throughout.
 
     At P = 18 to 20 nearly every row touches two blocks and needs both of its
-    records queued before it can leave. The run must be long enough for a
-    store that releases fewer rows than arrive to fill its 128 rows, so every
-    case streams well past the symbol at which such a store was seen to lose
-    its first row at LANES = 16.
+    records queued before it can leave. Each run is long enough for a store
+    that releases a row in fewer than 15 cycles of 16 to fill its 128 rows.
     """
 
     snr_db = None
@@ -91,8 +89,6 @@ class StoreRateTest(TrafficTest):
 # =============================================================================
 # Cases
 # =============================================================================
-# First lost row seen at input symbols 29,055 (P = 19), 23,055 (P = 20) and
-# 47,130 (P = 18) at LANES = 16
 @pyuvm.test()
 class StoreRateP19M93K4(StoreRateTest):
     seed = 711
