@@ -16,8 +16,9 @@ class StoreRateTest(TrafficTest):
     """Noiseless traffic in MANUAL with the timing loop on and tready high throughout.
 
     At P = 18 to 20 nearly every row touches two blocks and needs both of its
-    records queued before it can leave. Each run is long enough for a store
-    that releases a row in fewer than 15 cycles of 16 to fill its 128 rows.
+    records queued before it can leave. Each run stays in lock long enough
+    for a store that falls behind by four rows in 110 cycles to fill its 128
+    rows.
     """
 
     snr_db = None
