@@ -80,7 +80,8 @@ class DemapModel:
 
     The FIFO occupancy depends on m_axis_tready cycle by cycle, so the caller
     passes whether a row finds space. With space always given the model gives
-    the complete output stream.
+    the complete output stream. Owed discard beats are written as soon as a
+    call finds space with the stage idle, which keeps the order the FEC sees.
     """
 
     def __init__(self, lanes=MAX_LANES):
@@ -89,6 +90,7 @@ class DemapModel:
 
     def reset(self):
         self.open = None
+        self.owed = []
         self.position = 0
         self.length = 0
         self.previous_epoch = 0
@@ -139,17 +141,27 @@ class DemapModel:
         self.open = None
 
     def _discard_whole(self, tag, banks):
-        """A due start that does not open leaves one discard beat in place of its superframe."""
-        superframe = Superframe(tag.gen, banks[tag.epoch].format, discarded=True)
-        beat = self._discard_beat(superframe.format)
-        superframe.beats.append(beat)
-        self.written.append(beat)
-        self.superframes.append(superframe)
+        """A due start that does not open owes one discard beat."""
+        self.owed.append(Superframe(tag.gen, banks[tag.epoch].format, discarded=True))
 
-    def event(self, out_enable=True, lock_gen=None):
-        """A cycle without a row: out_enable low or a new lock_gen cuts."""
+    def _write_owed(self):
+        # every owed beat carries the format of the latest superframe discarded whole
+        if self.open is not None or not self.owed:
+            return
+        latest = self.owed[-1].format
+        for superframe in self.owed:
+            beat = self._discard_beat(latest)
+            superframe.beats.append(beat)
+            self.written.append(beat)
+            self.superframes.append(superframe)
+        self.owed = []
+
+    def event(self, out_enable=True, lock_gen=None, space=True):
+        """A cycle without a row: out_enable low or a new lock_gen cuts, and owed beats find space."""
         if self.open is not None and (not out_enable or (lock_gen is not None and lock_gen != self.open.gen)):
             self._cut()
+        if space:
+            self._write_owed()
 
     def row(self, phase_row, banks, out_enable=True, lock_gen=None, space=True, avg_log2=AVG_LOG2_RESET):
         """Take one row from phase output and return the beats written.
@@ -163,7 +175,7 @@ class DemapModel:
         lock_gen = tag.gen if lock_gen is None else lock_gen
         self.events = self.monitor.row(phase_row, lock_gen, avg_log2)
 
-        due = tag.sf_start and tag.sync and tag.gen == lock_gen and out_enable
+        due = bool(tag.sf_start and tag.sync and tag.gen == lock_gen and out_enable)
 
         # cut conditions
         if self.open is not None:
@@ -177,10 +189,19 @@ class DemapModel:
                     self._discard_whole(tag, banks)
                 return self.written[before:]
 
+        # owed discard beats
+        if space:
+            self._write_owed()
+
         # opening
         ends_here = self.open is not None and self.position + lanes > self.length - 1
         idle = self.open is None
-        if (idle or ends_here) and due and space:
+        if (idle or ends_here) and due:
+            if not space or self.owed:
+                if ends_here:
+                    self._cut()
+                self._discard_whole(tag, banks)
+                return self.written[before:]
             if ends_here:
                 self._write(phase_row, llr)
             settings = banks[tag.epoch]
@@ -190,14 +211,10 @@ class DemapModel:
             self._write(phase_row, llr)
             return self.written[before:]
         if self.open is None:
-            if due:
-                self._discard_whole(tag, banks)
             return self.written[before:]
 
         if not space and self._has_content(phase_row):
             self._cut()
-            if due:
-                self._discard_whole(tag, banks)
             return self.written[before:]
         self._write(phase_row, llr)
         return self.written[before:]
