@@ -213,14 +213,22 @@ has an entry that the RAM does not yet hold, the word is written with slot 1
 undefined so that the entry can be read without waiting for its partner. The
 complete word is written again when the partner arrives.
 
-The read side keeps a queue of five entries in flops, which the release logic
-sees directly. An odd phase reads the word of the oldest entry not yet in the
-queue when the queue holds at most three entries, and the next cycle adds one
-or two entries from that word to the queue, as many as the RAM already holds.
-This sustains one entry per cycle in and out. A write must never reach a
-word that still holds an entry that has not been read into the queue, so the
-row FIFO refuses a row that would, and the checker requires that every
-completed row of the current generation is accepted.
+The read side keeps a queue of the oldest entries in flops, which the release
+logic sees directly. The queue holds five entries in the row FIFO and seven in
+the record FIFO. An odd phase reads the word of the oldest entry not yet in
+the queue when the queue holds at most two entries fewer than its size, and
+the next cycle adds one or two entries from that word to the queue, as many as
+the RAM already holds. This sustains one entry per cycle in and out. A write
+must never reach a word that still holds an entry that has not been read into
+the queue, so the row FIFO refuses a row that would, and the checker requires
+that every completed row of the current generation is accepted.
+
+The record queue is deeper because a row that touches two blocks needs two
+records queued, and three behind a record that is skipped, in the cycle it
+reaches the head, and a read cycle that finds the queue too full puts off the
+next entries by two cycles. With seven entries and at most one record removed
+per cycle, the queue holds at least three records in every cycle once it has
+held four in a read cycle, as long as the RAM holds more.
 
 A row entry holds the fields below, from bit 0 up.
 
@@ -263,10 +271,11 @@ the cycle in which a row is at m_valid, follow from the rules below.
    be written and has not been. A slot 0 entry whose slot 1 entry cannot be
    written yet is written alone, and its word is written again with both
    entries later.
-2. A read cycle in which the queue holds at most three entries reads the word
-   of the oldest entry not yet read, if that entry was written in an earlier
-   cycle. The read takes the slot 1 entry as well when the oldest entry is in
-   slot 0 and both were written in earlier cycles.
+2. A read cycle in which the queue holds at most three entries in the row
+   FIFO, or at most five in the record FIFO, reads the word of the oldest
+   entry not yet read, if that entry was written in an earlier cycle. The
+   read takes the slot 1 entry as well when the oldest entry is in slot 0
+   and both were written in earlier cycles.
 3. An entry read in cycle r is in the queue from cycle r + 2.
 4. The release logic acts in every cycle on the queues of that cycle, and a
    row that leaves in cycle c is at m_valid in cycle c + 1. No row leaves in
@@ -280,8 +289,8 @@ later of its two records, even when the other is already queued.
 
 Where one entry alone sets the release cycle, rules 1 to 3 give the cycles in
 the table below for an entry that enters its FIFO in cycle t. Every other
-delay, such as a read held while the queue holds four or five entries, follows
-from the same rules.
+delay, such as a read held while the row queue holds four or five entries or
+the record queue six or seven, follows from the same rules.
 
 ==========================================================  =========
 Entry that sets the release cycle                           m_valid
