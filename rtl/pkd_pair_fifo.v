@@ -6,6 +6,7 @@
 module pkd_pair_fifo #(
     parameter WIDTH = 64,
     parameter DEPTH = 128,
+    // At most 7, the range of m_count
     parameter QUEUE = 5
 ) (
     input wire clk,
@@ -34,6 +35,7 @@ module pkd_pair_fifo #(
   localparam WORD_ADDR_W = $clog2(WORDS);
   localparam WORD_W = 2 * WIDTH;
   localparam COUNT_W = 3;
+  localparam SLOT_W = COUNT_W + 1;
   localparam [COUNT_W-1:0] READ_LIMIT = QUEUE - 2;
 
   // ==========================================================================
@@ -121,7 +123,7 @@ module pkd_pair_fifo #(
 
   // Zero entries past the end keep every shifted index in range
   wire [WIDTH-1:0] queue_shift[0:QUEUE+2];
-  reg [COUNT_W-1:0] queue_slot;
+  reg [SLOT_W-1:0] queue_slot;
   integer index;
 
   genvar position;
@@ -201,8 +203,9 @@ module pkd_pair_fifo #(
     // Queue, popped at the front and filled at the back
     count_next = keep_count + push_count;
     for (index = 0; index < QUEUE; index = index + 1) begin
-      queue_slot = index[COUNT_W-1:0];
-      if (queue_slot + {1'b0, pop} < count_reg) begin
+      // One bit wider than the count, as slot 6 with a pop of two would wrap
+      queue_slot = index[SLOT_W-1:0];
+      if (queue_slot + {2'b00, pop} < {1'b0, count_reg}) begin
         queue_next[index] = queue_shift[index+{{30{1'b0}}, pop}];
       end else if (queue_slot == keep_count) begin
         queue_next[index] = push_first;

@@ -49,7 +49,8 @@ module pkd_sym_store #(
   localparam ROW_W = DATA_W + TAG_W + PHASE_W + 1 + REG_W;
   localparam SEQ_W = `PKD_BSEQ_W;
   localparam GEN_W = `PKD_GEN_W;
-  localparam QUEUE = 5;
+  localparam ROW_QUEUE = 5;
+  localparam REC_QUEUE = 7;
   localparam ROW_DEPTH = `PKD_STORE_BEATS;
   localparam ROW_PTR_W = $clog2(ROW_DEPTH) + 1;
   localparam REC_DEPTH = (LANES >= 16) ? `PKD_STORE_BEATS : `PKD_STORE_BEATS / 2;
@@ -109,8 +110,8 @@ module pkd_sym_store #(
   // The release logic examines the head row and the first three records, and
   // the rest of each queue only buffers the refill from RAM.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [QUEUE*ROW_W-1:0] row_queue;
-  wire [QUEUE*REC_W-1:0] rec_queue;
+  wire [ROW_QUEUE*ROW_W-1:0] row_queue;
+  wire [REC_QUEUE*REC_W-1:0] rec_queue;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [            2:0] row_count;
   reg  [            1:0] row_pop;
@@ -121,7 +122,7 @@ module pkd_sym_store #(
   pkd_pair_fifo #(
       .WIDTH(ROW_W),
       .DEPTH(ROW_DEPTH),
-      .QUEUE(QUEUE)
+      .QUEUE(ROW_QUEUE)
   ) u_row_fifo (
       .clk      (clk),
       .aresetn  (aresetn),
@@ -151,7 +152,7 @@ module pkd_sym_store #(
   pkd_pair_fifo #(
       .WIDTH(REC_W),
       .DEPTH(REC_DEPTH),
-      .QUEUE(QUEUE)
+      .QUEUE(REC_QUEUE)
   ) u_rec_fifo (
       .clk      (clk),
       .aresetn  (aresetn),
