@@ -228,7 +228,7 @@ records queued, and three behind a record that is skipped, in the cycle it
 reaches the head, and a read cycle that finds the queue too full puts off the
 next entries by two cycles. With seven entries and at most one record removed
 per cycle, the queue holds at least three records in every cycle once it has
-held four in a read cycle, as long as the RAM holds more.
+held four in a read cycle, as long as every read takes two records.
 
 A row entry holds the fields below, from bit 0 up.
 
