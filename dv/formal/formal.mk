@@ -2,7 +2,7 @@
 # formal.mk : formal proofs of the FIFOs, the gearbox and the commit
 # =============================================================================
 FORMAL_DIR    := dv/formal
-FORMAL_PROOFS := pkd_pair_fifo pkd_out_fifo pkd_gearbox pkd_ctrl_commit
+FORMAL_PROOFS := pkd_pair_fifo pkd_pair_fifo_rec pkd_out_fifo pkd_gearbox pkd_ctrl_commit
 SBY           ?= sby
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
