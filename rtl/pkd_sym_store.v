@@ -100,9 +100,9 @@ module pkd_sym_store #(
 
   // Only the generation of a packed row is checked here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      TAG_W-1:0] pack_tag = pack_row[DATA_W+:TAG_W];
+  wire [          TAG_W-1:0] pack_tag = pack_row[DATA_W+:TAG_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [      GEN_W-1:0] pack_gen = pack_tag[`PKD_TAG_GEN];
+  wire [          GEN_W-1:0] pack_gen = pack_tag[`PKD_TAG_GEN];
 
   // ==========================================================================
   // Row FIFO
@@ -113,11 +113,11 @@ module pkd_sym_store #(
   wire [ROW_QUEUE*ROW_W-1:0] row_queue;
   wire [REC_QUEUE*REC_W-1:0] rec_queue;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [            2:0] row_count;
-  reg  [            1:0] row_pop;
-  wire [  ROW_PTR_W-1:0] row_occupancy;
-  wire [  ROW_PTR_W-1:0] row_unread;
-  reg                    row_accept;
+  wire [                2:0] row_count;
+  reg  [                1:0] row_pop;
+  wire [      ROW_PTR_W-1:0] row_occupancy;
+  wire [      ROW_PTR_W-1:0] row_unread;
+  reg                        row_accept;
 
   pkd_pair_fifo #(
       .WIDTH(ROW_W),
