@@ -207,7 +207,7 @@ module pkd_pair_fifo #(
       queue_slot = index[SLOT_W-1:0];
       if (queue_slot + {2'b00, pop} < {1'b0, count_reg}) begin
         queue_next[index] = queue_shift[index+{{30{1'b0}}, pop}];
-      end else if (queue_slot == keep_count) begin
+      end else if (queue_slot == {1'b0, keep_count}) begin
         queue_next[index] = push_first;
       end else begin
         queue_next[index] = push_second;
