@@ -781,7 +781,7 @@ m_axis_tlast        out  1               last beat of a superframe
 m_axis_tvalid       out  1               output valid
 m_axis_tready       in   1               FEC ready
 out_epoch           out  1               epoch of the last beat that reached the stage
-sf_discard          out  1               a superframe was cut, one-cycle pulse
+sf_discard          out  1               a discard beat was written, pulse
 sf_sent             out  1               a superframe left complete, pulse
 pilot_slip          out  2               pilot in the wrong quadrant, bit 0 X, pulse
 mon_snr             out  32              pilot SNR, X in 15:0, Y in 31:16

@@ -245,7 +245,7 @@ regressor       360             regressor, layout of the equalizer adaptation
 At LANES = 16 a row entry is 1,224 bits and a RAM word holds two rows, so the
 row FIFO uses pkd_ram_sp with WIDTH 2,448 and DEPTH 64, which maps to ten
 fakeram7_64x256 macros. At LANES = 4 a row is 648 bits and the RAM has WIDTH
-1,296 and DEPTH 64, six macros. The record FIFO uses WIDTH 444 and DEPTH
+1,296 and DEPTH 64, six macros. The record FIFO uses WIDTH 464 and DEPTH
 REC_DEPTH / 2, two macros in both builds. The store therefore uses twelve
 macros at LANES = 16 and eight at LANES = 4, and STORE_BEATS stays 128, so
 the commit check is unchanged.
