@@ -363,6 +363,7 @@ class Scoreboard(uvm_component):
                 total.beats += part.beats
                 total.discards += part.discards
                 total.skipped += part.skipped
+                total.lost_to_lock += part.lost_to_lock
                 total.llr_mismatches += part.llr_mismatches
                 total.errors += [f"segment {number}: {text}" for text in part.errors]
             self.result = total
@@ -371,6 +372,7 @@ class Scoreboard(uvm_component):
             self.logger.info(f"model: {len(self.input.accepted)} input beats, {counted} superframes; "
                              f"compared {total.superframes} superframes and {total.beats} beats, "
                              f"{total.discards} cut, {total.skipped} skipped, "
+                             f"{total.lost_to_lock} lost at a loss of lock, "
                              f"{total.llr_mismatches} LLRs differ")
             if self.result.superframes < self.test.min_superframes:
                 errors.append(f"only {self.result.superframes} superframes compared, "

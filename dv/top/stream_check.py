@@ -14,6 +14,7 @@ class Comparison:
     beats: int = 0
     discards: int = 0
     skipped: int = 0
+    lost_to_lock: int = 0
     unsent: int = 0
     llr_mismatches: int = 0
     errors: list = field(default_factory=list)
@@ -92,6 +93,17 @@ def lane_run_errors(llr_beats, lanes):
     return errors
 
 
+def lock_loss_end(model_superframes, start, gen):
+    """Index of the superframe that the model cut at a loss of lock, from start on within gen, or None."""
+    for index in range(start, len(model_superframes)):
+        superframe = model_superframes[index]
+        if superframe.gen != gen:
+            return None
+        if superframe.lock_lost:
+            return index
+    return None
+
+
 def compare_streams(got_beats, model_superframes, backpressure):
     """Every model superframe in turn is delivered whole or, under backpressure, flagged by a discard beat.
 
@@ -99,6 +111,14 @@ def compare_streams(got_beats, model_superframes, backpressure):
     one discard beat, or the discard beat alone when none of it was written.
     A superframe that is neither delivered nor flagged is missing, and so is
     every superframe between two delivered ones that the stream passes over.
+
+    The model takes out_enable and lock_gen with the input beat that releases
+    a row from its store, which comes before the row reaches the output stage
+    in the block. At a loss of lock the stream can therefore cut an earlier
+    superframe of the same generation than the model, or leave out the last
+    superframes of that generation. Such a cut needs no backpressure, and the
+    superframes after it up to the one that the model cut at the loss of lock
+    are lost to the lock and must not appear.
     """
     result = Comparison()
     groups, tail = split_superframes(got_beats)
@@ -124,9 +144,12 @@ def compare_streams(got_beats, model_superframes, backpressure):
                 result.errors.append(f"superframe {number}: first beat ({describe(head)}) matches no expected "
                                      f"superframe from {pointer} on")
                 break
-            result.skipped += found - pointer
-            result.errors.append(f"superframe {number}: expected superframes {pointer} to {found - 1} missing, "
-                                 f"neither delivered nor flagged")
+            if lock_loss_end(model_superframes, pointer, model_superframes[pointer].gen) == found - 1:
+                result.lost_to_lock += found - pointer
+            else:
+                result.skipped += found - pointer
+                result.errors.append(f"superframe {number}: expected superframes {pointer} to {found - 1} "
+                                     f"missing, neither delivered nor flagged")
 
         model = model_superframes[found]
         want_body = [item for item in model.beats if not is_discard_beat(item)]
@@ -152,7 +175,11 @@ def compare_streams(got_beats, model_superframes, backpressure):
             if body and group[-1].tuser.format != model.format:
                 result.errors.append(f"superframe {number}: discard beat of format {group[-1].tuser.format}, "
                                      f"the superframe's format is {model.format}")
-            if not (model.discarded or backpressure):
+            lock_end = None if model.discarded else lock_loss_end(model_superframes, found + 1, model.gen)
+            if lock_end is not None:
+                result.lost_to_lock += lock_end - found
+                found = lock_end
+            elif not (model.discarded or backpressure):
                 result.errors.append(f"superframe {number}: cut after {len(body)} beats without backpressure")
             if model.discarded and len(body) > len(want_body):
                 result.errors.append(f"superframe {number}: cut after {len(body)} beats, the model after "

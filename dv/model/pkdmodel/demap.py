@@ -73,6 +73,7 @@ class Superframe:
     beats: list = field(default_factory=list)
     complete: bool = False
     discarded: bool = False
+    lock_lost: bool = False
 
 
 class DemapModel:
@@ -132,10 +133,11 @@ class DemapModel:
     def _discard_beat(self, fmt):
         return LlrBeat(np.zeros((POLS, self.lanes, LLR_SLOTS), dtype=np.int64), Tuser(format=fmt, discard=1), 1)
 
-    def _cut(self):
+    def _cut(self, lock_lost=False):
         beat = self._discard_beat(self.open.format)
         self.open.beats.append(beat)
         self.open.discarded = True
+        self.open.lock_lost = lock_lost
         self.written.append(beat)
         self.superframes.append(self.open)
         self.open = None
@@ -159,7 +161,7 @@ class DemapModel:
     def event(self, out_enable=True, lock_gen=None, space=True):
         """A cycle without a row: out_enable low or a new lock_gen cuts, and owed beats find space."""
         if self.open is not None and (not out_enable or (lock_gen is not None and lock_gen != self.open.gen)):
-            self._cut()
+            self._cut(lock_lost=True)
         if space:
             self._write_owed()
 
@@ -182,9 +184,9 @@ class DemapModel:
             ends_here = self.position + lanes > self.length - 1 and self.position <= self.length - 1
             last_lane = self.length - 1 - self.position
             bad_start = tag.sf_start and not (ends_here and last_lane == tag.sf_lane - 1)
-            if (not out_enable or lock_gen != self.open.gen or not tag.sync or tag.gen != self.open.gen
-                    or bad_start):
-                self._cut()
+            lock_lost = not out_enable or lock_gen != self.open.gen or not tag.sync or tag.gen != self.open.gen
+            if lock_lost or bad_start:
+                self._cut(lock_lost)
                 if due:
                     self._discard_whole(tag, banks)
                 return self.written[before:]

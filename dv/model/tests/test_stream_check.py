@@ -88,6 +88,56 @@ def test_whole_delivery_of_a_cut_superframe_fails():
     assert compare_streams(got, frames, backpressure=False).errors
 
 
+def lock_loss_stream(seed=2):
+    """Generation 0 ends with superframe 2, which the model cuts at the loss of lock."""
+    frames = model_stream(seed, count=5)
+    for frame in frames[3:]:
+        frame.gen = 1
+    lost = frames[2]
+    lost.beats = lost.beats[:2] + [discard_beat()]
+    lost.complete = False
+    lost.discarded = True
+    lost.lock_lost = True
+    return frames
+
+
+def test_earlier_cut_at_loss_of_lock_passes():
+    frames = lock_loss_stream()
+    got = frames[0].beats + frames[1].beats[:3] + [discard_beat()] + frames[3].beats + frames[4].beats
+    result = compare_streams(got, frames, backpressure=False)
+    assert not result.errors and result.lost_to_lock == 1 and result.discards == 1 and result.superframes == 4
+
+
+def test_generation_tail_left_out_at_loss_of_lock_passes():
+    frames = lock_loss_stream()
+    got = frames[0].beats + frames[1].beats + frames[3].beats + frames[4].beats
+    result = compare_streams(got, frames, backpressure=False)
+    assert not result.errors and result.lost_to_lock == 1 and result.skipped == 0
+
+
+def test_generation_continued_after_cut_at_loss_of_lock_fails():
+    frames = lock_loss_stream()
+    got = (frames[0].beats + frames[1].beats[:3] + [discard_beat()] + frames[2].beats
+           + frames[3].beats + frames[4].beats)
+    assert compare_streams(got, frames, backpressure=False).errors
+
+
+def test_loss_of_lock_excuses_no_superframe_of_the_next_generation():
+    frames = lock_loss_stream()
+    got = frames[0].beats + frames[1].beats[:3] + [discard_beat()] + frames[4].beats
+    result = compare_streams(got, frames, backpressure=False)
+    assert result.errors and result.skipped == 1
+
+
+def test_skip_before_a_cut_by_backpressure_still_fails():
+    frames = model_stream(count=5)
+    frames[2].beats = frames[2].beats[:2] + [discard_beat()]
+    frames[2].discarded = True
+    got = frames[0].beats + frames[1].beats[:3] + [discard_beat()] + frames[3].beats + frames[4].beats
+    result = compare_streams(got, frames, backpressure=True)
+    assert result.errors and result.skipped == 1
+
+
 def test_unfinished_tail_is_compared():
     frames = model_stream()
     got = frames[0].beats + [LlrBeat(frames[1].beats[0].llr + 1, frames[1].beats[0].tuser, 0)]
