@@ -204,6 +204,11 @@ superframes describes. A superframe whose start passed before out_enable rose
 is not sent and not flagged, and neither is the superframe in which lock was
 declared, because its start row does not carry TAG_SYNC.
 
+A loss of frame changes lock_gen, which cuts the superframe being sent and
+flushes the symbol store. The later superframes of the old generation are
+flushed or reach the stage with a TAG_GEN other than lock_gen, so none of
+their starts is due, and they are neither sent nor flagged.
+
 On opening, the stage latches the superframe length L = CFG_M·CFG_P and the
 format from the row's settings, and the row's TAG_GEN. Positions
 count from the superframe's first symbol, so lane l of the opening row holds
