@@ -53,6 +53,8 @@ module pkd_demap_mon #(
   localparam POWER_W = 2 * ALONG_ACC_W - 3;
   localparam HALF_W = ALONG_ACC_W / 2;
   localparam CROSS_W = 2 * HALF_W + 1;
+  localparam LOW_W = HALF_W + 1;
+  localparam HIGH_W = POWER_W - LOW_W;
   localparam DATA_ACC_W = 45;
   localparam DATA_COUNT_W = 22;
   localparam WINDOW_W = 13;
@@ -60,6 +62,7 @@ module pkd_demap_mon #(
   localparam DEN_W = 37;
   localparam READ_W = 16;
   localparam N0_W = 24;
+  localparam N0_SHIFT = 13;
   localparam QUADS = (LANES + 3) / 4;
   localparam LANE_SEL_W = (LANES > 1) ? $clog2(LANES) : 1;
 
@@ -593,14 +596,15 @@ module pkd_demap_mon #(
   // ==========================================================================
   // Amplitude power means and SNR numerators
   // ==========================================================================
-  reg                 mean_valid_reg;
-  reg  [ POWER_W-1:0] power_mean_x_reg;
-  reg  [ POWER_W-1:0] power_mean_y_reg;
-  reg  [  QUOT_W-1:0] snr_numer_x_reg;
-  reg  [  QUOT_W-1:0] snr_numer_y_reg;
-  reg  [ POWER_W-1:0] power_x_reg;
-  reg  [ POWER_W-1:0] power_y_reg;
-  reg  [   DEN_W-1:0] count_denom_reg;
+  reg                   mean_valid_reg;
+  reg  [   POWER_W-1:0] power_mean_x_reg;
+  reg  [   POWER_W-1:0] power_mean_y_reg;
+  reg  [    QUOT_W-1:0] snr_numer_x_reg;
+  reg  [    QUOT_W-1:0] snr_numer_y_reg;
+  reg  [    HIGH_W-1:0] power_high_x_reg;
+  reg  [    HIGH_W-1:0] power_high_y_reg;
+  reg  [LOW_W:N0_SHIFT] low_top_reg;
+  reg  [     DEN_W-1:0] count_denom_reg;
 
   // Cross terms
   wire [POWER_W-1:0] cross_term_x = {{(POWER_W - CROSS_W - HALF_W - 1) {cross_x_reg[CROSS_W-1]}},
@@ -610,8 +614,14 @@ module pkd_demap_mon #(
   wire [POWER_W-1:0] power_x = outer_x_reg + cross_term_x;
   wire [POWER_W-1:0] power_y = outer_y_reg + cross_term_y;
 
-  // The SNR numerators stay within 2^41 and the N0 divisor within 2^24, so
-  // their dropped top bits are zero.
+  // The cross terms are zero below bit LOW_W, so the low bits of the N0
+  // divisor sum come from the squares alone and are added a stage early. Only
+  // the carry and the bits that the shift keeps are registered.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LOW_W:0] low_total = {1'b0, outer_x_reg[LOW_W-1:0]} + {1'b0, outer_y_reg[LOW_W-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The SNR numerators stay within 2^41, so their dropped top bits are zero.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [POWER_W-1:0] snr_numer_x = power_x >> (final_log2_reg - 4'd5);
   wire [POWER_W-1:0] snr_numer_y = power_y >> (final_log2_reg - 4'd5);
@@ -631,8 +641,9 @@ module pkd_demap_mon #(
       power_mean_y_reg <= power_y >> final_log2_reg;
       snr_numer_x_reg <= snr_numer_x[QUOT_W-1:0];
       snr_numer_y_reg <= snr_numer_y[QUOT_W-1:0];
-      power_x_reg <= power_x;
-      power_y_reg <= power_y;
+      power_high_x_reg <= power_x[POWER_W-1:LOW_W];
+      power_high_y_reg <= power_y[POWER_W-1:LOW_W];
+      low_top_reg <= low_total[LOW_W:N0_SHIFT];
       count_denom_reg <= {{(DEN_W - DATA_COUNT_W - 2) {1'b0}}, final_count_reg, 2'b00};
     end
   end
@@ -654,13 +665,15 @@ module pkd_demap_mon #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DEN_W:0] spread_total = {1'b0, spread_x[DEN_W-1:0]} + {1'b0, spread_y[DEN_W-1:0]};
 
-  // The N0 divisor is formed a stage after the squares are completed, because
-  // the cross term add, this sum and the shift do not fit one cycle. It is
-  // still loaded in the cycle before the dividers start.
+  // The low carry enters both LSBs of an add one bit wider, so that synthesis
+  // builds one carry chain and not a second one for a carry input. The upper
+  // sum and the shift fit the cycle only without the low bits.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [POWER_W:0] power_total = {1'b0, power_x_reg} + {1'b0, power_y_reg};
-  wire [POWER_W:0] n0_denom = power_total >> (final_log2_reg + 5'd13);
+  wire [HIGH_W+1:0] high_total = {1'b0, power_high_x_reg, low_top_reg[LOW_W]} +
+      {1'b0, power_high_y_reg, low_top_reg[LOW_W]};
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [POWER_W:N0_SHIFT] power_total = {high_total[HIGH_W+1:1], low_top_reg[LOW_W-1:N0_SHIFT]};
+  wire [POWER_W:N0_SHIFT] n0_denom = power_total >> final_log2_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -675,7 +688,7 @@ module pkd_demap_mon #(
       spread_x_reg <= spread_x[DEN_W-1:0];
       spread_y_reg <= spread_y[DEN_W-1:0];
       n0_numer_reg <= {{(QUOT_W - DEN_W - 7) {1'b0}}, spread_total, 6'd0};
-      n0_denom_reg <= n0_denom[DEN_W-1:0];
+      n0_denom_reg <= n0_denom;
     end
   end
 
