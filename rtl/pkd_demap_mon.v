@@ -672,6 +672,8 @@ module pkd_demap_mon #(
   wire [HIGH_W+1:0] high_total = {1'b0, power_high_x_reg, low_top_reg[LOW_W]} +
       {1'b0, power_high_y_reg, low_top_reg[LOW_W]};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sum from bit N0_SHIFT up, shifted by A
   wire [POWER_W:N0_SHIFT] power_total = {high_total[HIGH_W+1:1], low_top_reg[LOW_W-1:N0_SHIFT]};
   wire [POWER_W:N0_SHIFT] n0_denom = power_total >> final_log2_reg;
 
