@@ -166,10 +166,11 @@ module pkd_phase_out_chk #(
   decision_is_constellation_point :
   assert property (disable iff (!aresetn || !reset_seen) m_valid |-> decisions_on_grid);
 
-  // The DD error of a row follows it by a fixed six cycles.
+  // The DD error of a row follows it by a fixed six cycles, so none can
+  // leave in the first six cycles after a reset.
   dd_error_follows_row :
   assert property (disable iff (!aresetn || !reset_seen)
-      run_cycles_reg >= 8'd6 && m_dd_valid |-> $past(m_valid, 6));
+      m_dd_valid |-> run_cycles_reg >= 8'd6 && $past(m_valid, 6));
 
 endmodule
 
