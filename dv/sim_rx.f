@@ -1,5 +1,6 @@
 -f ../rtl/pkd_rx.f
 sim_models/fakeram7_64x256.v
+checkers/pkd_chk_run_cycles.sv
 checkers/pkd_alias_check_chk.sv
 checkers/pkd_ctrl_chk.sv
 checkers/pkd_demap_chk.sv

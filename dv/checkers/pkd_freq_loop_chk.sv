@@ -24,15 +24,13 @@ module pkd_freq_loop_chk (
   // ==========================================================================
   // A look back of n cycles is taken only once n edges have passed since the
   // reset, because a one-cycle reset leaves the values from before it there.
-  logic [7:0] run_cycles_reg;
+  logic [7:0] run_cycles;
 
-  always_ff @(posedge clk) begin
-    if (!aresetn) begin
-      run_cycles_reg <= '0;
-    end else if (run_cycles_reg != '1) begin
-      run_cycles_reg <= run_cycles_reg + 8'd1;
-    end
-  end
+  pkd_chk_run_cycles u_run_cycles (
+      .clk    (clk),
+      .aresetn(aresetn),
+      .count  (run_cycles)
+  );
 
   // ==========================================================================
   // Step writes
@@ -49,7 +47,7 @@ module pkd_freq_loop_chk (
 
   a_loop_latency :
   assert property (@(posedge clk) disable iff (!aresetn || seq_restart)
-      run_cycles_reg >= 8'd4 && write_loop |-> $past(pilot_valid, 4));
+      run_cycles >= 8'd4 && write_loop |-> $past(pilot_valid, 4));
 
   a_loop_only_when_active :
   assert property (@(posedge clk) disable iff (!aresetn) write_loop |-> loop_active);

@@ -25,15 +25,13 @@ module pkd_freq_train_chk #(
   // ==========================================================================
   // A look back of n cycles is taken only once n edges have passed since the
   // reset, because a one-cycle reset leaves the values from before it there.
-  logic [7:0] run_cycles_reg;
+  logic [7:0] run_cycles;
 
-  always_ff @(posedge clk) begin
-    if (!aresetn) begin
-      run_cycles_reg <= '0;
-    end else if (run_cycles_reg != '1) begin
-      run_cycles_reg <= run_cycles_reg + 8'd1;
-    end
-  end
+  pkd_chk_run_cycles u_run_cycles (
+      .clk    (clk),
+      .aresetn(aresetn),
+      .count  (run_cycles)
+  );
 
   // ==========================================================================
   // Sequence and buffer
@@ -53,7 +51,7 @@ module pkd_freq_train_chk #(
   /* verilator lint_off TICKCOUNT */
   a_estimate_latency :
   assert property (@(posedge clk) disable iff (!aresetn)
-      run_cycles_reg >= 8'(ESTIMATE_LATENCY) && estimate_valid |-> $past(capture_last, ESTIMATE_LATENCY));
+      run_cycles >= 8'(ESTIMATE_LATENCY) && estimate_valid |-> $past(capture_last, ESTIMATE_LATENCY));
   /* verilator lint_on TICKCOUNT */
 
   a_estimate_pulse :

@@ -79,15 +79,13 @@ module pkd_mimo_eq_chk #(
   // ==========================================================================
   // A look back of n cycles is taken only once n edges have passed since the
   // reset, because a one-cycle reset leaves the values from before it there.
-  logic [7:0] run_cycles_reg;
+  logic [7:0] run_cycles;
 
-  always_ff @(posedge clk) begin
-    if (!aresetn) begin
-      run_cycles_reg <= '0;
-    end else if (run_cycles_reg != '1) begin
-      run_cycles_reg <= run_cycles_reg + 8'd1;
-    end
-  end
+  pkd_chk_run_cycles u_run_cycles (
+      .clk    (clk),
+      .aresetn(aresetn),
+      .count  (run_cycles)
+  );
 
   // ==========================================================================
   // Properties
@@ -105,7 +103,7 @@ module pkd_mimo_eq_chk #(
 
   a_latency_out :
   assert property (@(posedge clk) disable iff (!aresetn)
-      run_cycles_reg >= 8'(LATENCY) && m_valid |-> $past(s_valid, LATENCY));
+      run_cycles >= 8'(LATENCY) && m_valid |-> $past(s_valid, LATENCY));
 
   a_lanes_kept :
   assert property (@(posedge clk) disable iff (!aresetn)

@@ -57,15 +57,13 @@ module pkd_phase_out_chk #(
   // ==========================================================================
   // A look back of n cycles is taken only once n edges have passed since the
   // reset, because a one-cycle reset leaves the values from before it there.
-  logic [7:0] run_cycles_reg;
+  logic [7:0] run_cycles;
 
-  always_ff @(posedge clk) begin
-    if (!aresetn) begin
-      run_cycles_reg <= '0;
-    end else if (run_cycles_reg != '1) begin
-      run_cycles_reg <= run_cycles_reg + 8'd1;
-    end
-  end
+  pkd_chk_run_cycles u_run_cycles (
+      .clk    (clk),
+      .aresetn(aresetn),
+      .count  (run_cycles)
+  );
 
   // ==========================================================================
   // Rows in order, none lost or repeated
@@ -170,7 +168,7 @@ module pkd_phase_out_chk #(
   // leave in the first six cycles after a reset.
   dd_error_follows_row :
   assert property (disable iff (!aresetn || !reset_seen)
-      m_dd_valid |-> run_cycles_reg >= 8'd6 && $past(m_valid, 6));
+      m_dd_valid |-> run_cycles >= 8'd6 && $past(m_valid, 6));
 
 endmodule
 

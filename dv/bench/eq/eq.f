@@ -12,6 +12,7 @@
 ../../../rtl/pkd_eq_sing.v
 ../../../rtl/pkd_eq_store_reg.v
 ../../../rtl/pkd_eq_window.v
+../../checkers/pkd_chk_run_cycles.sv
 ../../checkers/pkd_mimo_eq_chk.sv
 ../../checkers/pkd_eq_adapt_chk.sv
 pkd_eq_bench.sv

@@ -10,4 +10,5 @@
 ../../../rtl/pkd_gardner.v
 ../../../rtl/pkd_gardner_loop.v
 ../../../rtl/pkd_timing_rec.v
+../../checkers/pkd_chk_run_cycles.sv
 ../../checkers/pkd_timing_rec_chk.sv
