@@ -312,7 +312,7 @@ COND_CTRL        11:8    IQ_SHIFT        8         I/Q loop gain shift at gear 0
 COND_CTRL        15:12   AGC_SHIFT       6         AGC loop gain shift at gear 0
 COND_CTRL        25:16   AGC_TARGET      91        target RMS per component
 TIM_STEP         23:0    STEP            0x444444  nominal timing NCO step, U2.22, 16/15
-SYNC_CTRL        0       ENABLE          1         frame sync enable
+SYNC_CTRL        0       ENABLE          1         frame sync enable, overridden by the sequencer in SETTLE and CMA
 SYNC_CTRL        12:8    CONFIRM         8         grid points used for confirmation
 SYNC_CTRL        19:16   MISS_LIMIT      3         missed peaks before loss of frame
 SYNC_THRESHOLD   15:0    THRESHOLD       16384     normalized peak threshold
@@ -573,6 +573,8 @@ The events of bits 5, 6, 8 and 10 are those of the acquisition sequencer, and
 the specification gives them in its chapter Acquisition sequencer. LOCK_LOSS
 is set whenever the sequencer leaves LOCKED, which includes a clear of
 SEQ_CTRL.ENABLE and a write of SEQ_CTRL.RESTART in LOCKED, but not a reset.
+A restart or a timeout that returns the sequencer to SETTLE while frame sync
+is locked also sets LOF, because frame sync is held in hunt in SETTLE.
 
 Counters
 --------
@@ -655,7 +657,13 @@ ENABLE is 1 after the write. The sequencer is held in reset by aresetn, so a
 SEQ_CTRL write with both ENABLE and RESTART set is refused with PSLVERR while
 aresetn is low and changes nothing. Any other SEQ_CTRL write completes
 normally, and with ENABLE set the release of aresetn starts acquisition from
-SETTLE. A timeout in CMA or RDE returns the taps to the
+SETTLE. A restart returns the taps to the centre spike and the frequency NCO
+to FREQ_STEP, clears the loops and passes through every state from SETTLE
+as acquisition from reset does: SETTLE waits for the cleared timing loop to
+lock again, CMA adapts the reset taps until the convergence measure is met,
+and frame sync is held in hunt through SETTLE and CMA, so a frame lock held
+at the restart ends as a loss of frame (LOF) and the first training is found
+in RDE. A timeout in CMA or RDE returns the taps to the
 centre spike and repeats CMA, and one in another state restarts acquisition
 from SETTLE. AGC_SETTLED and COND_GEAR come from input conditioning and
 are shown in MANUAL too. At gear g the DC, I/Q and AGC loops step 2^g times
@@ -739,8 +747,9 @@ COUNTER_CLEAR while COUNTER_SNAPSHOT.HOLD is 1         the live counter is clear
 SEQ_CTRL.RESTART in the cycle a timeout falls due      one restart, counted once, and SEQ_TIMEOUT is not set
 SEQ_CTRL.ENABLE cleared in mid-acquisition             MANUAL from the second cycle after the write, without seq_restart, dropping a waiting row shift
 Loss of frame in the cycle another transition is due   the sequencer goes to RDE, and a timeout of that cycle is not reported
-Timeout in CMA or RDE                                  CMA again from the centre spike, with seq_eq_restart, while the timing loop, the NCO and frame sync keep their state
-A training found in CMA                                RDE without a row shift, and FRAME in the next cycle, with the shift of an offset event
+Timeout in CMA or RDE                                  CMA again from the centre spike, with seq_eq_restart, while the timing loop and the NCO keep their state and frame sync is held in hunt
+A training passing the threshold in CMA                no event, because frame sync is held in hunt; only the convergence measure ends CMA
+SEQ_CTRL.ENABLE set while frame sync is locked         SETTLE holds frame sync in hunt, so the lock ends with LOF and the taps are kept
 Sequencer row shift and a TAP_DATA or TAP_CTRL access  the access is performed first, and the shift waits until the tap bank is free
 Alias verdict in the cycle of an alias_step pulse      the verdict is ignored
 =====================================================  =========================================================================

@@ -376,7 +376,7 @@ tim_step            24      nominal timing NCO step, U2.22 input samples per T/2
 tim_enable          1       timing loop enable in MANUAL
 tim_kp_shift        5       timing loop proportional shift
 tim_ki_shift        5       timing loop integral shift
-sync_enable         1       frame sync
+sync_enable         1       frame sync, held low by the sequencer in SETTLE and CMA
 sync_threshold      16      frame sync, normalized peak threshold
 sync_confirm        5       frame sync, grid points used for confirmation
 sync_miss_limit     4       frame sync, missed peaks before loss of frame
@@ -918,8 +918,8 @@ adaptation stays radius-directed from RDE until LOCKED.
 ======  ========  ==================================================================
 Code    State     Active
 ======  ========  ==================================================================
-0       SETTLE    DC, I/Q and AGC loops, timing loop
-1       CMA       CMA adaptation, convergence measure, frame hunt
+0       SETTLE    DC, I/Q and AGC loops, timing loop, frame sync held in hunt
+1       CMA       CMA adaptation, convergence measure, frame sync held in hunt
 2       RDE       radius-directed adaptation, frame hunt
 3       FRAME     X/Y alignment, confirmation on pilots, coarse and refined frequency
 4       FINE      fine frequency, alias check, Kalman smoother and EM, output held
@@ -937,7 +937,10 @@ Conditions
 The transitions use the conditions below. Each is evaluated in every cycle
 from the inputs of that cycle.
 
-* The front end has settled when tim_lock and agc_settled are both high.
+* The front end has settled when tim_lock and agc_settled are both high in
+  a cycle in which seq_restart is low. In the cycle of a seq_restart pulse
+  tim_lock still shows the lock of the timing loop that the pulse clears, so
+  after a restart SETTLE waits until the cleared loop has locked again.
   agc_settled says that the AGC error of every component has stayed within
   a quarter of the target power for 128 updates (chapter Input
   conditioning, section AGC settling and loop gears). It reaches the
@@ -957,10 +960,14 @@ from the inputs of that cycle.
 * An alias verdict is an alias_valid pulse. It says true lock when alias_false
   is 0 and false lock when alias_false is 1. The alias check runs in FINE only,
   so no verdict arrives in LOCKED.
-* CMA has converged when eq_converged is high. pkd_eq_adapt raises it after
-  EQ_CONV.HOLD measurement blocks in a row with a mean CMA cost at or below
-  EQ_CONV.THRESHOLD (chapter Equalizer adaptation, section Convergence
-  measure), and it is low in every mode other than CMA.
+* CMA has converged when eq_converged is high in a cycle that is neither
+  the cycle of a seq_restart or seq_eq_restart pulse nor the cycle after
+  it. pkd_eq_adapt raises eq_converged after EQ_CONV.HOLD measurement blocks
+  in a row with a mean CMA cost at or below EQ_CONV.THRESHOLD (chapter
+  Equalizer adaptation, section Convergence measure), and it is low in every
+  mode other than CMA. A restart pulse clears the measure two cycles later,
+  so in those two cycles eq_converged may still show the measure of the taps
+  that the pulse discards.
 
 Transitions
 -----------
@@ -974,7 +981,7 @@ From                        Condition                                           
 ==========================  ==================================================  ========  =====================================
 MANUAL                      ENABLE = 1                                          SETTLE
 SETTLE                      tim_lock = 1 and agc_settled = 1                    CMA
-CMA                         eq_converged = 1, or a training is found            RDE
+CMA                         CMA has converged                                   RDE
 RDE                         a training is found                                 FRAME     row shift on an offset event
 FRAME                       sync_state = 2, FREQ_DONE = 1, no shift waiting     FINE      alias fixes set to 0
 FINE                        alias verdict of true lock, no alias_step pulse     LOCKED    SEQ_LOCKED
@@ -1000,21 +1007,35 @@ order below is taken, and the others have no effect.
 A restart is counted in ACQ_RESTART_COUNT, and LOCK_LOSS is set by every
 transition out of LOCKED. Loss of frame keeps the taps, because the
 equalizer had converged. A restart pulses seq_restart, which returns the taps
-to the centre spike, the frequency NCO to FREQ_STEP and clears the loops.
+to the centre spike, the frequency NCO to FREQ_STEP and clears the loops,
+and SETTLE holds frame sync in hunt, so acquisition after a restart passes
+through the same states and conditions as acquisition from reset.
 
 A timeout in CMA or RDE is a CMA restart. It pulses seq_eq_restart instead
 of seq_restart, which returns the taps to the centre spike and clears the
-adaptation as seq_restart does, and keeps the timing loop, the frequency NCO
-and frame sync as they are, because they do not depend on the taps. The
-timer starts again from zero in CMA. A CMA restart counts in
-ACQ_RESTART_COUNT and sets SEQ_TIMEOUT like any other timeout.
+adaptation as seq_restart does, and keeps the timing loop and the frequency
+NCO as they are, because they do not depend on the taps. Frame sync is held
+in hunt in CMA as always. The timer starts again from zero in CMA. A CMA
+restart counts in ACQ_RESTART_COUNT and sets SEQ_TIMEOUT like any other
+timeout.
 
-Frame sync hunts from SETTLE on, so it can find a training while the
-sequencer is still in CMA. A training found in CMA shows that the outputs
-are already separated, and it moves CMA to RDE like the convergence measure,
-without a row shift. Frame sync keeps its state and the offset of its last
-offset event, so the training is still found in the next cycle, and RDE moves
-to FRAME then, with the row shift when it is an offset event.
+Frame sync hold
+---------------
+
+In SETTLE and CMA pkd_ctrl drives sync_enable low, whatever SYNC_CTRL.ENABLE
+holds, and in every other state sync_enable follows SYNC_CTRL.ENABLE. Frame
+sync therefore takes no event and shows sync_xy_offset = 0 until the taps
+have converged: a training can pass the peak threshold on outputs that still
+mix the polarizations, and a lock or an X/Y offset found on such outputs
+would not hold for the taps that CMA goes on to form. Only the convergence
+measure ends CMA, and the first training is found in RDE, on the converged
+taps. With seq_state changing in cycle c, sync_enable changes in cycle c and
+frame sync is in hunt from cycle c + 1 (chapter Frame sync).
+
+A lock or confirmation that frame sync holds when SETTLE is entered, by a
+restart or by setting ENABLE from MANUAL, ends there. Leaving lock this way
+pulses sync_lof and counts as a loss of frame, as a clear of
+SYNC_CTRL.ENABLE does. In MANUAL sync_enable follows SYNC_CTRL.ENABLE alone.
 
 QPSK has a single ring, so RDE forms the same errors as CMA. It passes
 through the same states, and RDE then continues CMA at the RDE step.

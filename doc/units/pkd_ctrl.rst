@@ -25,7 +25,9 @@ of the read value all happen in that cycle, and pready, prdata and pslverr are
 registered, so they are seen in the next cycle. prdata is zero whenever pready
 is low, and pready, prdata and pslverr are forced low while presetn is low.
 
-The live controls are driven straight from their registers. Their meaning is
+The live controls are driven straight from their registers, except
+sync_enable, which is low while the sequencer is in SETTLE or CMA
+(specification, chapter Acquisition sequencer, section Frame sync hold). Their meaning is
 given in the chapters of the units that use them, as listed below.
 
 ==================  ===========================  ===============================
@@ -37,7 +39,8 @@ cond_iq_shift       COND_CTRL.IQ_SHIFT           input conditioning
 cond_agc_shift      COND_CTRL.AGC_SHIFT          input conditioning
 cond_agc_target     COND_CTRL.AGC_TARGET         input conditioning
 tim_step            TIM_STEP.STEP                timing recovery
-sync_enable         SYNC_CTRL.ENABLE             frame sync
+sync_enable         SYNC_CTRL.ENABLE, low in     frame sync
+                    SETTLE and CMA
 sync_threshold      SYNC_THRESHOLD.THRESHOLD     frame sync
 sync_confirm        SYNC_CTRL.CONFIRM            frame sync
 sync_miss_limit     SYNC_CTRL.MISS_LIMIT         frame sync

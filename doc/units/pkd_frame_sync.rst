@@ -175,7 +175,8 @@ lock ends, it is dropped, so no check of an earlier lock is made in a later
 one, even where the symbol count, which wraps at 2^20, returns to the same
 position.
 
-When sync_enable is low the unit goes to hunt and takes no events. Leaving
+When sync_enable is low the unit goes to hunt, takes no events and shows
+sync_xy_offset = 0. Leaving
 lock this way counts as loss of frame. Leaving confirmation this way, or
 through an epoch flip, does not.
 
@@ -277,7 +278,8 @@ Output            Meaning
 ================  ============================================================
 sync_state        0 hunt, 1 confirmation, 2 lock
 sync_hypothesis   h of the last match that started confirmation, reset 0
-sync_xy_offset    δ of the last offset event, 0 after a match, reset 0
+sync_xy_offset    δ of the last offset event, 0 after a match and while
+                  sync_enable is low, reset 0
 sync_lof          one-cycle pulse at loss of frame
 lock_gen          lock generation, modulo 8
 epoch_flip        one-cycle pulse at an epoch flip
@@ -313,5 +315,5 @@ TAG_SYNC low and the new lock_gen. The tag path receives s_L in cycle
 c(r_g + 7) + 10. The beat that holds s_L cannot reach s_valid before cycle
 c(r_g + 7) + 6, because s_L lies at least 256 symbols after the last pilot,
 rows complete at most one per cycle and a beat holds at most LANES symbols.
-When sync_enable goes low in cycle c, the state is hunt from cycle c + 1, and
-a loss of frame pulses sync_lof in that cycle.
+When sync_enable goes low in cycle c, the state is hunt and sync_xy_offset
+is 0 from cycle c + 1, and a loss of frame pulses sync_lof in that cycle.
