@@ -22,7 +22,7 @@ from .mimo import MimoEq, centre_spike
 from .phase_out import PhaseOutModel
 from .regs import commit_errors
 from .store import StoreModel, TimedStore
-from .sync import LOCK, FrameSync, SyncControls
+from .sync import HUNT_DECISION, LOCK, FrameSync, SyncControls
 from .timing import SMOOTH_SHIFT, STEP_NOMINAL, TIM_KI_RESET, TIM_KP_RESET, U_W, GardnerLoop, TimingRec, saturate
 
 
@@ -368,6 +368,24 @@ CONFIRM_FROM_ROW = 7
 VERDICT_FROM_ROW = 9
 LOF_FROM_ROW = 7
 SYNC_CONFIRM = 1
+# A beat at frame sync is tagged in the state of four cycles later, so it
+# follows sync_enable of three cycles later.
+TAG_ENABLE_DELAY = 3
+# Beats kept for a change of sync_enable, which reaches back to the beats
+# whose decisions fall in its cycle
+JOURNAL_CYCLES = HUNT_DECISION[1] + 2
+
+
+@dataclass
+class SyncEntry:
+    """A beat at frame sync, with what it changed, so it can be taken again."""
+
+    cycle: int
+    sym_beat: object
+    tagged: list
+    state: tuple = None
+    rows: int = 0
+    levels: tuple = None
 
 
 class Level:
@@ -391,6 +409,12 @@ class Level:
     def changes(self):
         return list(zip(self.cycles[1:], self.values[1:]))
 
+    def snapshot(self):
+        return list(self.cycles), list(self.values)
+
+    def restore(self, snapshot):
+        self.cycles, self.values = list(snapshot[0]), list(snapshot[1])
+
 
 class SequencedChain(Chain):
     """The chain with pkd_ctrl's sequencer driving the units, cycle by cycle.
@@ -400,6 +424,11 @@ class SequencedChain(Chain):
     after the units. The equalizer adapts cycle by cycle, so adaptation is
     always on. reset_cycle is the first cycle with aresetn high, which sets
     the phase bit of the store.
+
+    Frame sync runs on each beat when the beat reaches it, before the
+    sequencer has decided the cycles in which the beat's decisions fall. A
+    change of sync_enable therefore takes the beats of the last few cycles
+    again from their saved state, with the new level in those cycles.
     """
 
     def __init__(self, lanes=16, settings=None, controls=None, lof_delay_beats=3, keep_trace=False,
@@ -442,6 +471,9 @@ class SequencedChain(Chain):
         self.row_shifts = []
         self.row_log = []
         self.record_log = []
+        self.sync_journal = deque()
+        self.sync_falls = []
+        self.sync.enabled_at = self._sync_enabled_at
         if self.adapt is not None:
             self.adapt.set_seq_state(self.last_cycle, self.sequencer.state)
 
@@ -562,15 +594,28 @@ class SequencedChain(Chain):
             self.lock_level.set(lock_cycle, loop.readings[-1].lock)
 
     def _sync(self, cycle, sym_beat, accepted):
+        entry = SyncEntry(cycle, sym_beat, [None])
+        self.sync_journal.append(entry)
+        while self.sync_journal[0].cycle < cycle - JOURNAL_CYCLES:
+            self.sync_journal.popleft()
+        self._sync_beat(entry)
+        self._push(accepted + FREQ_AT, self._back, entry.tagged, accepted)
+
+    def _sync_beat(self, entry):
         sync = self.sync
+        cycle = entry.cycle
+        entry.state = sync.snapshot()
+        entry.rows = len(self.row_cycles)
+        entry.levels = tuple(level.snapshot() for level in (self.sync_level, self.offset_level, self.gen_level))
         confirmation = sync.confirmation
         lof_before = sync.lof_at_beat
         before = len(sync.events)
-        tagged = sync.step(sym_beat, self.controls.sync)
-        self._watch_flips(before)
-        rows = sync.history.size // self.lanes
+        rows = (sync.history.size + len(entry.sym_beat.symbol_order())) // self.lanes
         while len(self.row_cycles) < rows:
             self.row_cycles.append(cycle)
+        enable = self._sync_enable(cycle + TAG_ENABLE_DELAY)
+        tagged = sync.step(entry.sym_beat, replace(self.controls.sync, enable=enable))
+        self._watch_flips(before)
 
         for event in sync.events[before:]:
             if event.kind in ("confirm", "offset", "match_held_off"):
@@ -583,10 +628,48 @@ class SequencedChain(Chain):
                 last_pilot_row = confirmation["points"][-1] // self.lanes
                 when = self.row_cycles[last_pilot_row + 7] + VERDICT_FROM_ROW
                 self.sync_level.set(when, LOCK if event.kind == "lock" else 0)
+            elif event.kind == "lof" and event.detail["held"]:
+                fall = max((change for change in self.sync_falls if change <= cycle + TAG_ENABLE_DELAY),
+                           default=cycle + TAG_ENABLE_DELAY)
+                self.gen_level.set(fall + 1, event.detail["lock_gen"])
         if lof_before is None and sync.lof_at_beat is not None:
             self.sync_level.set(cycle + LOF_FROM_ROW, 0)
             self.gen_level.set(cycle + LOF_FROM_ROW, (sync.lock_gen + 1) % 8)
-        self._push(accepted + FREQ_AT, self._back, tagged, accepted)
+        entry.tagged[0] = tagged
+
+    def _sync_enable(self, cycle):
+        return sequencer_model.sync_enable(self.state_level.at(cycle), self.controls.sync.enable)
+
+    def _sync_enabled_at(self, row, delay):
+        return self._sync_enable(self.row_cycles[row] + delay)
+
+    def _sync_enable_change(self, change):
+        """sync_enable changes in cycle change: the beats whose decisions fall from then on are taken again."""
+        sync = self.sync
+        fall = not self._sync_enable(change)
+        if fall:
+            self.sync_falls.append(change)
+        window = [entry for entry in self.sync_journal if entry.cycle >= change - HUNT_DECISION[1]]
+        if window:
+            first = window[0]
+            undone = sync.events[first.state[2]:]
+            if any(event.kind == "epoch_flip" for event in undone):
+                raise NotImplementedError(f"sync_enable changes in cycle {change}, after an epoch flip that the "
+                                          "beats taken again would repeat")
+            sync.restore(first.state)
+            del self.row_cycles[first.rows:]
+            for level, saved in zip((self.sync_level, self.offset_level, self.gen_level), first.levels):
+                level.restore(saved)
+            for entry in window:
+                self._sync_beat(entry)
+        if fall:
+            # without a beat tagged after the change, the hold is made here
+            before = len(sync.events)
+            sync.hold()
+            for event in sync.events[before:]:
+                self.gen_level.set(change + 1, event.detail["lock_gen"])
+            self.sync_level.set(change + 1, 0)
+            self.offset_level.set(change + 1, 0)
 
     def _derotate(self, cycle, tagged):
         """Frequency recovery takes the beat at s_valid in cycle and its training at m_data."""
@@ -598,6 +681,8 @@ class SequencedChain(Chain):
         self.freq.collect(derotated, cycle)
 
     def _back(self, cycle, tagged, accepted):
+        # frame sync may take the beat again until this cycle
+        tagged = tagged[0]
         derotated, pilot = self._derotate(cycle, tagged)
         if self.sync.lock_gen != self.lock_gen:
             self.lock_gen = self.sync.lock_gen
@@ -726,9 +811,12 @@ class SequencedChain(Chain):
         if out.eq_restart:
             self.adapt.seq_restart(shown)
         if out.state != before or out.restart or out.eq_restart:
+            enable = self._sync_enable(cycle)
             self.state_level.set(shown, out.state)
             self.adapt.set_seq_state(shown, out.state)
             self.seq_events.append((shown, out.state, out.restart, list(out.events)))
+            if self._sync_enable(shown) != enable:
+                self._sync_enable_change(shown)
         elif out.events:
             self.seq_events.append((shown, out.state, out.restart, list(out.events)))
         if out.restart:

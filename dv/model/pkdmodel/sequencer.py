@@ -26,6 +26,12 @@ FRAME_TIMEOUT_EXTRA = 16
 ALIAS_LIMIT_RESET = 4
 SYNC_HUNT = 0
 SYNC_LOCK = 2
+HELD_STATES = (SETTLE, CMA)
+
+
+def sync_enable(state, register_enable=True):
+    """sync_enable as pkd_ctrl drives it, low in SETTLE and CMA whatever SYNC_CTRL.ENABLE holds."""
+    return bool(register_enable) and state not in HELD_STATES
 
 
 @dataclass
@@ -131,6 +137,8 @@ class Sequencer:
         self.restarts = 0
         self.agc_settled = False
         self.cond_gear = 0
+        self.restart_shown = False
+        self.pulses_shown = (False, False)
         self.timer.clear()
 
     def _enter(self, state, restart=False):
@@ -147,6 +155,10 @@ class Sequencer:
         restart = False
         eq_restart = False
         step = False
+        # A pulse decided in the last evaluation is high in this cycle, and one
+        # decided in the evaluation before it was high in the last cycle.
+        settled = inputs.tim_lock and inputs.agc_settled and not self.restart_shown
+        converged = inputs.eq_converged and not any(self.pulses_shown)
         self.agc_settled = inputs.agc_settled
         self.cond_gear = inputs.cond_gear
         fell_to_hunt = inputs.sync_state == SYNC_HUNT and self.previous_sync != SYNC_HUNT
@@ -201,9 +213,9 @@ class Sequencer:
                 events.append("SEQ_TIMEOUT")
         elif state == MANUAL:
             self._enter(SETTLE)
-        elif state == SETTLE and inputs.tim_lock and inputs.agc_settled:
+        elif state == SETTLE and settled:
             self._enter(CMA)
-        elif state == CMA and (found or inputs.eq_converged):
+        elif state == CMA and converged:
             self._enter(RDE)
         elif state == RDE and found:
             self.shift_waiting = inputs.sync_xy_offset != 0
@@ -229,6 +241,8 @@ class Sequencer:
         elif self.state != state:
             self.shift_waiting = self.shift_waiting and self.state == FRAME
         self.stepping = step
+        self.restart_shown = restart
+        self.pulses_shown = (restart or eq_restart, self.pulses_shown[0])
 
         if self.state == MANUAL or self.state != state or self.fixes != fixes or restart or eq_restart:
             self.timer.clear()

@@ -20,6 +20,10 @@ CUTOFF = 256
 ENERGY_PRODUCT = 126 * 63
 OFFSET_ORDER = (-1, 1, -2, 2, -3, 3)
 CONFIRM_BLIND = 8
+# Decision cycles after the beat that completes a row, for rows x and r_g
+HUNT_DECISION = (1, 6)
+CHECK_DECISION = (0, 6)
+VERDICT_DECISION = (7, 8)
 BLOCK_MOD = 1 << BSEQ_W
 GEN_MOD = 1 << GEN_W
 SYM_LIMIT = 2047
@@ -149,6 +153,11 @@ class FrameSync:
     before the decision of the row whose check declared it, so that row and
     every later one are decided in hunt. Rows decided while a confirmation
     runs, up to CONFIRM_BLIND rows past the last pilot, are ignored.
+
+    An owner that counts cycles can set enabled_at(row, delay), which says
+    whether sync_enable is high in the cycle delay cycles after the beat
+    that completes row. A decision is then taken only if it is high in the
+    decision's own cycle. Without it, controls.enable of the beat decides.
     """
 
     def __init__(self, lanes=16, banks=None, lof_delay_beats=3):
@@ -156,6 +165,7 @@ class FrameSync:
         self.lof_delay_beats = lof_delay_beats
         # shared with the owner, so commits reach frame sync
         self.banks = banks
+        self.enabled_at = None
         self.reset()
 
     def reset(self):
@@ -187,6 +197,22 @@ class FrameSync:
 
     def bank(self, epoch):
         return self.banks[epoch]
+
+    def snapshot(self):
+        """Every field but the banks, with the history and events as their lengths."""
+        saved = {name: (list(value) if isinstance(value, list) else dict(value) if isinstance(value, dict)
+                        else value)
+                 for name, value in vars(self).items() if name not in ("history", "events", "banks")}
+        return saved, self.history.size, len(self.events)
+
+    def restore(self, snapshot):
+        """Back to a snapshot; the history is appended to only, so its arrays are kept."""
+        saved, size, events = snapshot
+        for name, value in saved.items():
+            setattr(self, name, list(value) if isinstance(value, list) else dict(value)
+                    if isinstance(value, dict) else value)
+        self.history.size = size
+        del self.events[events:]
 
     # -------------------------------------------------------------------------
     # Commits, as seen by frame sync
@@ -228,10 +254,21 @@ class FrameSync:
             if self.hunt_from_row is not None and row >= self.hunt_from_row:
                 self._end_lock()
             hunting = self.lock_start is None or self.lof_at_beat is not None
-            if self.state == HUNT and hunting and controls.enable:
+            if self.state == HUNT and hunting and self._taken(controls, row, HUNT_DECISION):
                 self._hunt_row(first, last, controls)
             elif self.state == CONFIRM and row >= self.confirmation["decide_row"]:
-                self._finish_confirmation(controls)
+                last_pilot_row = self.confirmation["points"][-1] // self.lanes
+                if self._taken(controls, last_pilot_row, VERDICT_DECISION):
+                    self._finish_confirmation(controls)
+                else:
+                    self.state = HUNT
+                    self.confirmation = None
+
+    def _taken(self, controls, row, decision):
+        if self.enabled_at is None:
+            return bool(controls.enable)
+        rows_after, delay = decision
+        return self.enabled_at(row + rows_after, delay)
 
     def _hunt_row(self, first, last, controls):
         history = self.history
@@ -332,6 +369,8 @@ class FrameSync:
             if peak > row_last:
                 remaining.append(peak)
                 continue
+            if not self._taken(controls, row_last // self.lanes, CHECK_DECISION):
+                continue
             found = all(self.history.passes_under(self.hypothesis, output, peak) for output in range(POLS))
             if found:
                 self.misses = 0
@@ -352,7 +391,7 @@ class FrameSync:
         self.commit_count = None
         self.hunt_from_row = None
 
-    def _loss_of_frame(self):
+    def _loss_of_frame(self, held=False):
         if self.state == LOCK or self.hunt_from_row is not None:
             self._end_lock()
         self.lock_gen = (self.lock_gen + 1) % GEN_MOD
@@ -360,7 +399,15 @@ class FrameSync:
         self.tagging = False
         self.position = None
         self.lof_at_beat = None
-        self.events.append(SyncEvent("lof", self.history.size, {"lock_gen": self.lock_gen}))
+        self.events.append(SyncEvent("lof", self.history.size, {"lock_gen": self.lock_gen, "held": held}))
+
+    def hold(self):
+        """sync_enable low: hunt with sync_xy_offset 0, and a lock ends as loss of frame."""
+        if self.state != HUNT and (self.state == LOCK or self.lock_start is not None):
+            self._loss_of_frame(held=True)
+        self.state = HUNT
+        self.confirmation = None
+        self.xy_offset = 0
 
     # -------------------------------------------------------------------------
     # Tags
@@ -454,11 +501,8 @@ class FrameSync:
     def step(self, sym_beat, controls=None):
         controls = controls or SyncControls()
         self.floor = peak_floor(controls.threshold)
-        if not controls.enable and self.state != HUNT:
-            if self.state == LOCK or self.lock_start is not None:
-                self._loss_of_frame()
-            self.state = HUNT
-            self.confirmation = None
+        if not controls.enable:
+            self.hold()
 
         if self.lof_at_beat is not None and self.beats >= self.lof_at_beat:
             self._loss_of_frame()

@@ -6,7 +6,7 @@ from pkdmodel.sequencer import CMA, FINE, FRAME, LOCKED, MANUAL, RDE, SETTLE, Se
 
 def walk_to_fine(sequencer):
     states = [sequencer.cycle(SequencerInputs(tim_lock=True)).state]
-    states.append(sequencer.cycle(SequencerInputs(sync_state=1)).state)
+    states.append(sequencer.cycle(SequencerInputs(eq_converged=True)).state)
     states.append(sequencer.cycle(SequencerInputs(sync_state=1)).state)
     states.append(sequencer.cycle(SequencerInputs(sync_state=2, freq_acq_done=True)).state)
     states.append(sequencer.cycle(SequencerInputs(sync_state=2)).state)
@@ -99,6 +99,8 @@ def test_limit_restarts_and_frame_entry_clears_the_fixes():
     out = sequencer.cycle(false_verdict(False))
     assert out.state == SETTLE and out.restart and out.events == ["SEQ_TIMEOUT"] and not out.alias_step
     assert sequencer.fixes == 0 and sequencer.restarts == 1
+    # tim_lock of the cleared loop is not taken in the cycle of seq_restart
+    assert sequencer.cycle(SequencerInputs(tim_lock=True)).state == SETTLE
     assert walk_to_fine(sequencer)[-1] == FINE and sequencer.fixes == 0
     out = sequencer.cycle(false_verdict(True))
     assert out.alias_step and out.alias_step_down and sequencer.fixes == 1

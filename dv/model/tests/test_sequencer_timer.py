@@ -63,7 +63,7 @@ def test_frame_timeout_follows_the_frame_length():
     sequencer.set_frame_length(32 * 33)
     assert sequencer.timeouts[FRAME] == 9 + 16
     sequencer.cycle(SequencerInputs(tim_lock=True))
-    sequencer.cycle(SequencerInputs(sync_state=1))
+    sequencer.cycle(SequencerInputs(eq_converged=True))
     sequencer.cycle(SequencerInputs(sync_state=1))
     assert sequencer.state == FRAME
     outputs = run_beats(sequencer, 16, 25 * TIMER_UNIT // 16 + 2, sync_state=1)
@@ -73,7 +73,7 @@ def test_frame_timeout_follows_the_frame_length():
 def test_alias_fix_clears_the_fine_timer():
     sequencer = Sequencer(enable=True)
     sequencer.cycle(SequencerInputs(tim_lock=True))
-    sequencer.cycle(SequencerInputs(sync_state=2))
+    sequencer.cycle(SequencerInputs(eq_converged=True))
     sequencer.cycle(SequencerInputs(sync_state=2, freq_acq_done=True))
     sequencer.cycle(SequencerInputs(sync_state=2))
     assert sequencer.state == FINE
@@ -264,13 +264,15 @@ def test_cma_leaves_for_rde_on_convergence_and_only_rde_shifts():
     assert out.state == FRAME and out.row_shift and out.row_shift_symbols == 2
 
 
-def test_training_in_cma_goes_to_rde_without_a_shift():
+def test_training_in_cma_leaves_cma_as_it_is():
     sequencer = Sequencer(enable=True)
     sequencer.cycle(SequencerInputs(tim_lock=True))
+    for found in (SequencerInputs(sync_xy_offset=-1), SequencerInputs(sync_state=1), SequencerInputs(sync_state=2)):
+        out = sequencer.cycle(found)
+        assert out.state == CMA and not out.row_shift and not sequencer.shift_waiting
+    assert sequencer.cycle(SequencerInputs(eq_converged=True, sync_xy_offset=-1)).state == RDE
     out = sequencer.cycle(SequencerInputs(sync_xy_offset=-1))
-    assert out.state == RDE and not sequencer.shift_waiting
-    # the offset level persists into RDE, which then enters FRAME
-    assert sequencer.cycle(SequencerInputs(sync_xy_offset=-1)).state == FRAME
+    assert out.state == FRAME and out.row_shift and out.row_shift_symbols == -1
 
 
 def test_cma_and_rde_timeouts_repeat_cma():
@@ -279,8 +281,9 @@ def test_cma_and_rde_timeouts_repeat_cma():
     outputs = run_beats(sequencer, 16, TIMER_UNIT // 16 + 2)
     assert outputs[-1].eq_restart and not outputs[-1].restart and outputs[-1].state == CMA
     assert outputs[-1].events == ["SEQ_TIMEOUT"] and sequencer.restarts == 1 and sequencer.timer.units == 0
-    sequencer.cycle(SequencerInputs(eq_converged=True))
-    assert sequencer.state == RDE
+    # the measure of the discarded taps shows in the pulse cycle and the next
+    states = [sequencer.cycle(SequencerInputs(eq_converged=True)).state for _ in range(3)]
+    assert states == [CMA, CMA, RDE]
     outputs = run_beats(sequencer, 16, TIMER_UNIT // 16 + 2)
     assert outputs[-1].eq_restart and outputs[-1].state == CMA and sequencer.restarts == 2
 
@@ -321,7 +324,7 @@ def test_convergence_measure_blocks_run_and_clear():
 # =============================================================================
 def walk_to(sequencer, state):
     sequencer.cycle(SequencerInputs(tim_lock=True))
-    sequencer.cycle(SequencerInputs(sync_state=1))
+    sequencer.cycle(SequencerInputs(eq_converged=True))
     sequencer.cycle(SequencerInputs(sync_state=1))
     if state == FRAME:
         return
