@@ -11,6 +11,7 @@ from . import twin, twin_chain
 from .frame import KIND_DATA, FrameLayout, known_point_exact
 
 SETTLE, CMA, RDE, FRAME, FINE, LOCKED = range(6)
+HELD_STATES = (SETTLE, CMA)
 STATE_NAMES = ("SETTLE", "CMA", "RDE", "FRAME", "FINE", "LOCKED")
 FROZEN, MODE_CMA, MODE_RDE, MODE_DD = range(4)
 HUNT, CONFIRM, LOCK = range(3)
@@ -260,6 +261,7 @@ class AcquiringTwin:
         # sequencer
         self.state = None
         self.was_hunt = True
+        self.restart_shown = False
         self.timer = 0
         self.shift_waiting = False
         self.restarts = 0
@@ -297,6 +299,7 @@ class AcquiringTwin:
     def _restart(self):
         """seq_restart: centre spike, NCO at FREQ_STEP, loops cleared."""
         self.restarts += 1
+        self.restart_shown = True
         self._clear_timing_loop()
         self._centre_spike()
         self._clear_adaptation()
@@ -581,6 +584,8 @@ class AcquiringTwin:
             row = self.next_row
             self.next_row += 1
             self._same_training(row)
+            if self.state in HELD_STATES:
+                continue
             if self.sync_state == HUNT:
                 self._hunt(row)
             elif self.sync_state == CONFIRM:
@@ -649,6 +654,16 @@ class AcquiringTwin:
         self.misses = 0
         self.locks.append({"gen": self.lock_gen, "hypothesis": hypothesis, "start": self.lock_start,
                            "beat": self.now, "stop": None})
+
+    def _hold_frame_sync(self):
+        """sync_enable low in SETTLE and CMA: hunt with no offset, and a lock ends as loss of frame."""
+        if self.sync_state == LOCK:
+            self.locks[-1]["stop"] = self.symbol_count
+            self.lock_gen = (self.lock_gen + 1) % 8
+            self.lock_start = None
+        self.sync_state = HUNT
+        self.confirming = None
+        self.xy_offset = 0
 
     def _lock_check(self, row):
         lanes = self.config.lanes
@@ -1035,6 +1050,8 @@ class AcquiringTwin:
             self.alias_fixes = 0
         mode = {SETTLE: FROZEN, CMA: MODE_CMA, RDE: MODE_RDE, FRAME: MODE_RDE, FINE: MODE_RDE, LOCKED: MODE_DD}[state]
         self._set_mode(mode)
+        if state in HELD_STATES:
+            self._hold_frame_sync()
 
     def _timeout_restart(self, reason):
         self._enter(SETTLE, reason)
@@ -1052,10 +1069,13 @@ class AcquiringTwin:
         self.was_hunt = self.sync_state == HUNT
         if self.sync_state == HUNT and state == FRAME:
             self.freq_done = False
-        if state == SETTLE and self.tim_lock:
+        # SETTLE is not left in the cycle of the restart pulse.
+        settled = self.tim_lock and not self.restart_shown
+        self.restart_shown = False
+        if state == SETTLE and settled:
             self._enter(CMA, "tim_lock")
-        elif state == CMA and (self.converged or found):
-            self._enter(RDE, "converged" if self.converged else "training")
+        elif state == CMA and self.converged:
+            self._enter(RDE, "converged")
         elif state == RDE and found:
             shift = self.sync_state == HUNT and self.xy_offset != 0
             self._enter(FRAME, "training")

@@ -7,7 +7,7 @@ from dataclasses import replace
 import numpy as np
 import pytest
 
-from pkdmodel import channel, frame
+from pkdmodel import channel, frame, twin_acq
 from pkdmodel.beat import BITS_PER_DIM, TRAIN_LEN, Settings
 from pkdmodel.chain import Controls, SequencedChain
 from pkdmodel.cond import CondControls
@@ -299,3 +299,63 @@ def test_first_superframes_after_the_restart_decode(restart_run):
         assert fractions and min(fractions) <= MAX_ERROR_FRACTION, f"superframe {checked}: {min(fractions):.3f}"
         checked += 1
     assert checked >= 3
+
+
+# =============================================================================
+# Acquiring twin
+# =============================================================================
+def twin_in(state):
+    twin = twin_acq.AcquiringTwin(twin_acq.AcqConfig(lanes=LANES))
+    twin._allocate(400)
+    twin._reset()
+    twin.now = 10
+    twin.beat_rows.append(np.arange(0))
+    twin._enter(state, "test")
+    return twin
+
+
+def lock_twin_frame_sync(twin):
+    twin.sync_state = twin_acq.LOCK
+    twin.lock_start = 0
+    twin.xy_offset = 0
+    twin.locks.append({"gen": twin.lock_gen, "hypothesis": 0, "start": 0, "beat": twin.now, "stop": None})
+
+
+def test_twin_cma_ends_on_convergence_alone():
+    twin = twin_in(twin_acq.CMA)
+    for sync_state, offset in ((twin_acq.LOCK, 0), (twin_acq.HUNT, 2), (twin_acq.CONFIRM, 0)):
+        twin.sync_state, twin.xy_offset = sync_state, offset
+        twin._sequencer(twin.now)
+        assert twin.state == twin_acq.CMA
+    twin.cost_run = max(twin.settings.conv_hold, 1)
+    twin._sequencer(twin.now)
+    assert twin.state == twin_acq.RDE and twin.state_log[-1]["reason"] == "converged"
+
+
+def test_twin_restart_holds_frame_sync_and_waits_in_settle():
+    twin = twin_in(twin_acq.LOCKED)
+    lock_twin_frame_sync(twin)
+    twin.xy_offset = 2
+    twin._timeout_restart("test")
+    assert twin.sync_state == twin_acq.HUNT and twin.lock_start is None and twin.xy_offset == 0
+    assert twin.lock_gen == 1 and twin.locks[-1]["stop"] is not None
+
+    # a lock of the timing loop in the first evaluation after the restart is not taken
+    twin.tim_lock = True
+    twin._sequencer(twin.now)
+    assert twin.state == twin_acq.SETTLE
+    twin._sequencer(twin.now)
+    assert twin.state == twin_acq.CMA and twin.lock_gen == 1
+
+
+def test_twin_frame_sync_takes_no_row_in_settle_and_cma():
+    twin = twin_in(twin_acq.CMA)
+    twin.symbol_count = 20 * LANES
+    taken = []
+    twin._hunt = taken.append
+    twin._frame_sync(twin.now)
+    assert taken == [] and twin.next_row > 0
+    twin._enter(twin_acq.RDE, "test")
+    twin.symbol_count += 4 * LANES
+    twin._frame_sync(twin.now)
+    assert taken
