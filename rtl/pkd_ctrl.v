@@ -172,6 +172,8 @@ module pkd_ctrl #(
   wire                  seq_timeout;
   wire                  seq_lock_loss;
   wire                  seq_alias_fix;
+  wire                  seq_sync_hold;
+  wire                  sync_enable_field;
 
   // Alias steps from FREQ_CTRL and from the sequencer
   wire                  manual_alias_step;
@@ -181,6 +183,9 @@ module pkd_ctrl #(
 
   assign alias_step      = manual_alias_step | seq_alias_step;
   assign alias_step_down = seq_alias_step ? seq_alias_down : manual_alias_down;
+
+  // Frame sync held in hunt in SETTLE and CMA
+  assign sync_enable     = sync_enable_field && !seq_sync_hold;
 
   // pprot carries no meaning for this slave
   wire                  unused_pprot = ^pprot;
@@ -229,7 +234,7 @@ module pkd_ctrl #(
       .cond_agc_shift   (cond_agc_shift),
       .cond_agc_target  (cond_agc_target),
       .tim_step         (tim_step),
-      .sync_enable      (sync_enable),
+      .sync_enable      (sync_enable_field),
       .sync_threshold   (sync_threshold),
       .sync_confirm     (sync_confirm),
       .sync_miss_limit  (sync_miss_limit),
@@ -388,6 +393,7 @@ module pkd_ctrl #(
       .seq_restart    (seq_restart),
       .seq_eq_restart (seq_eq_restart),
       .seq_out_enable (seq_out_enable),
+      .seq_sync_hold  (seq_sync_hold),
       .alias_step     (seq_alias_step),
       .alias_step_down(seq_alias_down),
       .freq_done      (seq_freq_done),

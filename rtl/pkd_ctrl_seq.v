@@ -42,6 +42,7 @@ module pkd_ctrl_seq (
     output wire       seq_restart,
     output wire       seq_eq_restart,
     output wire       seq_out_enable,
+    output wire       seq_sync_hold,
     output wire       alias_step,
     output wire       alias_step_down,
 
@@ -106,6 +107,7 @@ module pkd_ctrl_seq (
   reg                     step_down_next;
   reg                     restart_reg;
   reg                     eq_restart_reg;
+  reg                     restart_after_reg;
   reg                     locked_event_reg;
   reg                     timeout_event_reg;
   reg                     lock_loss_event_reg;
@@ -178,6 +180,12 @@ module pkd_ctrl_seq (
   wire fixes_spent = (fixes_reg >= alias_limit);
   wire [FIXES_W-1:0] next_fix = fixes_reg + 1'b1;
 
+  // A restart clears the timing loop and the convergence measure only after
+  // its pulse, so tim_lock and eq_converged are ignored while they still
+  // show the state from before it.
+  wire front_settled = tim_lock && agc_settled && !restart_reg;
+  wire cma_converged = eq_converged && !restart_reg && !eq_restart_reg && !restart_after_reg;
+
   // ==========================================================================
   // Next state
   // ==========================================================================
@@ -218,12 +226,12 @@ module pkd_ctrl_seq (
       case (state_reg)
         STATE_MANUAL: state_next = STATE_SETTLE;
         STATE_SETTLE: begin
-          if (tim_lock && agc_settled) begin
+          if (front_settled) begin
             state_next = STATE_CMA;
           end
         end
         STATE_CMA: begin
-          if (eq_converged || training_found) begin
+          if (cma_converged) begin
             state_next = STATE_RDE;
           end
         end
@@ -325,6 +333,7 @@ module pkd_ctrl_seq (
       step_down_reg       <= 1'b0;
       restart_reg         <= 1'b0;
       eq_restart_reg      <= 1'b0;
+      restart_after_reg   <= 1'b0;
       locked_event_reg    <= 1'b0;
       timeout_event_reg   <= 1'b0;
       lock_loss_event_reg <= 1'b0;
@@ -343,6 +352,7 @@ module pkd_ctrl_seq (
       step_down_reg       <= step_down_next;
       restart_reg         <= restart;
       eq_restart_reg      <= eq_restart;
+      restart_after_reg   <= restart_reg || eq_restart_reg;
       locked_event_reg    <= (state_next == STATE_LOCKED) && (state_reg != STATE_LOCKED);
       timeout_event_reg   <= timed_out;
       lock_loss_event_reg <= (state_reg == STATE_LOCKED) && (state_next != STATE_LOCKED);
@@ -358,6 +368,7 @@ module pkd_ctrl_seq (
   assign seq_eq_restart = eq_restart_reg;
   assign seq_out_enable  = (state_reg == STATE_MANUAL) ? (sync_state == SYNC_LOCK) :
       (state_reg == STATE_LOCKED);
+  assign seq_sync_hold = (state_reg == STATE_SETTLE) || (state_reg == STATE_CMA);
   assign alias_step = alias_step_reg;
   assign alias_step_down = step_down_reg;
   assign shift_request = shift_request_reg;

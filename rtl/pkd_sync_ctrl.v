@@ -635,7 +635,9 @@ module pkd_sync_ctrl #(
       if (leave_lock) begin
         gen_reg <= gen_reg + 1'b1;
       end
-      if (hunt_event) begin
+      if (~sync_enable) begin
+        xy_offset_reg <= 4'd0;
+      end else if (hunt_event) begin
         xy_offset_reg <= event_match_reg ? 4'd0 : {event_delta_reg[2], event_delta_reg};
       end
       if (start_confirm) begin
