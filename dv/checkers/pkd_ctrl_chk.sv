@@ -58,7 +58,12 @@ module pkd_ctrl_chk #(
     input wire       seq_alias_fix,
     input wire       seq_expired,
     input wire       seq_fixes_spent,
-    input wire       seq_false_verdict
+    input wire       seq_false_verdict,
+    input wire       tim_lock,
+    input wire       agc_settled,
+    input wire       eq_converged,
+    input wire       sync_enable_field,
+    input wire       sync_enable
 );
 
   // Longest wait, the tap window busy time and the normal wait state
@@ -399,6 +404,38 @@ module pkd_ctrl_chk #(
       $past(presetn && aresetn) && !alias_step |-> $stable(alias_step_down));
 
   // ==========================================================================
+  // Acquisition after a restart
+  // ==========================================================================
+  logic [7:0] run_cycles;
+
+  pkd_chk_run_cycles u_run_cycles (
+      .clk    (clk),
+      .aresetn(aresetn),
+      .count  (run_cycles)
+  );
+
+  wire restart_pulse = seq_restart || seq_eq_restart;
+
+  // SETTLE ends on a settled front end outside the cycle of a seq_restart
+  settle_ends_on_settled_front :
+  assert property (disable iff (!presetn || !aresetn)
+      run_cycles >= 8'd1 && ($past(seq_state) == SETTLE) && (seq_state == CMA) |->
+      $past(tim_lock && agc_settled && !seq_restart));
+
+  // The convergence measure alone ends CMA, and neither in the cycle of a
+  // restart pulse nor in the one after it
+  cma_ends_on_convergence :
+  assert property (disable iff (!presetn || !aresetn)
+      run_cycles >= 8'd2 && ($past(seq_state) == CMA) && (seq_state == RDE) |->
+      $past(eq_converged) && !$past(restart_pulse) && !$past(restart_pulse, 2));
+
+  // Frame sync held in hunt in SETTLE and CMA, and in every other state,
+  // MANUAL included, driven by SYNC_CTRL.ENABLE
+  sync_held_in_settle_and_cma :
+  assert property (disable iff (!presetn)
+      sync_enable == (sync_enable_field && (seq_state != SETTLE) && (seq_state != CMA)));
+
+  // ==========================================================================
   // Coverage of the sequencer and the interrupt sources
   // ==========================================================================
   wire moved = checked && (seq_state != previous_state);
@@ -442,6 +479,23 @@ module pkd_ctrl_chk #(
 
   c_seq_restart_written :
   cover property (disable iff (!presetn || !aresetn) checked && seq_restart_write && seq_state == SETTLE);
+
+  // A restart from LOCKED that passes SETTLE and stays in CMA past its first cycle
+  reg restart_from_locked;
+
+  always @(posedge clk) begin
+    if (!presetn || !aresetn) begin
+      restart_from_locked <= 1'b0;
+    end else if (seq_restart) begin
+      restart_from_locked <= checked && (previous_state == LOCKED);
+    end else if ((seq_state != SETTLE) && (seq_state != CMA)) begin
+      restart_from_locked <= 1'b0;
+    end
+  end
+
+  c_seq_restart_from_locked_in_cma :
+  cover property (disable iff (!presetn || !aresetn)
+      checked && restart_from_locked && seq_state == CMA && previous_state == CMA);
 
   // Timeouts, by the state they end
   c_seq_timeout_settle :
@@ -577,5 +631,10 @@ bind pkd_ctrl pkd_ctrl_chk #(
     .seq_alias_fix(seq_alias_fix),
     .seq_expired(u_seq.expired),
     .seq_fixes_spent(u_seq.fixes_spent),
-    .seq_false_verdict(u_seq.verdict && alias_false)
+    .seq_false_verdict(u_seq.verdict && alias_false),
+    .tim_lock(tim_lock),
+    .agc_settled(agc_settled),
+    .eq_converged(eq_converged),
+    .sync_enable_field(u_regs.sync_ctrl_reg[0]),
+    .sync_enable(sync_enable)
 );

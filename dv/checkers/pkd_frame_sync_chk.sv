@@ -20,6 +20,9 @@ module pkd_frame_sync_chk #(
     input wire                      commit_pending,
     input wire                      epoch_flip,
     input wire [               1:0] sync_state,
+    input wire                      sync_enable,
+    input wire [               3:0] sync_xy_offset,
+    input wire                      sync_lof,
     input wire                      pass_valid,
     input wire [       8*LANES-1:0] pass_bits,
     input wire                      start_confirm,
@@ -224,6 +227,16 @@ module pkd_frame_sync_chk #(
   assert property (@(posedge clk) disable iff (!aresetn)
       start_confirm |-> (first_bits[event_lane] && second_bits[event_lane]));
 
+  // A low sync_enable leaves hunt with no X/Y offset in the next cycle, and a
+  // lock that it ends is a loss of frame
+  a_disabled_hunts :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      !sync_enable |=> (sync_state == 2'd0) && (sync_xy_offset == 4'd0));
+
+  a_disabled_lock_lost :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      !sync_enable && (sync_state == 2'd2) |=> sync_lof);
+
   a_lock_from_confirm :
   assert property (@(posedge clk) disable iff (!aresetn)
       $past(aresetn) && sync_state == 2'd2 && $past(sync_state) != 2'd2 |-> $past(sync_state) == 2'd1);
@@ -257,6 +270,9 @@ bind pkd_frame_sync pkd_frame_sync_chk #(
     .commit_pending (commit_pending),
     .epoch_flip     (epoch_flip),
     .sync_state     (sync_state),
+    .sync_enable    (sync_enable),
+    .sync_xy_offset (sync_xy_offset),
+    .sync_lof       (sync_lof),
     .pass_valid     (pass_valid),
     .pass_bits      (pass_bits),
     .start_confirm  (u_ctrl.start_confirm),
