@@ -64,6 +64,12 @@ class ForcedControlTest(TrafficTest):
             self.net(name).value = Release()
         return cycle
 
+    async def converge(self, state):
+        """End CMA on a forced eq_converged, then hold it low for later passes through CMA."""
+        await self.hold("eq_converged", 1)
+        await self.expect_state(state)
+        await self.hold("eq_converged", 0)
+
     async def seq_state(self):
         await ReadOnly()
         state = int(self.dut.seq_state.value)

@@ -9,7 +9,8 @@
 #
 # Sources forced at the input ports of pkd_ctrl, because their units are not built
 # yet or cannot fail in legal operation: sing_restart, sf_sent, pilot_slip,
-# store_loss, tim_lock, sync_state, freq_acq_done, alias_valid and alias_false.
+# store_loss, tim_lock, eq_converged, sync_state, freq_acq_done, alias_valid and
+# alias_false.
 # The sequencer events SEQ_LOCKED, LOCK_LOSS and ALIAS_FIX come from a walk of
 # the sequencer on those forced inputs.
 import pyuvm
@@ -124,10 +125,13 @@ class IrqEverySource(IrqTest):
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
 
         # a forced walk to LOCKED, an alias fix and a lock loss
+        await self.hold("eq_converged", 0)
         await self.enable_sequencer()
 
         async def to_locked():
             await self.hold("tim_lock", 1)
+            await self.expect_state(1)
+            await self.converge(2)
             await self.hold("sync_state", SYNC_CONFIRM)
             await self.hold("sync_state", SYNC_LOCK)
             await self.pulse([("freq_acq_done", 1)])
@@ -150,7 +154,7 @@ class IrqEverySource(IrqTest):
         await self.check_source(10, alias_fix)
         await self.check_source(8, lock_loss)
         await self.write("SEQ_CTRL", 0)
-        for name in ("tim_lock", "sync_state"):
+        for name in ("tim_lock", "sync_state", "eq_converged"):
             await self.release(name)
 
         # loss of frame in lock, with the superframe being sent cut
@@ -207,8 +211,11 @@ class NewCountersCountAndClear(IrqTest):
 
         # four alias fixes in FINE, each a single count
         await self.write("SEQ_ALIAS", 8)
+        await self.hold("eq_converged", 0)
         await self.enable_sequencer()
         await self.hold("tim_lock", 1)
+        await self.expect_state(1)
+        await self.converge(2)
         await self.hold("sync_state", SYNC_LOCK)
         await self.pulse([("freq_acq_done", 1)])
         await self.expect_state(4)
@@ -216,8 +223,8 @@ class NewCountersCountAndClear(IrqTest):
             await self.pulse([("alias_valid", 1), ("alias_false", 1)])
             await self.cycles(12)
         await self.write("SEQ_CTRL", 0)
-        await self.release("tim_lock")
-        await self.release("sync_state")
+        for name in ("tim_lock", "sync_state", "eq_converged"):
+            await self.release(name)
 
         counts = {name: 0 for name in ALL_COUNTERS}
         counts.update({"SF_SENT_COUNT": 3, "SING_RESTART_COUNT": 2, "PILOT_SLIP_COUNT": 3,
@@ -265,12 +272,15 @@ class NewCountersSaturate(IrqTest):
         await self.expect("PILOT_SLIP_COUNT", top)
 
         await self.load("restart_count_reg", top)
+        await self.hold("eq_converged", 0)
         await self.enable_sequencer()
         await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
         await self.expect("ACQ_RESTART_COUNT", top)
 
         await self.load("alias_count_reg", top - 1)
         await self.hold("tim_lock", 1)
+        await self.expect_state(1)
+        await self.converge(2)
         await self.hold("sync_state", SYNC_LOCK)
         await self.pulse([("freq_acq_done", 1)])
         await self.expect_state(4)

@@ -3,9 +3,11 @@
 # =============================================================================
 #
 # Forced at the input ports of pkd_ctrl: tim_lock, freq_acq_done, alias_valid,
-# alias_false and alias_down, whose units are not built yet, and sync_state and
-# sync_xy_offset, which walk the sequencer through frame events that the
-# channel would take superframes to produce. SequencerCollisions also forces
+# alias_false and alias_down, whose units are not built yet, and eq_converged,
+# sync_state and sync_xy_offset, which walk the sequencer through convergence
+# and frame events that the channel would take superframes to produce. Every
+# walk ends CMA on eq_converged and holds it low again in RDE, so a later
+# restart does not leave CMA at once. SequencerCollisions also forces
 # the equalizer beats that the timer counts, so that a timeout falls due in a
 # chosen cycle. SequencerOutputStart keeps the real frame sync and forces
 # only the unbuilt units' inputs.
@@ -128,13 +130,22 @@ class SequencerTest(ForcedControlTest):
     async def walk_to_fine(self):
         """SETTLE to FINE on forced inputs, from SETTLE or MANUAL with ENABLE set."""
         await self.hold("sync_state", SYNC_HUNT)
+        await self.hold("eq_converged", 0)
         await self.hold("tim_lock", 1)
         await self.expect_state(CMA)
+        await self.converge(RDE)
         await self.hold("sync_state", SYNC_CONFIRM)
         await self.expect_state(FRAME)
         await self.hold("sync_state", SYNC_LOCK)
         await self.pulse([("freq_acq_done", 1)])
         await self.expect_state(FINE)
+
+    async def stays(self, state, since, cycles=20):
+        """No state change for cycles after since, and the state still shown."""
+        await self.cycles(cycles)
+        changed = self.recorder.entered(None, since)
+        assert changed is None, f"{STATE_NAMES[state]} left in cycle {changed}; states {self.recorder.states[-4:]}"
+        assert self.last_state() == state, self.recorder.states[-4:]
 
     async def check_steps(self, verdict, down):
         """Exactly one alias step, in the cycle after the verdict, the way alias_down said."""
@@ -166,6 +177,7 @@ class SequencerTransitions(SequencerTest):
         await self.expect("SEQ_STATUS", MANUAL | regs.SEQ_STATUS_AGC_SETTLED)
         await self.hold("sync_state", SYNC_HUNT)
         await self.hold("sync_xy_offset", 0)
+        await self.hold("eq_converged", 0)
 
         # ENABLE: SETTLE in the second cycle after the first access cycle
         await self.enable_sequencer()
@@ -174,10 +186,15 @@ class SequencerTransitions(SequencerTest):
         assert self.recorder.entered(SETTLE, write) == write + 2, (self.recorder.seq_writes, self.recorder.states)
         assert int(self.dut.seq_out_enable.value) == 0
 
-        # SETTLE to CMA on tim_lock, CMA to RDE on a match and RDE to FRAME in the next cycle
+        # SETTLE to CMA on tim_lock, and a match in CMA ignored
         await self.step_to([("tim_lock", 1)], CMA)
-        match = await self.step_to([("sync_state", SYNC_CONFIRM)], FRAME, delay=2)
-        assert self.recorder.entered(RDE, match) == match + 1, self.recorder.states[-4:]
+        match = await self.hold_at([("sync_state", SYNC_CONFIRM)])
+        await self.stays(CMA, match)
+
+        # CMA to RDE on convergence, and RDE to FRAME on the match in the next cycle
+        converged = await self.step_to([("eq_converged", 1)], FRAME, delay=2)
+        assert self.recorder.entered(RDE, converged) == converged + 1, self.recorder.states[-4:]
+        await self.hold("eq_converged", 0)
         await self.expect("SEQ_STATUS", FRAME, 0x3F)
         assert not self.recorder.shifts, f"row shift {self.recorder.shifts} on a match"
 
@@ -273,19 +290,29 @@ class SequencerTransitions(SequencerTest):
         await self.cycles(30)
         await self.expect_state(CMA)
 
-        # CMA to RDE on convergence. An offset event in CMA moves to RDE without a
-        # shift, and the offset that frame sync keeps showing moves RDE to FRAME
-        # in the next cycle with one shift.
+        # CMA to RDE on convergence
         await self.step_to([("eq_converged", 1)], RDE)
-        await self.release("eq_converged")
-        await self.release("tim_lock")
+        await self.hold("eq_converged", 0)
+
+        # With tim_lock high through a RESTART, SETTLE stays for the cycle of
+        # seq_restart and CMA follows in the next.
         await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
-        await self.cycles(4)
-        await self.expect_state(SETTLE)
-        await self.step_to([("tim_lock", 1)], CMA)
+        await self.cycles(6)
+        write = self.recorder.seq_writes[-1]
+        assert [cycle for cycle in self.recorder.restarts if cycle > write] == [write + 2], self.recorder.restarts
+        assert self.recorder.entered(SETTLE, write) == write + 2, self.recorder.states[-4:]
+        assert self.recorder.entered(None, write + 2) == write + 4, self.recorder.states[-4:]
+        assert self.recorder.entered(CMA, write) == write + 4, self.recorder.states[-4:]
+
+        # An offset event in CMA is ignored. On convergence RDE follows, and the
+        # offset that is still shown moves RDE to FRAME in the next cycle with one shift.
         shifts = len(self.recorder.shifts)
-        event = await self.step_to([("sync_xy_offset", 3)], FRAME, delay=2)
-        assert self.recorder.entered(RDE, event) == event + 1, self.recorder.states[-4:]
+        event = await self.hold_at([("sync_xy_offset", 3)])
+        await self.stays(CMA, event)
+        assert self.recorder.shifts[shifts:] == [], f"row shifts {self.recorder.shifts[shifts:]} in CMA"
+        converged = await self.step_to([("eq_converged", 1)], FRAME, delay=2)
+        assert self.recorder.entered(RDE, converged) == converged + 1, self.recorder.states[-4:]
+        await self.hold("eq_converged", 0)
         await self.hold("sync_xy_offset", 0)
         await self.cycles(20)
         await self.expect_state(FRAME)
@@ -397,12 +424,12 @@ class SequencerAliasLimit(SequencerTest):
         write = self.recorder.seq_writes[-1]
         assert self.recorder.restarts[-1] == write + 2, (self.recorder.restarts, write)
 
-        # tim_lock and frame lock still hold, so the walk runs on to FRAME, where
-        # the cleared FREQ_DONE stops it
-        await self.expect_state(FRAME)
-        assert self.recorder.entered(CMA, write) == write + 3, self.recorder.states[-4:]
-        assert self.recorder.entered(RDE, write) == write + 4, self.recorder.states[-4:]
-        assert self.recorder.entered(FRAME, write) == write + 5, self.recorder.states[-4:]
+        # tim_lock still holds, so CMA follows the seq_restart cycle of SETTLE, and
+        # the frame lock still forced does not end CMA
+        assert self.recorder.entered(SETTLE, write) == write + 2, self.recorder.states[-4:]
+        assert self.recorder.entered(CMA, write) == write + 4, self.recorder.states[-4:]
+        await self.stays(CMA, write + 4)
+        await self.expect_state(CMA)
         await self.expect("ACQ_RESTART_COUNT", 2)
         await self.expect("IRQ_STATUS", 0, regs.IRQ_SEQ_TIMEOUT)
         self.drop_objection()
@@ -534,6 +561,7 @@ class SequencerTimeouts(SequencerTest):
         await self.start_recorder()
         await self.hold("sync_state", SYNC_HUNT)
         await self.hold("sync_xy_offset", 0)
+        await self.hold("eq_converged", 0)
         # The timing loop runs from SETTLE on, so its lock is held low here.
         await self.hold("tim_lock", 0)
         self.send(channel.generate(self.channel_config()).beats)
@@ -563,15 +591,19 @@ class SequencerTimeouts(SequencerTest):
 
         # RDE after a loss of frame in FRAME
         await self.write("SEQ_TIMEOUT_RDE", 2)
+        await self.converge(RDE)
         await self.hold("sync_state", SYNC_CONFIRM)
         await self.hold("sync_state", SYNC_HUNT)
         await self.cycles(4)
-        entry = self.recorder.entered(RDE, restart)
+        frame = self.recorder.entered(FRAME, restart)
+        assert frame is not None, self.recorder.states[-4:]
+        entry = self.recorder.entered(RDE, frame)
         assert entry is not None, self.recorder.states[-4:]
         restart = await self.expect_timeout(RDE, 2, entry)
         await self.write("SEQ_TIMEOUT_RDE", 0)
 
         # FRAME, whose timeout comes from L
+        await self.converge(RDE)
         await self.hold("sync_state", SYNC_CONFIRM)
         await self.cycles(4)
         entry = self.recorder.entered(FRAME, restart)
@@ -579,11 +611,15 @@ class SequencerTimeouts(SequencerTest):
 
         # FINE, and an alias fix that starts its count again
         await self.write("SEQ_TIMEOUT_FINE", 2)
+        await self.expect_state(CMA)
+        await self.converge(FRAME)
         await self.hold("sync_state", SYNC_LOCK)
         await self.pulse([("freq_acq_done", 1)])
         await self.cycles(4)
         entry = self.recorder.entered(FINE, restart)
         restart = await self.expect_timeout(FINE, 2, entry)
+        await self.expect_state(CMA)
+        await self.converge(FRAME)
         await self.pulse([("freq_acq_done", 1)])
         await self.cycles(4)
         entry = self.recorder.entered(FINE, restart)
@@ -706,6 +742,7 @@ class SequencerCollisions(SequencerTest):
         await self.hold("eq_valid", 0)
         await self.hold("sync_state", SYNC_HUNT)
         await self.hold("sync_xy_offset", 0)
+        await self.hold("eq_converged", 0)
         await self.enable_sequencer({"SETTLE": 1})
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
 
@@ -732,6 +769,8 @@ class SequencerCollisions(SequencerTest):
         await self.write("SEQ_TIMEOUT_SETTLE", 0)
         units = regs.frame_timeout(self.frame.length)
         await self.hold("tim_lock", 1)
+        await self.expect_state(CMA)
+        await self.converge(RDE)
         await self.hold("sync_state", SYNC_CONFIRM)
         await self.expect_state(FRAME)
         await self.beats(units * UNIT // 16 - 1)
@@ -742,7 +781,8 @@ class SequencerCollisions(SequencerTest):
         await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
 
         # frame sync falling to hunt in the cycle the FRAME timeout falls due
-        await self.expect_state(FRAME)
+        await self.expect_state(CMA)
+        await self.converge(FRAME)
         entry = self.recorder.states[-1][0]
         await self.beats(units * UNIT // 16 - 1)
         last = await self.beats(1)
@@ -756,4 +796,102 @@ class SequencerCollisions(SequencerTest):
         await self.write("SEQ_CTRL", 0)
         self.net("eq_valid").value = Release()
         self.net("eq_lane_valid").value = Release()
+        self.drop_objection()
+
+
+# =============================================================================
+# Convergence after a restart
+# =============================================================================
+@pyuvm.test()
+class SequencerConvergenceAfterRestart(SequencerTest):
+    """eq_converged is ignored in the cycle of a restart pulse and the next, and SETTLE in the pulse cycle."""
+
+    seed = 510
+    full_beat = 0xFFFF
+
+    async def await_access(self, register):
+        """First access cycle of the next write to the register."""
+        offset = self.env.registers.offset(register)
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            dut = self.dut
+            if (int(dut.psel.value) and int(dut.penable.value) and not int(dut.pready.value)
+                    and int(dut.pwrite.value) and int(dut.paddr.value) == offset):
+                return self.env.counter.count
+
+    async def converge_after_access(self, register, delay):
+        """Force eq_converged high from the falling edge delay cycles after the access cycle."""
+        access = await self.await_access(register)
+        for _ in range(delay + 1):
+            await FallingEdge(self.dut.clk)
+        assert self.env.counter.count == access + delay, (self.env.counter.count, access)
+        self.net("eq_converged").value = Force(1)
+        return access
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.begin()
+        await self.start_recorder()
+        await self.hold("eq_valid", 0)
+        await self.hold("sync_state", SYNC_HUNT)
+        await self.hold("sync_xy_offset", 0)
+        await self.hold("eq_converged", 0)
+        await self.enable_sequencer({"CMA": 1})
+        await self.hold("tim_lock", 1)
+        await self.expect_state(CMA)
+        await self.write("IRQ_STATUS", regs.IRQ_DEFINED)
+
+        # CMA timeout on full beats, with eq_converged high from its seq_eq_restart cycle
+        await FallingEdge(self.dut.clk)
+        self.net("eq_lane_valid").value = Force(self.full_beat)
+        self.net("eq_valid").value = Force(1)
+        pulse = None
+        for _ in range(TIMEOUT_LIMIT):
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            if int(self.dut.seq_eq_restart.value):
+                pulse = self.env.counter.count
+                break
+        assert pulse is not None, "no CMA timeout"
+        await FallingEdge(self.dut.clk)
+        assert self.env.counter.count == pulse, (self.env.counter.count, pulse)
+        self.net("eq_converged").value = Force(1)
+        self.net("eq_valid").value = Force(0)
+        await self.cycles(8)
+        assert self.recorder.eq_restarts[-1:] == [pulse], (self.recorder.eq_restarts, pulse)
+        assert self.recorder.entered(None, pulse) == pulse + 3, (pulse, self.recorder.states[-4:])
+        assert self.recorder.entered(RDE, pulse) == pulse + 3, (pulse, self.recorder.states[-4:])
+        await self.expect_state(RDE)
+        await self.expect("IRQ_STATUS", regs.IRQ_SEQ_TIMEOUT, regs.IRQ_DEFINED)
+        await self.expect("ACQ_RESTART_COUNT", 1)
+        await self.write("SEQ_TIMEOUT_CMA", 0)
+        await self.hold("eq_converged", 0)
+
+        # back to CMA by a RESTART with tim_lock high
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
+        await self.cycles(6)
+        write = self.recorder.seq_writes[-1]
+        assert self.recorder.entered(SETTLE, write) == write + 2, self.recorder.states[-4:]
+        assert self.recorder.entered(CMA, write) == write + 4, self.recorder.states[-4:]
+        await self.stays(CMA, write + 4)
+
+        # RESTART from CMA, with eq_converged high from the cycle in which the
+        # write reaches the sequencer. The restart takes precedence there, and
+        # convergence counts again in the first CMA cycle.
+        task = cocotb.start_soon(self.converge_after_access("SEQ_CTRL", 1))
+        await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART)
+        access = await task
+        await self.cycles(10)
+        assert self.recorder.seq_writes[-1] == access, (self.recorder.seq_writes, access)
+        states = [item for item in self.recorder.states if item[0] > access]
+        expected = [(access + 2, SETTLE), (access + 4, CMA), (access + 5, RDE)]
+        assert states == expected, f"states {states}, expected {expected}"
+        restarts = [cycle for cycle in self.recorder.restarts if cycle > access]
+        assert restarts == [access + 2], f"seq_restart in cycles {restarts}, expected {access + 2}"
+        assert [cycle for cycle in self.recorder.eq_restarts if cycle > access] == [], self.recorder.eq_restarts
+        await self.expect("ACQ_RESTART_COUNT", 3)
+        await self.write("SEQ_CTRL", 0)
+        for name in ("eq_converged", "eq_valid", "eq_lane_valid"):
+            await self.release(name)
         self.drop_objection()
