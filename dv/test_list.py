@@ -25,6 +25,10 @@ OUTPUT_FLOW_CASES = [
     "StallOnePointSixSuperframes", "StallTwoPointSixSuperframes", "ReadyRandomDuty85To100", "ReadyDropOneIn200",
     "ReadyDropOneIn32", "ReadyDropOneIn24",
 ]
+RESTART_CASES = [
+    "FineTimeoutLocked", "FrameTimeoutOffsetHeld", "AliasLimitFalseLock", "RestartInFrameOffsetHeld",
+    "RestartInRdeOffsetEvent", "EnableFromManualLocked", "RdeTimeoutCmaRestart",
+]
 
 BENCHES = [
     {
@@ -230,6 +234,13 @@ BENCHES = [
         "module": "test_seq_chain",
         "testcases": ["SeqSettleTimeout"],
     },
+    # A restart of each cause, and acquisition again to LOCKED
+    {
+        "name": "top_lanes4_restart_causes",
+        "model": "top_lanes4",
+        "module": "test_restart_causes",
+        "testcases": RESTART_CASES,
+    },
     # Acquisition from reset with the sequencer, at the corners of the offset grid
     {
         "name": "top_lanes4_lock_qam64",
@@ -377,6 +388,12 @@ BENCHES = [
         "model": "top_lanes16",
         "module": "test_seq_chain",
         "testcases": ["SeqSettleTimeout"],
+    },
+    {
+        "name": "top_lanes16_restart_causes",
+        "model": "top_lanes16",
+        "module": "test_restart_causes",
+        "testcases": RESTART_CASES,
     },
     {
         "name": "top_lanes16_accuracy",
