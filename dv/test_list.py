@@ -230,6 +230,13 @@ BENCHES = [
         "module": "test_seq_chain",
         "testcases": ["SeqSettleTimeout"],
     },
+    # Acquisition again from LOCKED, by ENABLE and by RESTART
+    {
+        "name": "top_lanes4_restart",
+        "model": "top_lanes4",
+        "module": "test_restart",
+        "testcases": ["RestartReported64Qam", "RestartAgainstModel"],
+    },
     # Acquisition from reset with the sequencer, at the corners of the offset grid
     {
         "name": "top_lanes4_lock_qam64",
@@ -377,6 +384,12 @@ BENCHES = [
         "model": "top_lanes16",
         "module": "test_seq_chain",
         "testcases": ["SeqSettleTimeout"],
+    },
+    {
+        "name": "top_lanes16_restart",
+        "model": "top_lanes16",
+        "module": "test_restart",
+        "testcases": ["RestartRotation062"],
     },
     {
         "name": "top_lanes16_accuracy",
