@@ -11,9 +11,9 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 from top.rx_env import Marker
 from top.test_seq_chain import EQ_DD_NO_TRACK, EQ_STEP_NO_DD, SING_CORRELATION_ONLY, SequencedAcquisition
-from top.top_settings import load_inverse, rotation
+from top.top_settings import TAP_ONE, load_inverse, pn_var_at, rotation
 from pkdmodel import accuracy, channel, demap, frame, regs
-from pkdmodel.beat import InputBeat, SymBeat
+from pkdmodel.beat import InputBeat, Settings, SymBeat
 from pkdmodel.chain import EQ_AT, SequencedChain
 from pkdmodel.freq import CTRL_STEP_ALIAS, FREQ_CTRL_RESET
 from pkdmodel.sequencer import CMA, FINE, FRAME, LOCKED, MANUAL, RDE, SETTLE, STATE_NAMES
@@ -41,6 +41,9 @@ TAP_BANK_BUSY = 12
 # deviations above its mean.
 SNR_ALLOWANCE_DB = 3.0
 BER_SIGMAS = 4.0
+# CMA moves a tap by far less than this between the entry of SETTLE and the
+# reads, while a reload to the centre spike moves the cross taps by more.
+TAP_KEPT_TOLERANCE = TAP_ONE // 8
 
 
 # =============================================================================
@@ -215,8 +218,14 @@ class RestartCause(SequencedAcquisition):
     of its constellation, and every LLR and tuser field, the states and their
     cycles, the restart count and the taps at the end must equal the
     sequenced chain model.
+
+    The DD updates round to zero, as the model needs, so the taps keep what
+    RDE left in them. QPSK has a constant modulus, so CMA and RDE leave no
+    error of their own in the taps, and the bound of the channel applies.
     """
 
+    frame = Settings(format=0, p=32, m=32, k=2, pn_var=pn_var_at(1e-4))
+    snr_db = 10.0
     alias_limit = regs.SEQ_ALIAS_LIMIT_RESET
     expected_restarts = 1
     expected_timeouts = True
@@ -899,9 +908,11 @@ class EnableFromManualLocked(RestartCause):
     """SEQ_CTRL.ENABLE set while frame sync is locked in MANUAL, on taps written to undo the channel's rotation.
 
     SETTLE holds frame sync in hunt, so the lock ends with one LOF, and the
-    taps read in SETTLE are those written. The channel has no carrier or
-    symbol-rate offset and is sampled on the symbol centres, so MANUAL locks
-    without its loops.
+    centre taps read once ENABLE is written are still near those written.
+    The channel has no carrier or symbol-rate offset and is sampled on the
+    symbol centres, so MANUAL locks without its loops. The timing loop's lock
+    indicator then sets on its first update, so SETTLE lasts a few cycles
+    and the reads fall in CMA.
     """
 
     seed = 1106
@@ -928,12 +939,12 @@ class EnableFromManualLocked(RestartCause):
         inverse = rotation(self.angle, self.retardance).conj().T
         for output in range(2):
             for source in range(2):
-                value = inverse[output, source] * 16384
+                value = inverse[output, source] * TAP_ONE
                 self.loaded[(output, source)] = (int(round(value.real)), int(round(value.imag)))
         self.manual_superframes = 0
         self.scanned = 0
         self.enabled_at = None
-        self.read_taps_settle = None
+        self.centre_taps = None
 
     def watch(self, cycle, row):
         if self.enabled_at is not None or self.trace.value(row, "seq_state") != MANUAL:
@@ -949,7 +960,7 @@ class EnableFromManualLocked(RestartCause):
 
     async def enable_and_read(self):
         self.enabled_at = await self.enable()
-        while self.trace.value(self.trace.rows[-1], "seq_state") != SETTLE:
+        while self.trace.value(self.trace.rows[-1], "seq_state") == MANUAL:
             await FallingEdge(self.dut.clk)
         taps = {}
         for output, source in self.loaded:
@@ -957,7 +968,7 @@ class EnableFromManualLocked(RestartCause):
             word = await self.read("TAP_DATA")
             real, imag = word & 0xFFFF, word >> 16
             taps[(output, source)] = (real - (real >> 15 << 16), imag - (imag >> 15 << 16))
-        self.read_taps_settle = (self.trace.value(self.trace.rows[-1], "seq_state"), taps)
+        self.centre_taps = taps
 
     def check_case(self):
         errors = []
@@ -966,16 +977,13 @@ class EnableFromManualLocked(RestartCause):
             return [f"{self.manual_superframes} superframes sent in MANUAL, ENABLE never written"]
         if lofs != self.entry_lof or len(lofs) != 1:
             errors.append(f"sync_lof in cycles {lofs}, one expected in the cycle after SETTLE ({self.entry_lof})")
-        if self.read_taps_settle is None:
-            errors.append("centre taps not read after ENABLE")
-        else:
-            state, taps = self.read_taps_settle
-            self.logger.info(f"centre taps read in SETTLE {taps}, written {self.loaded}, state after the reads "
-                             f"{STATE_NAMES[state]}")
-            if taps != self.loaded:
-                errors.append(f"centre taps {taps} after ENABLE, written {self.loaded}")
-            if state != SETTLE:
-                errors.append(f"SETTLE left before the centre taps were read ({STATE_NAMES[state]})")
+        if self.centre_taps is None:
+            return errors + ["centre taps not read after ENABLE"]
+        self.logger.info(f"centre taps read after ENABLE {self.centre_taps}, written {self.loaded}")
+        moved = [key for key, (real, imag) in self.centre_taps.items()
+                 if max(abs(real - self.loaded[key][0]), abs(imag - self.loaded[key][1])) > TAP_KEPT_TOLERANCE]
+        if moved:
+            errors.append(f"centre taps {self.centre_taps} after ENABLE, written {self.loaded}")
         return errors
 
 
