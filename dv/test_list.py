@@ -389,7 +389,7 @@ BENCHES = [
         "name": "top_lanes16_restart",
         "model": "top_lanes16",
         "module": "test_restart",
-        "testcases": ["RestartRotation062"],
+        "testcases": ["RestartRotation062", "RestartRotationSweep"],
     },
     {
         "name": "top_lanes16_accuracy",

@@ -9,7 +9,7 @@ import numpy as np
 import pyuvm
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from top.rx_env import Marker, TrafficTest, always_ready, default_controls, whole_superframes
+from top.rx_env import DRAIN_CYCLES, Marker, TrafficTest, always_ready, default_controls, whole_superframes
 from top.test_seq_chain import EQ_DD_NO_TRACK, EQ_STEP_NO_DD, SING_CORRELATION_ONLY, SequencedAcquisition
 from top.top_settings import n0_at, pn_var_at, rotation
 from pkdmodel import accuracy, channel, frame, regs, twin_acq, twin_chain
@@ -151,6 +151,21 @@ class Episode:
 
 
 @dataclass
+class Leg:
+    """One channel of a run, fed from a datapath reset, with the episodes written on it."""
+
+    fmt: int
+    snr_db: float
+    angle: float
+    seed: int
+    output: object = None
+    first_beat: int = 0
+    first_cycle: int = 0
+    last_cycle: int = None
+    episodes: list = field(default_factory=list)
+
+
+@dataclass
 class SuperframeResult:
     cycle: int
     state: int
@@ -186,6 +201,8 @@ class RestartChecks:
         return self.offset_units * channel.BAUD / 2**24
 
     def restart_channel(self, config):
+        config.seed = self.seed
+        config.frame_offset = int(np.random.default_rng(self.seed).integers(0, self.frame.length))
         config.fmt = self.fmt
         config.snr_db = self.snr_db
         config.linewidth_ts = self.linewidth
@@ -205,7 +222,23 @@ class RestartChecks:
         self.probe = CycleProbe(self)
         self.probe.start()
         self.episodes = []
+        self.legs = []
         self.run_errors = []
+
+    def start_leg(self, leg):
+        """Take up the leg's channel settings and its traffic from the next accepted beat."""
+        self.use_leg(leg)
+        leg.output = channel.generate(self.channel_config())
+        leg.first_beat = len(self.env.input.accepted)
+        leg.first_cycle = self.env.counter.count
+        self.traffic_output = leg.output
+        self.legs.append(leg)
+
+    def use_leg(self, leg):
+        self.leg = leg
+        self.fmt, self.snr_db, self.angle, self.seed = leg.fmt, leg.snr_db, leg.angle, leg.seed
+        if leg.output is not None:
+            self.traffic_output = leg.output
 
     def fed_out(self):
         return self.fed == len(self.traffic_output.beats) and not self.env.input.source.count()
@@ -231,6 +264,7 @@ class RestartChecks:
         write_cycle = await self.timed_write("SEQ_CTRL", value)
         episode = Episode(kind, write_cycle, len(self.env.input.accepted), before)
         episode.read_cycles = (read_before, None)
+        self.leg.episodes.append(len(self.episodes))
         self.episodes.append(episode)
         return episode
 
@@ -421,10 +455,14 @@ class RestartChecks:
                   if start + length <= len(output.positions)]
         first = self.probe.first_cycle
         states = self.trace["seq_state"]
-        writes = [episode.write_cycle for episode in self.episodes]
+        episodes = [self.episodes[index] for index in self.leg.episodes]
+        writes = [episode.write_cycle for episode in episodes]
+        end = self.leg.last_cycle if self.leg.last_cycle is not None else math.inf
         results = []
         for beats in whole_superframes(self.env.output.received):
             cycle = beats[0].cycle
+            if not self.leg.first_cycle <= cycle < end:
+                continue
             payload = accuracy.payload_llrs([entry.llr_beat for entry in beats])
             if payload.shape[1] != length - accuracy.TRAIN_LEN:
                 self.quality_errors.append(f"superframe from cycle {cycle} holds {payload.shape[1]} symbols")
@@ -440,14 +478,15 @@ class RestartChecks:
             index = cycle - first
             state = int(states[index]) if 0 <= index < len(states) else None
             lock = sum(1 for write in writes if write < cycle) - 1
-            locked = self.episodes[lock].locked_cycle if lock >= 0 else None
+            locked = episodes[lock].locked_cycle if lock >= 0 else None
             age = best[0] + length / 2 - self.locked_symbol(locked) if locked is not None else math.nan
             results.append(SuperframeResult(cycle, state, lock, best[0], best[1], 2 * hard[0].size, age))
         return results
 
     def locked_symbol(self, cycle):
         """Channel symbol at the equalizer output in the cycle LOCKED was entered."""
-        beats = sum(1 for accepted, _ in self.env.input.accepted if accepted <= cycle - EQ_OUT_AT)
+        beats = sum(1 for accepted, _ in self.env.input.accepted if accepted <= cycle - EQ_OUT_AT) \
+            - self.leg.first_beat
         return beats * 2 * self.lanes * (1.0 + self.ppm * 1e-6) / channel.ADC_SAMPLES_PER_SYMBOL
 
     def twin_curve(self):
@@ -477,6 +516,9 @@ class RestartChecks:
                          f"(symbols after LOCKED, error rate) " + ", ".join(f"({age:.0f}, {rate:.5f})"
                                                                            for age, rate in curve[:10]))
         return curve
+
+    def leg_name(self):
+        return f"{('QPSK', '16-QAM', '64-QAM', '256-QAM')[self.fmt]} {self.snr_db:g} dB, {self.angle:g} rad"
 
     def twin_config(self):
         point = accuracy.Point(self.fmt, self.snr_db, self.linewidth)
@@ -576,20 +618,23 @@ class RestartChecks:
             errors += self.check_episode(episode, end)
         errors += self.check_output_enable()
         self.quality_errors = []
-        errors += self.check_quality(self.measure_superframes(), self.locks())
+        for leg in self.legs:
+            self.use_leg(leg)
+            errors += self.check_quality(self.measure_superframes(), self.locks())
         errors += self.quality_errors
         for text in errors:
             self.logger.error(text)
         assert not errors, f"{errors[0]} ({len(errors)} errors)"
 
     def locks(self):
-        """Episode index and the whole superframes that each must send in LOCKED, by label."""
+        """Index within the leg and the whole superframes that each lock must send in LOCKED, by label."""
         names = {"enable": "lock after ENABLE set", "restart": "lock after the restart"}
         found = {}
-        for index, episode in enumerate(self.episodes):
+        for index, number in enumerate(self.leg.episodes):
+            episode = self.episodes[number]
             label = "first lock from reset" if index == 0 else names[episode.kind]
             needed = self.superframes_after_restart if episode.kind == "restart" else self.superframes_per_lock
-            found[index] = (f"{label} ({episode.write_cycle})", needed)
+            found[index] = (f"{label} ({episode.write_cycle}, {self.leg_name()})", needed)
         return found
 
 
@@ -628,39 +673,65 @@ class RestartFromLocked(RestartChecks, TrafficTest):
         config.symbols = self.channel_symbols
         return self.restart_channel(config)
 
+    def plan(self):
+        """Channels of the run as (format, SNR, rotation, seed), each fed from a datapath reset."""
+        return [(self.fmt, self.snr_db, self.angle, self.seed)]
+
     async def run_phase(self):
         self.raise_objection()
+        legs = [Leg(*entry) for entry in self.plan()]
+        self.use_leg(legs[0])
         await self.begin()
         self.env.registers.apb.log.setLevel("WARNING")
         await self.write("MON_CTRL", MON_CTRL_FEEDBACK)
         await self.write("EQ_DD", EQ_DD_PRODUCT)
-        self.traffic_output = channel.generate(self.channel_config())
         self.start_probe()
-        self.fed = 0
-        self.feeding = True
-        feeder = cocotb.start_soon(self.feed())
-        await self.sequence()
-        self.feeding = False
-        await feeder
+        for number, leg in enumerate(legs):
+            if number:
+                await self.next_leg(leg)
+            else:
+                self.start_leg(leg)
+            self.fed = 0
+            self.feeding = True
+            feeder = cocotb.start_soon(self.feed())
+            done = await self.sequence()
+            self.feeding = False
+            await feeder
+            if not done:
+                break
         self.probe.running = False
         await self.cycles(2)
         self.drop_objection()
 
+    async def next_leg(self, leg):
+        """MANUAL, a datapath reset and, for another format, a commit, all with the input idle."""
+        self.env.input.source.clear()
+        await self.env.input.wait_sent()
+        await self.write("SEQ_CTRL", 0)
+        self.legs[-1].last_cycle = self.env.counter.count
+        await self.reset_datapath()
+        await self.cycles(DRAIN_CYCLES)
+        if leg.fmt != self.fmt:
+            self.use_leg(leg)
+            await self.commit(self.frame, wait_cycles=300)
+        self.start_leg(leg)
+
     async def sequence(self):
+        """The acquisitions of one leg; False when one of them did not end."""
         if not await self.acquisition("enable", regs.SEQ_CTRL_ENABLE):
-            return
+            return False
         if not await self.superframes_in_lock(self.episodes[-1], self.superframes_per_lock):
-            return
+            return False
         if self.toggle_enable:
             await self.write("SEQ_CTRL", 0)
             await self.cycles(ENABLE_LOW_CYCLES)
             if not await self.acquisition("enable", regs.SEQ_CTRL_ENABLE):
-                return
+                return False
             if not await self.superframes_in_lock(self.episodes[-1], self.superframes_per_lock):
-                return
+                return False
         if not await self.acquisition("restart", regs.SEQ_CTRL_ENABLE | regs.SEQ_CTRL_RESTART):
-            return
-        await self.superframes_in_lock(self.episodes[-1], self.superframes_after_restart)
+            return False
+        return await self.superframes_in_lock(self.episodes[-1], self.superframes_after_restart)
 
 
 @pyuvm.test()
@@ -725,8 +796,8 @@ class RestartModelCompare(RestartChecks, SequencedAcquisition):
         await self.model_write("EQ_SING", SING_CORRELATION_ONLY, "eq_sing")
         await self.model_write("EQ_STEP", EQ_STEP_NO_DD, "eq_step")
         await self.model_write("EQ_DD", EQ_DD_NO_TRACK, ("eq_dd_track", 0), ("eq_dd_settle", 0))
-        self.traffic_output = channel.generate(self.channel_config())
         self.start_probe()
+        self.start_leg(Leg(self.fmt, self.snr_db, self.angle, self.seed))
         first = await self.write_seq_ctrl("enable", regs.SEQ_CTRL_ENABLE)
         await self.cycles(4)
         self.start_status = await self.read("SEQ_STATUS")
@@ -781,3 +852,17 @@ class RestartAgainstModel(RestartModelCompare):
     """64-QAM at 24 dB with a rotation of 0.961 rad, -81.6 MHz and -12.8 ppm."""
 
     seed = 1311
+
+
+# =============================================================================
+# Rotations and formats
+# =============================================================================
+@pyuvm.test()
+class RestartRotationSweep(RestartFromLocked):
+    """Three channels in the range where the fault was seen, each from a datapath reset to LOCKED and a restart."""
+
+    seed = 1321
+    toggle_enable = False
+
+    def plan(self):
+        return [(2, 24.0, 0.58, 1321), (2, 24.0, 0.78, 1322), (1, 20.0, 0.90, 1323)]
