@@ -174,6 +174,7 @@ class SuperframeResult:
     wrong: int
     bits: int
     age: float = 0.0
+    wrong_x: int = 0
 
     @property
     def rate(self):
@@ -471,16 +472,16 @@ class RestartChecks:
             best = None
             for start in starts:
                 span = slice(start + accuracy.TRAIN_LEN, start + length)
-                wrong = sum(int(np.count_nonzero(hard[pol] != output.labels[pol][span][data][:, :width]))
-                            for pol in range(2))
-                if best is None or wrong < best[1]:
-                    best = (start, wrong)
+                by_pol = [int(np.count_nonzero(hard[pol] != output.labels[pol][span][data][:, :width]))
+                          for pol in range(2)]
+                if best is None or sum(by_pol) < best[1]:
+                    best = (start, sum(by_pol), by_pol[0])
             index = cycle - first
             state = int(states[index]) if 0 <= index < len(states) else None
             lock = sum(1 for write in writes if write < cycle) - 1
             locked = episodes[lock].locked_cycle if lock >= 0 else None
             age = best[0] + length / 2 - self.locked_symbol(locked) if locked is not None else math.nan
-            results.append(SuperframeResult(cycle, state, lock, best[0], best[1], 2 * hard[0].size, age))
+            results.append(SuperframeResult(cycle, state, lock, best[0], best[1], 2 * hard[0].size, age, best[2]))
         return results
 
     def locked_symbol(self, cycle):
@@ -542,8 +543,9 @@ class RestartChecks:
             expected = sum(reference * item.bits for reference, item in zip(references, chosen))
             self.logger.info(f"{label}: {len(chosen)} whole superframes in LOCKED, {wrong} of {bits} bits wrong, "
                              f"twin at the same ages {expected:.0f}, Gray QAM on the AWGN alone {awgn * bits:.1f}; "
-                             f"(symbols after LOCKED, rate, twin) " + ", ".join(
-                                 f"({item.age:.0f}, {item.rate:.5f}, {reference:.5f})"
+                             f"(symbols after LOCKED, rate, share in X, twin) " + ", ".join(
+                                 f"({item.age:.0f}, {item.rate:.5f}, {item.wrong_x / max(item.wrong, 1):.2f}, "
+                                 f"{reference:.5f})"
                                  for item, reference in zip(chosen, references)))
             if len(chosen) < needed:
                 errors.append(f"{label}: {len(chosen)} whole superframes sent in LOCKED, {needed} needed")
@@ -575,6 +577,23 @@ class RestartChecks:
         return [f"seq_out_enable {int(self.trace['seq_out_enable'][wrong[0]])} in cycle {cycle} with seq_state "
                 f"{STATE_NAMES.get(int(states[wrong[0]]))} and sync_state {int(self.trace['sync_state'][wrong[0]])}, "
                 f"{len(wrong)} such cycles"]
+
+    def log_cuts(self):
+        """Each discard beat on m_axis with the fall of seq_out_enable before it and the beats it ends."""
+        enable = self.trace["seq_out_enable"]
+        falls = [self.probe.first_cycle + int(index) + 1 for index in np.flatnonzero(np.diff(enable) < 0)]
+        count = 0
+        for item in self.env.output.received:
+            if item is None:
+                count = 0
+                continue
+            count += 1
+            if item.llr_beat.tlast and item.llr_beat.tuser.discard:
+                fall = max((cycle for cycle in falls if cycle <= item.cycle), default=None)
+                self.logger.info(f"discard beat on m_axis in cycle {item.cycle} after {count - 1} beats, "
+                                 f"seq_out_enable fell in cycle {fall}")
+            if item.llr_beat.tlast:
+                count = 0
 
     # -------------------------------------------------------------------------
     # Verdict
@@ -617,6 +636,7 @@ class RestartChecks:
             end = following if following is not None else self.probe.last_cycle()
             errors += self.check_episode(episode, end)
         errors += self.check_output_enable()
+        self.log_cuts()
         self.quality_errors = []
         for leg in self.legs:
             self.use_leg(leg)
