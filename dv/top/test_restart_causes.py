@@ -278,6 +278,7 @@ class RestartCause(SequencedAcquisition):
         self.restart_pulses = []
         self.enable_written = False
         await self.begin(self.controls())
+        self.sync_enable_writes = [(self.env.counter.count, self.live_controls.sync.enable)]
         self.env.registers.apb.log.setLevel("WARNING")
         await self.model_write("EQ_SING", SING_CORRELATION_ONLY, "eq_sing")
         await self.model_write("EQ_STEP", EQ_STEP_NO_DD, "eq_step")
@@ -381,6 +382,14 @@ class RestartCause(SequencedAcquisition):
 
         self.env.scoreboard.markers.append(Marker("model", len(self.env.input.accepted), apply))
 
+    async def write_sync_enable(self, enable):
+        """SYNC_CTRL.ENABLE written in SETTLE or CMA, where sync_enable is low whatever the model's cycle for it."""
+        sync = replace(self.live_controls.sync, enable=enable)
+        first_access = await self.timed_write("SYNC_CTRL", sync.enable | (sync.confirm << 8) | (sync.miss_limit << 16))
+        self.sync_enable_writes.append((first_access + 1, enable))
+        self.live_controls = replace(self.live_controls, sync=sync)
+        self.env.scoreboard.mark("controls", replace(self.live_controls))
+
     def react(self, coroutine):
         """Start a reaction from a watcher; it runs from the next falling edge."""
 
@@ -400,6 +409,7 @@ class RestartCause(SequencedAcquisition):
         errors += self.check_transitions()
         errors += self.check_hold()
         errors += self.check_loss_of_frame()
+        errors += self.check_timing_clear()
         errors += self.check_row_shifts()
         errors += self.check_registers()
         errors += self.check_case()
@@ -491,7 +501,12 @@ class RestartCause(SequencedAcquisition):
                 cycles = [trace.cycle(start + 1 + position) for position in wrong]
                 errors.append(f"{name} not 0 in {len(cycles)} cycles after the sequencer was in SETTLE or CMA, "
                               f"from cycle {cycles[0]}: {self.spans(cycles)}")
-        enable = np.where(np.isin(state[start:], HELD_STATES), 0, self.initial_controls.sync.enable)
+        # SYNC_CTRL as written from the end of the set-up writes on
+        start = trace.position(self.sync_enable_writes[0][0])
+        register = np.zeros(len(state), dtype=np.int64)
+        for cycle, value in self.sync_enable_writes:
+            register[trace.position(cycle):] = value
+        enable = np.where(np.isin(state[start:], HELD_STATES), 0, register[start:])
         wrong = np.flatnonzero(trace["sync_enable"][start:] != enable)
         if len(wrong):
             cycles = [trace.cycle(start + position) for position in wrong]
@@ -508,6 +523,21 @@ class RestartCause(SequencedAcquisition):
             else:
                 runs.append([cycle, cycle])
         return ", ".join(f"{low}-{high}" if high > low else f"{low}" for low, high in runs[:REPORTED])
+
+    def check_timing_clear(self):
+        """tim_lock low in the cycle after every seq_restart, whose clear wins at the edge that ends its cycle."""
+        trace = self.trace
+        tim_lock = trace["tim_lock"]
+        held = [cycle for cycle in trace.pulses("seq_restart") if tim_lock[trace.position(cycle) + 1]]
+        for cycle in trace.pulses("seq_restart"):
+            after = slice(trace.position(cycle) + 1, None)
+            rises = [trace.cycle(trace.position(cycle) + 1 + int(np.argmax(trace[name][after])))
+                     if trace[name][after].any() else None for name in ("tim_lock", "agc_settled")]
+            self.logger.info(f"after seq_restart in cycle {cycle}: tim_lock high from {rises[0]}, "
+                             f"agc_settled from {rises[1]}")
+        if held:
+            return [f"tim_lock high in the cycle after seq_restart in cycles {held}"]
+        return []
 
     def check_loss_of_frame(self):
         """A lock held when SETTLE or CMA is entered ends with sync_lof in the next cycle."""
@@ -559,20 +589,21 @@ class RestartCause(SequencedAcquisition):
         """Counters and interrupt events against the pulses and states seen."""
         trace = self.trace
         errors = []
-        restarts = trace.pulses("seq_restart") + trace.pulses("seq_eq_restart")
+        restarts = sorted(trace.pulses("seq_restart") + trace.pulses("seq_eq_restart"))
         lofs = trace.pulses("sync_lof")
         entries = self.path()
         left_lock = any(new != LOCKED and trace["seq_state"][trace.position(cycle) - 1] == LOCKED
                         for cycle, new, _ in entries)
         entered_lock = any(new == LOCKED for _, new, _ in entries)
         final = self.final
-        self.logger.info(f"restart pulses {sorted(restarts)}, sync_lof {lofs}; ACQ_RESTART_COUNT "
+        self.logger.info(f"restart pulses {restarts}, sync_lof {lofs}; ACQ_RESTART_COUNT "
                          f"{final['ACQ_RESTART_COUNT']}, LOF_COUNT {final['LOF_COUNT']}, IRQ_STATUS "
                          f"{final['IRQ_STATUS']:#05x}, SEQ_STATUS {final['SEQ_STATUS']:#010x}")
         if final["ACQ_RESTART_COUNT"] != len(restarts):
             errors.append(f"ACQ_RESTART_COUNT {final['ACQ_RESTART_COUNT']}, {len(restarts)} restart pulses seen")
-        if len(restarts) != self.expected_restarts:
-            errors.append(f"{len(restarts)} restarts at {sorted(restarts)}, the case makes {self.expected_restarts}")
+        extra = self.settle_timeouts(restarts)
+        if len(restarts) - len(extra) != self.expected_restarts:
+            errors.append(f"{len(restarts)} restarts at {restarts}, the case makes {self.expected_restarts}")
         if final["LOF_COUNT"] != len(lofs):
             errors.append(f"LOF_COUNT {final['LOF_COUNT']}, {len(lofs)} sync_lof pulses seen")
         irq = final["IRQ_STATUS"]
@@ -585,6 +616,10 @@ class RestartCause(SequencedAcquisition):
         if final["SEQ_STATUS"] & 0x7 != LOCKED:
             errors.append(f"SEQ_STATUS {final['SEQ_STATUS']:#010x} at the end, not LOCKED")
         return errors
+
+    def settle_timeouts(self, restarts):
+        """Restarts that the case allows beyond its own, none unless it says so."""
+        return []
 
     def check_case(self):
         return []
@@ -750,7 +785,10 @@ class FrameTimeoutOffsetHeld(OffsetEventCase):
     """Zero input from the entry of FRAME on an offset event until the FRAME timeout restarts acquisition.
 
     With no training in the input frame sync stays in hunt and keeps the
-    offset, so FRAME neither moves on nor falls to hunt.
+    offset, so FRAME neither moves on nor falls to hunt. After the zero input
+    the AGC and the timing loop may take longer than the SETTLE timeout to
+    settle together, so SETTLE timeouts after the FRAME timeout are allowed
+    and checked as transitions like any other.
     """
 
     seed = 1102
@@ -766,6 +804,10 @@ class FrameTimeoutOffsetHeld(OffsetEventCase):
             self.dark = True
         elif self.dark and trace.value(row, "seq_restart"):
             self.dark = False
+
+    def settle_timeouts(self, restarts):
+        trace = self.trace
+        return [cycle for cycle in restarts[1:] if trace["seq_state"][trace.position(cycle) - 1] == SETTLE]
 
     def check_restart(self):
         trace = self.trace
@@ -989,13 +1031,19 @@ class EnableFromManualLocked(RestartCause):
 
 @pyuvm.test()
 class RdeTimeoutCmaRestart(RestartCause):
-    """SEQ_TIMEOUT_RDE of one unit, so RDE times out before a training and CMA starts again from the centre spike.
+    """SYNC_CTRL.ENABLE clear and SEQ_TIMEOUT_RDE of one unit, so RDE finds no training and times out.
 
-    The timeout is written back to its reset value once the restart is seen.
+    CMA then starts again from the centre spike. ENABLE is set and the
+    timeout written back to its reset value once the restart is seen, while
+    frame sync is held in CMA.
     """
 
     seed = 1107
     timeouts = {RDE: 1}
+
+    def controls(self):
+        controls = super().controls()
+        return replace(controls, sync=replace(controls.sync, enable=0))
 
     async def prepare(self):
         self.rewritten = False
@@ -1003,7 +1051,13 @@ class RdeTimeoutCmaRestart(RestartCause):
     def watch(self, cycle, row):
         if self.trace.value(row, "seq_eq_restart") and not self.rewritten:
             self.rewritten = True
-            self.react(self.write_timeout(RDE, regs.SEQ_TIMEOUT_RESET["RDE"]))
+            self.react(self.after_restart())
+
+    async def after_restart(self):
+        await self.write_sync_enable(1)
+        await self.write_timeout(RDE, regs.SEQ_TIMEOUT_RESET["RDE"])
+        if self.trace.value(self.trace.rows[-1], "seq_state") != CMA:
+            self.problems.append("CMA left before SYNC_CTRL.ENABLE and SEQ_TIMEOUT_RDE were written")
 
     def check_case(self):
         errors = self.restart_cause("eq", RDE, lambda before: None)
