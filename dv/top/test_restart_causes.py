@@ -610,7 +610,8 @@ class RestartCause(SequencedAcquisition):
         for bit, name, wanted in ((regs.IRQ_LOSS_OF_FRAME, "LOSS_OF_FRAME", bool(lofs)),
                                   (regs.IRQ_SEQ_TIMEOUT, "SEQ_TIMEOUT", self.expected_timeouts),
                                   (regs.IRQ_LOCK_LOSS, "LOCK_LOSS", left_lock),
-                                  (regs.IRQ_SEQ_LOCKED, "SEQ_LOCKED", entered_lock)):
+                                  (regs.IRQ_SEQ_LOCKED, "SEQ_LOCKED", entered_lock),
+                                  (regs.IRQ_ALIAS_FIX, "ALIAS_FIX", final["ALIAS_FIX_COUNT"] > 0)):
             if bool(irq & bit) != wanted:
                 errors.append(f"IRQ_STATUS.{name} {int(bool(irq & bit))}, expected {int(wanted)}")
         if final["SEQ_STATUS"] & 0x7 != LOCKED:
@@ -701,6 +702,9 @@ class RestartCause(SequencedAcquisition):
                           f"{seen[first:first + 3]}, model {model[first:first + 3]}")
         if self.final["ACQ_RESTART_COUNT"] != chain.sequencer.restarts:
             errors.append(f"ACQ_RESTART_COUNT {self.final['ACQ_RESTART_COUNT']}, model {chain.sequencer.restarts}")
+        fixes = sum("ALIAS_FIX" in events for _, _, _, events in chain.seq_events)
+        if self.final["ALIAS_FIX_COUNT"] != fixes:
+            errors.append(f"ALIAS_FIX_COUNT {self.final['ALIAS_FIX_COUNT']}, model {fixes}")
         if self.final["SEQ_STATUS"] != chain.sequencer.status():
             errors.append(f"SEQ_STATUS {self.final['SEQ_STATUS']:#010x}, model {chain.sequencer.status():#010x}")
         differ = [(output, source, tap, real, imag) for output, source, tap, real, imag in self.taps
