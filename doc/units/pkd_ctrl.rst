@@ -117,6 +117,13 @@ A timeout in CMA or RDE sets the next state to CMA and registers
 seq_eq_restart in place of seq_restart, and it clears the timer like a change
 of state. pkd_ctrl passes both restart pulses to ACQ_RESTART_COUNT.
 
+The restart pulses are registered, so the cleared timing loop and
+convergence measure show only after them. The SETTLE exit is therefore
+masked in the cycle of seq_restart, and the CMA exit in the cycle of either
+pulse and in the next, through one register that delays the pulses by a
+cycle. seq_sync_hold is a decode of the state register, high in SETTLE and
+CMA, and masks SYNC_CTRL.ENABLE on its way to frame sync.
+
 An alias fix registers alias_step for one cycle and alias_step_down from
 alias_down of the verdict, so the step reaches frequency recovery in the
 cycle after the verdict.
