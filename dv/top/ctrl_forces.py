@@ -95,19 +95,23 @@ class ForcedControlTest(TrafficTest):
             await self.write("SEQ_ALIAS", alias_limit)
         await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE)
 
+    async def await_access(self, register):
+        """First access cycle of the next write to the register."""
+        offset = self.env.registers.offset(register)
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            dut = self.dut
+            if (int(dut.psel.value) and int(dut.penable.value) and not int(dut.pready.value)
+                    and int(dut.pwrite.value) and int(dut.paddr.value) == offset):
+                return self.env.counter.count
+
     async def write_with_pulse(self, register, value, forces):
         """Write a register with the forced pulse in the write's first access cycle."""
-        offset = self.env.registers.offset(register)
         done = {}
 
         async def watch():
-            while True:
-                await RisingEdge(self.dut.clk)
-                await ReadOnly()
-                dut = self.dut
-                if (int(dut.psel.value) and int(dut.penable.value) and not int(dut.pready.value)
-                        and int(dut.pwrite.value) and int(dut.paddr.value) == offset):
-                    break
+            await self.await_access(register)
             await FallingEdge(self.dut.clk)
             for name, level in forces:
                 self.net(name).value = Force(level)

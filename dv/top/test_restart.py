@@ -838,12 +838,7 @@ class RestartModelCompare(RestartChecks, SequencedAcquisition):
         await poller
         self.probe.running = False
 
-        self.final_status = await self.read("SEQ_STATUS")
-        self.restart_count = await self.read("ACQ_RESTART_COUNT")
-        self.fix_count = await self.read("ALIAS_FIX_COUNT")
-        self.unit_status = {name: await self.read(name)
-                            for name in ("FREQ_STATUS", "ALIAS_STATUS", "TIM_STATUS", "EQ_STATUS")}
-        self.taps = await self.read_taps()
+        await self.read_final_state()
         self.compare_states()
         self.drop_objection()
 

@@ -10,11 +10,11 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from top.rx_env import Marker
-from top.test_seq_chain import EQ_DD_NO_TRACK, EQ_STEP_NO_DD, SING_CORRELATION_ONLY, SequencedAcquisition
+from top.test_seq_chain import EQ_DD_NO_TRACK, EQ_STEP_NO_DD, SING_CORRELATION_ONLY, SequencedAcquisition, run_sequenced
 from top.top_settings import TAP_ONE, load_inverse, pn_var_at, rotation
 from pkdmodel import accuracy, channel, demap, frame, regs
 from pkdmodel.beat import InputBeat, Settings, SymBeat
-from pkdmodel.chain import EQ_AT, SequencedChain
+from pkdmodel.chain import EQ_AT
 from pkdmodel.freq import CTRL_STEP_ALIAS, FREQ_CTRL_RESET
 from pkdmodel.sequencer import CMA, FINE, FRAME, LOCKED, MANUAL, RDE, SETTLE, STATE_NAMES
 from pkdmodel.sync import OFFSET_ORDER, History, peak_floor
@@ -178,33 +178,6 @@ class HuntPredictor:
 
 
 # =============================================================================
-# Model
-# =============================================================================
-def run_restart_model(scoreboard):
-    """The sequenced chain over the accepted beats, with the alias limit of the test."""
-    if scoreboard.chain is not None:
-        return scoreboard.chain
-    test = scoreboard.test
-    assert test.reset_release is not None, "aresetn was never seen released, so the store's phase is unknown"
-    chain = SequencedChain(test.lanes, test.initial_settings, replace(test.initial_controls),
-                           lof_delay_beats=test.lof_delay_beats, keep_trace=False, timeouts=test.timeouts,
-                           alias_limit=test.alias_limit, reset_cycle=test.reset_release)
-    markers = sorted(scoreboard.markers, key=lambda item: item.beats_before)
-    index = 0
-    for position, (cycle, in_beat) in enumerate(scoreboard.input.accepted):
-        while index < len(markers) and markers[index].beats_before <= position:
-            scoreboard.apply(chain, markers[index])
-            index += 1
-        chain.step(in_beat, cycle)
-    while index < len(markers):
-        scoreboard.apply(chain, markers[index])
-        index += 1
-    chain.finish()
-    scoreboard.chain = chain
-    return chain
-
-
-# =============================================================================
 # Base test
 # =============================================================================
 class RestartCause(SequencedAcquisition):
@@ -226,7 +199,6 @@ class RestartCause(SequencedAcquisition):
 
     frame = Settings(format=0, p=32, m=32, k=2, pn_var=pn_var_at(1e-4))
     snr_db = 10.0
-    alias_limit = regs.SEQ_ALIAS_LIMIT_RESET
     expected_restarts = 1
     expected_timeouts = True
     superframes_after_lock = 3
@@ -246,7 +218,7 @@ class RestartCause(SequencedAcquisition):
     def connect_phase(self):
         self.compare_output = self.model_compare
         scoreboard = self.env.scoreboard
-        scoreboard.run_model = lambda: run_restart_model(scoreboard)
+        scoreboard.run_model = lambda: run_sequenced(scoreboard)
         # The stream comparison runs inside this test's check, so that a
         # failure there does not hide the sequencer checks.
         self.compare_streams = scoreboard.check_phase

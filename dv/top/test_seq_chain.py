@@ -44,7 +44,7 @@ def run_sequenced(scoreboard):
     assert test.reset_release is not None, "aresetn was never seen released, so the store's phase is unknown"
     chain = SequencedChain(test.lanes, test.initial_settings, replace(test.initial_controls),
                            lof_delay_beats=test.lof_delay_beats, keep_trace=False, timeouts=test.timeouts,
-                           reset_cycle=test.reset_release)
+                           alias_limit=test.alias_limit, reset_cycle=test.reset_release)
     markers = sorted(scoreboard.markers, key=lambda item: item.beats_before)
     index = 0
     for position, (cycle, in_beat) in enumerate(scoreboard.input.accepted):
@@ -84,6 +84,7 @@ class SequencedAcquisition(TrafficTest):
     min_superframes = 8
     drain_cycles = 2000
     timeouts = None
+    alias_limit = regs.SEQ_ALIAS_LIMIT_RESET
     reset_release = None
 
     @property
@@ -183,14 +184,17 @@ class SequencedAcquisition(TrafficTest):
         await self.cycles(self.drain_cycles)
         self.polling = False
         await poller
+        await self.read_final_state()
+        self.compare_states()
+        self.drop_objection()
+
+    async def read_final_state(self):
         self.final_status = await self.read("SEQ_STATUS")
         self.restart_count = await self.read("ACQ_RESTART_COUNT")
         self.fix_count = await self.read("ALIAS_FIX_COUNT")
         self.unit_status = {name: await self.read(name)
                             for name in ("FREQ_STATUS", "ALIAS_STATUS", "TIM_STATUS", "EQ_STATUS")}
         self.taps = await self.read_taps()
-        self.compare_states()
-        self.drop_objection()
 
     async def stream_traffic(self, beats):
         self.send(beats)

@@ -809,17 +809,6 @@ class SequencerConvergenceAfterRestart(SequencerTest):
     seed = 510
     full_beat = 0xFFFF
 
-    async def await_access(self, register):
-        """First access cycle of the next write to the register."""
-        offset = self.env.registers.offset(register)
-        while True:
-            await RisingEdge(self.dut.clk)
-            await ReadOnly()
-            dut = self.dut
-            if (int(dut.psel.value) and int(dut.penable.value) and not int(dut.pready.value)
-                    and int(dut.pwrite.value) and int(dut.paddr.value) == offset):
-                return self.env.counter.count
-
     async def converge_after_access(self, register, delay):
         """Force eq_converged high from the falling edge delay cycles after the access cycle."""
         access = await self.await_access(register)
