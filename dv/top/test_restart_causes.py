@@ -10,7 +10,7 @@ import pyuvm
 from cocotb.triggers import ClockCycles, FallingEdge
 
 from top.rx_env import Marker
-from top.test_seq_chain import EQ_DD_NO_TRACK, EQ_STEP_NO_DD, SING_CORRELATION_ONLY, SequencedAcquisition, run_sequenced
+from top.test_seq_chain import SequencedAcquisition, run_sequenced
 from top.top_settings import TAP_ONE, load_inverse, pn_var_at, rotation
 from pkdmodel import accuracy, channel, demap, frame, regs
 from pkdmodel.beat import InputBeat, Settings, SymBeat
@@ -252,9 +252,7 @@ class RestartCause(SequencedAcquisition):
         await self.begin(self.controls())
         self.sync_enable_writes = [(self.env.counter.count, self.live_controls.sync.enable)]
         self.env.registers.apb.log.setLevel("WARNING")
-        await self.model_write("EQ_SING", SING_CORRELATION_ONLY, "eq_sing")
-        await self.model_write("EQ_STEP", EQ_STEP_NO_DD, "eq_step")
-        await self.model_write("EQ_DD", EQ_DD_NO_TRACK, ("eq_dd_track", 0), ("eq_dd_settle", 0))
+        await self.write_model_eq_settings()
         for state, value in (self.timeouts or {}).items():
             await self.write(self.timeout_register(state), value)
         if self.alias_limit != regs.SEQ_ALIAS_LIMIT_RESET:

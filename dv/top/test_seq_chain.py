@@ -166,9 +166,7 @@ class SequencedAcquisition(TrafficTest):
         cocotb.start_soon(self.watch_reset())
         await self.begin(self.controls())
         self.env.registers.apb.log.setLevel("WARNING")
-        await self.model_write("EQ_SING", SING_CORRELATION_ONLY, "eq_sing")
-        await self.model_write("EQ_STEP", EQ_STEP_NO_DD, "eq_step")
-        await self.model_write("EQ_DD", EQ_DD_NO_TRACK, ("eq_dd_track", 0), ("eq_dd_settle", 0))
+        await self.write_model_eq_settings()
         for state, value in (self.timeouts or {}).items():
             await self.write(TIMEOUT_REGISTERS[state], value)
         await self.write("SEQ_CTRL", regs.SEQ_CTRL_ENABLE)
@@ -187,6 +185,12 @@ class SequencedAcquisition(TrafficTest):
         await self.read_final_state()
         self.compare_states()
         self.drop_objection()
+
+    async def write_model_eq_settings(self):
+        """Equalizer settings under which the DD terms round to zero, so the model stays bit-true."""
+        await self.model_write("EQ_SING", SING_CORRELATION_ONLY, "eq_sing")
+        await self.model_write("EQ_STEP", EQ_STEP_NO_DD, "eq_step")
+        await self.model_write("EQ_DD", EQ_DD_NO_TRACK, ("eq_dd_track", 0), ("eq_dd_settle", 0))
 
     async def read_final_state(self):
         self.final_status = await self.read("SEQ_STATUS")
