@@ -365,7 +365,11 @@ N0_ESTIMATE     SNR = 10·log10(262144 / v)
 An EVM in percent is 100·sqrt(v / 65536). MON_SNR saturates at 65,535
 (30.1 dB) and an EVM field at 65,535 (an error power of Es). The readings are
 cleared by aresetn and kept through presetn, and COUNT shows when a new set
-has arrived. With N0_FEEDBACK set, the Kalman smoother takes N0 from
+has arrived. The monitors count only the rows that arrive while the output
+is enabled, in LOCKED or, with the sequencer off, in frame lock, and a window
+in progress is dropped whenever the output is disabled, so no reading mixes
+pilots taken before carrier recovery with those after it. With N0_FEEDBACK
+set, the Kalman smoother takes N0 from
 N0_ESTIMATE once VALID is set, and N0_DEFAULT applies before that and
 whenever N0_FEEDBACK is clear. A new N0 takes effect at a superframe start
 fixed by the stream, which the specification gives in its chapter Kalman
@@ -516,7 +520,13 @@ EQ_DD      23:16   SETTLE          1       DD blocks at DD_SHIFT − 2 after a c
 
 The convergence measure that moves the sequencer from CMA to RDE is set and
 observed through the registers below. EQ_CONV is a live control like the
-other adaptation registers.
+other adaptation registers. CMA has converged when HOLD blocks in a row pass
+THRESHOLD, or when the smoothed mean of the blocks has made no new low for
+SETTLE blocks and lies at or below CEILING. The second rule ends CMA at the
+low end of the 64-QAM SNR window, where the mean of a separated output lies
+near THRESHOLD, once CMA has stopped improving the taps. The specification
+gives both rules in its chapter Equalizer adaptation, section Convergence
+measure.
 
 ==============  ======  ==========  ======  ==============================================
 Register        Bits    Field       Reset   Meaning
@@ -524,9 +534,13 @@ Register        Bits    Field       Reset   Meaning
 EQ_CONV         3:0     LOG_TERMS   7       log2 of the cost terms per block, 4 to 10
 EQ_CONV         15:8    THRESHOLD   84      highest mean CMA cost of a passing block
 EQ_CONV         19:16   HOLD        4       passing blocks in a row for convergence, 0 acts as 1
+EQ_CONV         22:20   SETTLE      4       blocks without a new low of the smoothed mean, 0 acts as 1
+EQ_CONV         31:24   CEILING     94      highest smoothed mean at which the measure may settle
 EQ_CONV_STATUS  15:0    MEAN        0       mean CMA cost of the last block
 EQ_CONV_STATUS  19:16   RUN         0       passing blocks in a row, saturating at 15
-EQ_CONV_STATUS  20      CONVERGED   0       eq_converged, the run has reached HOLD
+EQ_CONV_STATUS  20      CONVERGED   0       eq_converged: the run has reached HOLD, or the measure has settled
+EQ_CONV_STATUS  23:21   STALL       0       blocks since the last new low of the smoothed mean, saturating at 7
+EQ_CONV_STATUS  31:24   AVG         0       integer part of the smoothed mean, saturating at 255
 ==============  ======  ==========  ======  ==============================================
 
 With MODE = 0 the mode follows the sequencer state, and the bank is frozen in

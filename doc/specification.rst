@@ -963,9 +963,10 @@ from the inputs of that cycle.
 * CMA has converged when eq_converged is high in a cycle that is neither
   the cycle of a seq_restart or seq_eq_restart pulse nor the cycle after
   it. pkd_eq_adapt raises eq_converged after EQ_CONV.HOLD measurement blocks
-  in a row with a mean CMA cost at or below EQ_CONV.THRESHOLD (chapter
-  Equalizer adaptation, section Convergence measure), and it is low in every
-  mode other than CMA. A restart pulse clears the measure two cycles later,
+  in a row with a mean CMA cost at or below EQ_CONV.THRESHOLD, or once a
+  smoothed mean of the blocks has made no new low for EQ_CONV.SETTLE blocks
+  and lies at or below EQ_CONV.CEILING (chapter Equalizer adaptation,
+  section Convergence measure), and it is low in every mode other than CMA. A restart pulse clears the measure two cycles later,
   so in those two cycles eq_converged may still show the measure of the taps
   that the pulse discards.
 
@@ -1167,7 +1168,10 @@ Product configuration
 After presetn, software writes the registers below in the order given and
 leaves every other register at its reset value. TIM_STEP, FREQ_STEP, the
 taps and the loop controls are therefore those of reset, and N0_DEFAULT
-applies until the first N0 estimate arrives.
+applies until the first N0 estimate arrives. The signal monitors count rows
+only while the output is enabled, so the first estimate is formed from the
+pilots of LOCKED and describes the signal that the output carries (chapter
+Demapper and output stage, section Signal monitors).
 
 =====  ===============================  ================================================
 Step   Register                         Value
@@ -1194,8 +1198,9 @@ the sequencer. Its arithmetic is that of real numbers, without the widths,
 roundings and saturations of the units. Every feedback path keeps the delay
 that the unit chapters give in cycles, counted as one beat per cycle, so the
 loops have the dynamics of the block. The twin takes N0 from its own
-estimate, formed by the estimator of the signal monitors, and switches at
-the first superframe start 8,192 symbols after the window's last pilot.
+estimate, formed by the estimator of the signal monitors over the rows that
+arrive in LOCKED, and switches at the first superframe start 8,192 symbols
+after the window's last pilot.
 
 A second reference, the perfectly equalized twin, takes the same data,
 phase noise and noise without rotation, offsets or symbol-rate error, at

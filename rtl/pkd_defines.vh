@@ -164,10 +164,12 @@
 `define PKD_EQ_STATUS_LAG    11:8
 `define PKD_EQ_STATUS_RULE   12
 `define PKD_EQ_STATUS_UPDATES 31:16
-`define PKD_EQ_CONV_W        20
+`define PKD_EQ_CONV_W        32
 `define PKD_EQ_CONV_LOG      3:0
 `define PKD_EQ_CONV_THRESHOLD 15:8
 `define PKD_EQ_CONV_HOLD     19:16
+`define PKD_EQ_CONV_SETTLE   22:20
+`define PKD_EQ_CONV_CEILING  31:24
 
 // ----------------------------------------------------------------------------
 // Build sizes

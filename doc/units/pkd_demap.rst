@@ -62,9 +62,17 @@ their known symbols, so they do not depend on the scale at which the
 constellation arrives. The N0 estimate can replace n0_default in the Kalman
 smoother.
 
-A row counts when it arrives at s_valid in cycle t with TAG_SYNC set and
-TAG_GEN equal to lock_gen, and it is added to the window in cycle t + 5 if
-TAG_GEN still equals lock_gen then. In a counted row the lanes are used as
+A row counts when it arrives at s_valid in cycle t with TAG_SYNC set,
+TAG_GEN equal to lock_gen and out_enable high, and it is added to the window
+in cycle t + 5 if TAG_GEN still equals lock_gen then and out_enable has been
+high in every cycle from t to t + 5. out_enable is seq_out_enable, which is
+high in LOCKED and follows frame lock in MANUAL (chapter Acquisition
+sequencer). The window therefore holds only pilots and data that arrive
+after the sequencer has reached LOCKED, when the training estimate, the fine
+loop and the alias check are done, and the first estimate after an
+acquisition describes the signal that the output carries. Pilots of FRAME
+and FINE, taken before carrier recovery has converged, turn against their
+known points and would give an estimate far above the noise of the signal. In a counted row the lanes are used as
 follows.
 
 * The pilot is the lane TAG_GRID_LANE when TAG_GRID is set and that lane is in
@@ -169,7 +177,8 @@ n0_estimate_valid is set by the first completed window.
 
 aresetn clears the window, every reading, mon_count and n0_estimate_valid. A
 change of lock_gen empties the window in progress in the cycle in which
-lock_gen changes, and keeps the readings and the estimate. A commit does not
+lock_gen changes, and so does every cycle in which out_enable is low. Both
+keep the readings and the estimate. A commit does not
 affect the monitors.
 
 Pilot slips

@@ -288,7 +288,10 @@ Convergence measure
 
 The convergence measure tells the sequencer when CMA has opened the outputs
 enough for RDE. It averages the CMA cost of both outputs over measurement
-blocks and counts the blocks in a row whose mean is at or below a threshold.
+blocks, and it has two rules of convergence. The run rule counts the blocks
+in a row whose mean is at or below a threshold. The settled rule follows a
+smoothed mean of the blocks and holds once that mean has stopped falling at
+or below a ceiling.
 
 Every blind term of mode CMA that is added to the gradient accumulators
 gives one cost term,
@@ -303,32 +306,70 @@ the sum from cycle t + 16. Terms of RDE and DD give no cost term.
 A measurement block holds N = 2^EQ_CONV.LOG_TERMS cost terms, where values
 below 4 act as 4 and values above 10 as 10. N is read in the cycle in which a
 term is added, and the term that makes the count reach or pass N completes
-the block. The mean of the block is min(floor(sum / N), 65535), and the
-block passes when the mean is at or below EQ_CONV.THRESHOLD. The run count
-holds the number of blocks in a row that passed, saturating at 15, and a
-block that does not pass sets it to 0. eq_converged is high in every cycle
-in which the run count is at least EQ_CONV.HOLD of that cycle, where a HOLD
-of 0 acts as 1.
+the block. The mean of the block is m = min(floor(sum / N), 65535).
+
+Run rule. A block passes when m is at or below EQ_CONV.THRESHOLD. The run
+count holds the number of blocks in a row that passed, saturating at 15, and
+a block that does not pass sets it to 0.
+
+Settled rule. The smoothed mean V is kept in U16.4, as 16 times its value in
+20 bits, together with a low mark F in the same form and a stall count S of
+3 bits. The first block after a clear sets V = 16·m, F = V and S = 0. Each
+later block sets
+
+   V' = V + floor((16·m − V) / 4),
+
+and then F = V' and S = 0 when V' ≤ F − 16, that is when the smoothed mean
+has made a new low by at least one unit of cost, and S = min(S + 1, 7)
+otherwise. The measure has settled when S is at least EQ_CONV.SETTLE, where a
+SETTLE of 0 acts as 1, and V is at most 16·EQ_CONV.CEILING.
+
+eq_converged is high in every cycle in which the run count is at least
+EQ_CONV.HOLD of that cycle, where a HOLD of 0 acts as 1, or the measure has
+settled with SETTLE and CEILING of that cycle.
 
 For a block whose last term is in the sum from cycle c, THRESHOLD is read in
-cycle c, and the mean shows in EQ_CONV_STATUS.MEAN and the new run count in
-EQ_CONV_STATUS.RUN from cycle c + 1. A clear in cycle c (section Clears)
-drops the cost term of that cycle, empties the sum and the count, and sets
-the run count to 0 from cycle c + 1, also when a block result is due then.
-Clears do not change MEAN. A change of the effective mode is a clear, so
-eq_converged is low in every mode other than CMA from the cycle after the
+cycle c, the mean shows in EQ_CONV_STATUS.MEAN and the new run count in
+EQ_CONV_STATUS.RUN from cycle c + 1, and the new V, F and S hold from cycle
+c + 2. EQ_CONV_STATUS.STALL shows S and EQ_CONV_STATUS.AVG shows
+min(floor(V / 16), 255). A clear in cycle c (section Clears) drops the cost
+term of that cycle, empties the sum and the count, sets the run count to 0
+from cycle c + 1 and returns the settled rule to its state before the first
+block from cycle c + 1, with V, F and S at 0, also when a block result is due
+then. Clears do not change MEAN. A change of the effective mode is a clear,
+so eq_converged is low in every mode other than CMA from the cycle after the
 change.
 
-The reset values measure blocks of 128 terms, pass a mean of 84 or less and
-ask for four blocks in a row. A double-precision computation of the cost,
-with a unit signal power of 2^18 in the symbol scale and the output gain
-that minimizes the cost, gives a mean near 73 for a separated 64-QAM output
-at 14 dB and about 101 for one that carries both polarizations at equal
-power. The
-threshold therefore passes 64-QAM once the power of the other polarization
-in each output is below about a tenth. QPSK at 8 dB gives about 26 when
-separated and 59 when mixed at equal power, so it leaves CMA early. That is
-harmless because RDE on one ring continues CMA.
+The reset values measure blocks of 128 terms, pass a mean of 84 or less for
+the run rule and ask for four blocks in a row, and let the measure settle
+after four blocks without a new low at a smoothed mean of 94 or less. A
+double-precision computation of the cost, with a unit signal power of 2^18 in
+the symbol scale and the output gain that minimizes the cost, gives the means
+below for 64-QAM, where p is the share of the other polarization's power in
+each output. The cost depends on the SNR and on p in the same way, so no
+single threshold on it separates a converged output at 10 dB from a mixed
+one at 17 dB.
+
+==========  ========  =========  ==========  ==============
+SNR         p = 0     p = 0.1    p = 0.2     p = 0.5
+==========  ========  =========  ==========  ==============
+10 dB       80.1      89.6       96.3        104.1
+14 dB       73.1      84.6       92.5        101.6
+17 dB       70.3      82.6       91.1        100.7
+==========  ========  =========  ==========  ==============
+
+The run rule passes 64-QAM at 14 dB and above once p is below about a tenth,
+and it ends CMA early where the cost falls fast. At 10 dB the cost of a
+separated output sits within the scatter of the 128-term means around
+THRESHOLD, because the misadjustment of CMA and the receiver's own noise add
+to the figure above, so a run of four passing blocks may not come within the
+CMA timeout. The settled rule ends CMA there once CMA has stopped improving
+the taps, and its ceiling lies below the cost of an output that carries both
+polarizations at equal power anywhere in the SNR window of 64-QAM, so it
+never ends CMA on taps that leave the polarizations mixed. QPSK at 8 dB
+gives about 26 when separated and 59 when mixed at equal power, so it leaves
+CMA early by the run rule. That is harmless because RDE on one ring
+continues CMA.
 
 Bank operations
 ~~~~~~~~~~~~~~~

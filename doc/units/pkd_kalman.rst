@@ -253,7 +253,10 @@ N0 is the complex noise variance per symbol at the symbol scale where
 Es = 512², as an unsigned integer. It comes from one of two sources. The live
 control n0_default holds a programmed value, whose reset value 10436
 corresponds to an SNR of 14 dB. The signal monitors of the demapper deliver an
-estimate at the end of every averaging window (n0_update). The source is the
+estimate at the end of every averaging window (n0_update). Their windows hold
+only rows that arrive while the output is enabled, so after an acquisition
+the first estimate comes from pilots of LOCKED (chapter Demapper and output
+stage, section Signal monitors). The source is the
 estimate when the live control n0_feedback is high and an estimate has arrived
 since aresetn, and n0_default otherwise. The newest N0 of the source is the
 value of the last n0_update in the first case and n0_default in the second.
