@@ -391,6 +391,7 @@ module pkd_demap #(
       .s_decision       (s_decision),
       .s_tag            (s_tag),
       .lock_gen         (lock_gen),
+      .out_enable       (out_enable),
       .avg_log2         (mon_avg_log2),
       .pilot_slip       (pilot_slip),
       .mon_snr          (mon_snr),

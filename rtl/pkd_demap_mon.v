@@ -16,6 +16,7 @@ module pkd_demap_mon #(
     input  wire [   `PKD_TAG_W-1:0] s_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [   `PKD_GEN_W-1:0] lock_gen,
+    input  wire                     out_enable,
     input  wire [              3:0] avg_log2,
     output wire [              1:0] pilot_slip,
     output wire [             31:0] mon_snr,
@@ -74,7 +75,8 @@ module pkd_demap_mon #(
   // ==========================================================================
   // Row qualification
   // ==========================================================================
-  wire row_counted = s_valid && s_tag[`PKD_TAG_SYNC] && (s_tag[`PKD_TAG_GEN] == lock_gen);
+  wire row_counted = s_valid && out_enable && s_tag[`PKD_TAG_SYNC] &&
+      (s_tag[`PKD_TAG_GEN] == lock_gen);
 
   wire [MASK_W-1:0] lane_valid = s_tag[`PKD_TAG_LANE_VALID];
   wire [MASK_W-1:0] train_mask = s_tag[`PKD_TAG_TRAIN_MASK];
@@ -228,7 +230,7 @@ module pkd_demap_mon #(
     if (!aresetn) begin
       r2_valid_reg <= 1'b0;
     end else begin
-      r2_valid_reg <= r1_valid_reg;
+      r2_valid_reg <= r1_valid_reg && out_enable;
     end
   end
 
@@ -290,7 +292,7 @@ module pkd_demap_mon #(
     if (!aresetn) begin
       r3_valid_reg <= 1'b0;
     end else begin
-      r3_valid_reg <= r2_valid_reg;
+      r3_valid_reg <= r2_valid_reg && out_enable;
     end
   end
 
@@ -349,7 +351,7 @@ module pkd_demap_mon #(
     if (!aresetn) begin
       r4_valid_reg <= 1'b0;
     end else begin
-      r4_valid_reg <= r3_valid_reg;
+      r4_valid_reg <= r3_valid_reg && out_enable;
     end
   end
 
@@ -390,7 +392,7 @@ module pkd_demap_mon #(
       r5_valid_reg <= 1'b0;
       r5_slip_reg  <= 2'b00;
     end else begin
-      r5_valid_reg <= r4_valid_reg;
+      r5_valid_reg <= r4_valid_reg && out_enable;
       r5_slip_reg  <= r4_slip_reg;
     end
   end
@@ -435,8 +437,11 @@ module pkd_demap_mon #(
   wire [             3:0] avg_clamped = (avg_log2 < AVG_MIN) ? AVG_MIN :
       (avg_log2 > AVG_MAX) ? AVG_MAX : avg_log2;
 
+  // A row in flight is dropped by a low out_enable in any cycle from its
+  // arrival on, so the valid bits of the stages drop it as it passes.
   wire gen_change = (lock_gen != gen_seen_reg);
-  wire row_add = r5_valid_reg && (r5_gen == lock_gen) && !gen_change;
+  wire window_drop = gen_change || !out_enable;
+  wire row_add = r5_valid_reg && out_enable && (r5_gen == lock_gen) && !gen_change;
   wire window_first = (pilot_count_reg == {WINDOW_W{1'b0}});
   wire [3:0] window_log2 = window_first ? avg_clamped : window_log2_reg;
   wire [WINDOW_W-1:0] pilot_count_next = pilot_count_reg + 1'b1;
@@ -488,7 +493,7 @@ module pkd_demap_mon #(
     end else begin
       gen_seen_reg    <= lock_gen;
       final_valid_reg <= window_done;
-      if (gen_change || window_done) begin
+      if (window_drop || window_done) begin
         pilot_acc_x_reg <= {PILOT_ACC_W{1'b0}};
         pilot_acc_y_reg <= {PILOT_ACC_W{1'b0}};
         square_acc_x_reg <= {SQUARE_ACC_W{1'b0}};
