@@ -4,6 +4,7 @@ checkers/pkd_chk_run_cycles.sv
 checkers/pkd_alias_check_chk.sv
 checkers/pkd_ctrl_chk.sv
 checkers/pkd_demap_chk.sv
+checkers/pkd_demap_mon_chk.sv
 checkers/pkd_em_chk.sv
 checkers/pkd_em_prior_chk.sv
 checkers/pkd_eq_adapt_chk.sv
