@@ -96,6 +96,21 @@ BENCHES = [
         "module": "test_phase_dd",
         "params": {"LANES": 16},
     },
+    # Window gating of the signal monitors by out_enable and lock_gen
+    {
+        "name": "demap_mon_lanes4",
+        "top": "pkd_demap_mon",
+        "filelists": ["dv/bench/demap_mon/demap_mon.f"],
+        "module": "test_demap_mon",
+        "params": {"LANES": 4},
+    },
+    {
+        "name": "demap_mon_lanes16",
+        "top": "pkd_demap_mon",
+        "filelists": ["dv/bench/demap_mon/demap_mon.f"],
+        "module": "test_demap_mon",
+        "params": {"LANES": 16},
+    },
     # The reduced build, whose model the next three benches share
     {
         "name": "top_lanes4",
