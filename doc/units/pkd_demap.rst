@@ -177,9 +177,9 @@ n0_estimate_valid is set by the first completed window.
 
 aresetn clears the window, every reading, mon_count and n0_estimate_valid. A
 change of lock_gen empties the window in progress in the cycle in which
-lock_gen changes, and so does every cycle in which out_enable is low. Both
-keep the readings and the estimate. A commit does not
-affect the monitors.
+lock_gen changes, and so does every cycle in which out_enable is low.
+Neither affects the readings or the estimate, and no row is added in such a
+cycle. A commit does not affect the monitors.
 
 Pilot slips
 ~~~~~~~~~~~
@@ -187,7 +187,9 @@ Pilot slips
 pilot_slip bit p is high for one cycle when the pilot of a counted row lies in
 another quadrant than its known point, that is when the sign bit of zI equals
 bit 0 of the code or the sign bit of zQ equals bit 1. A zero part counts as
-positive. For a row at s_valid in cycle t the pulse is in cycle t + 5.
+positive. For a row at s_valid in cycle t the pulse is in cycle t + 5. It
+depends only on the conditions of cycle t, so a counted row that a later low
+out_enable keeps from the window still gives its pulse.
 
 Superframe tracking
 ~~~~~~~~~~~~~~~~~~~
