@@ -313,9 +313,13 @@ VELOCITY_W = 24
 VELOCITY_MIN = -(1 << (VELOCITY_W - 1))
 VELOCITY_MAX = (1 << (VELOCITY_W - 1)) - 1
 EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
-EQ_CONV_RESET = 7 | (84 << 8) | (4 << 16)
+EQ_CONV_RESET = 7 | (84 << 8) | (4 << 16) | (4 << 20) | (94 << 24)
 COST_LIMIT = 65535
 RUN_LIMIT = 15
+STALL_LIMIT = 7
+AVG_LIMIT = 255
+SMOOTH_FRAC = 16
+SETTLED_AFTER_BLOCK = 3
 
 
 def fixed_levels(fmt):
@@ -526,6 +530,12 @@ class EqAdapt(TapBank):
         self.cost_run = 0
         self.run_level = Schedule(0)
         self.conv_status_log = []
+        self.smooth = 0
+        self.smooth_low = 0
+        self.stall = 0
+        self.smooth_first = True
+        self.settle_level = Schedule((0, 0, 0))
+        self.settle_log = []
         self.eq_dd_track = Schedule(TRACK_SHIFT_RESET)
         self.eq_dd_settle = Schedule(SETTLE_RESET)
         self.restarts = set()
@@ -701,6 +711,26 @@ class EqAdapt(TapBank):
         self.cost_count = 0
         self.run_level.set(cycle + 2, self.cost_run)
         self.conv_status_log.append((cycle + 2, self.cost_mean | (self.cost_run << 16)))
+        self._smooth(cycle + SETTLED_AFTER_BLOCK, self.cost_mean)
+
+    def _smooth(self, when, mean):
+        # smoothed mean and low mark in U16.4
+        target = SMOOTH_FRAC * mean
+        if self.smooth_first:
+            self.smooth = target
+            self.smooth_low = target
+            self.stall = 0
+            self.smooth_first = False
+        else:
+            self.smooth += (target - self.smooth) >> 2
+            if self.smooth <= self.smooth_low - SMOOTH_FRAC:
+                self.smooth_low = self.smooth
+                self.stall = 0
+            else:
+                self.stall = min(self.stall + 1, STALL_LIMIT)
+        state = (self.smooth, self.smooth_low, self.stall)
+        self.settle_level.set(when, state)
+        self.settle_log.append((when,) + state)
 
     def _measure_clear(self, cycle):
         self.cost_sum = 0
@@ -710,17 +740,38 @@ class EqAdapt(TapBank):
             self.run_level.set(cycle + 1, 0)
             self.conv_status_log.append((cycle + 1, self.cost_mean))
 
+        # The result of a block whose mean shows in cycle + 1 is still in
+        # flight and is dropped with the older one, so the first block after
+        # the clear is one that completes after it.
+        self.smooth = 0
+        self.smooth_low = 0
+        self.stall = 0
+        self.smooth_first = True
+        if self.settle_level.at(cycle + 1) != (0, 0, 0) or self.settle_level.cycles[-1] > cycle + 1:
+            self.settle_level.set(cycle + 1, (0, 0, 0))
+            self.settle_log.append((cycle + 1, 0, 0, 0))
+
+    def settled(self, cycle):
+        """Settled rule of the measure in cycle, with SETTLE and CEILING of that cycle."""
+        self.advance(cycle - 1)
+        smooth, _, stall = self.settle_level.at(cycle)
+        conv = self.eq_conv.at(cycle)
+        return stall >= max((conv >> 20) & 0x7, 1) and smooth <= SMOOTH_FRAC * ((conv >> 24) & 0xFF)
+
     def eq_converged(self, cycle):
         """eq_converged in cycle, once every cycle before it is computed."""
         self.advance(cycle - 1)
-        return self.run_level.at(cycle) >= max((self.eq_conv.at(cycle) >> 16) & 0xF, 1)
+        run = self.run_level.at(cycle) >= max((self.eq_conv.at(cycle) >> 16) & 0xF, 1)
+        return run or self.settled(cycle)
 
     def conv_status(self, cycle):
         """EQ_CONV_STATUS in cycle."""
         self.advance(cycle - 1)
         run = self.run_level.at(cycle)
         mean = next((word & 0xFFFF for when, word in reversed(self.conv_status_log) if when <= cycle), 0)
-        return mean | (run << 16) | (int(self.eq_converged(cycle)) << 20)
+        smooth, _, stall = self.settle_level.at(cycle)
+        average = min(smooth // SMOOTH_FRAC, AVG_LIMIT)
+        return mean | (run << 16) | (int(self.eq_converged(cycle)) << 20) | (stall << 21) | (average << 24)
 
     def _dd_gradient(self, cycle, dd):
         pilot, error_word, regressor_word = dd

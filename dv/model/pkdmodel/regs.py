@@ -65,7 +65,7 @@ TIM_LOOP_RESET = (1 << 8) | (13 << 16)
 EQ_STEP_RESET = 4 | (5 << 8) | (8 << 16) | (2 << 24)
 EQ_DD_RESET = 12 | (6 << 8) | (1 << 16)
 EQ_SING_RESET = 1 | (1 << 1) | (8 << 4) | (128 << 8)
-EQ_CONV_RESET = 7 | (84 << 8) | (4 << 16)
+EQ_CONV_RESET = 7 | (84 << 8) | (4 << 16) | (4 << 20) | (94 << 24)
 
 
 def register_map(lanes=16):
@@ -125,8 +125,8 @@ def register_map(lanes=16):
         Register("EQ_BLOCK", 0x108, RW, 0x000003FF, 15),
         Register("EQ_SING", 0x10C, RW, 0x0000FFF3, EQ_SING_RESET),
         Register("EQ_STATUS", 0x110, RO, 0xFFFF1F03, 0),
-        Register("EQ_CONV", 0x114, RW, 0x000FFF0F, EQ_CONV_RESET),
-        Register("EQ_CONV_STATUS", 0x118, RO, 0x001FFFFF, 0),
+        Register("EQ_CONV", 0x114, RW, 0xFF7FFF0F, EQ_CONV_RESET),
+        Register("EQ_CONV_STATUS", 0x118, RO, 0xFFFFFFFF, 0),
         Register("EQ_DD", 0x11C, RW, 0x00FF1F3F, EQ_DD_RESET),
         Register("MON_CTRL", 0x120, RW, 0x0000010F, 8),
         Register("MON_SNR", 0x124, RO, 0xFFFFFFFF, 0),

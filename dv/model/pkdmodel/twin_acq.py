@@ -73,6 +73,8 @@ class AcqSettings:
     conv_log_terms: int = 7
     conv_threshold: int = 84
     conv_hold: int = 4
+    conv_settle: int = 4
+    conv_ceiling: int = 94
     ref_scale: int = 12
     track_shift: int = 6
     settle: int = 1
@@ -290,6 +292,10 @@ class AcquiringTwin:
         self.cost_sum = 0.0
         self.cost_count = 0
         self.cost_run = 0
+        self.smooth = 0.0
+        self.smooth_low = 0.0
+        self.stall = 0
+        self.smooth_first = True
         self.sing_sum = np.zeros(TAPS, dtype=complex)
         self.sing_energy = np.zeros(2)
         self.sing_count = 0
@@ -518,10 +524,31 @@ class AcquiringTwin:
             self.cost_run = min(self.cost_run + 1, 15) if mean <= settings.conv_threshold else 0
             self.cost_sum = 0.0
             self.cost_count = 0
+            self._smooth(mean)
+
+    def _smooth(self, mean):
+        if self.smooth_first:
+            self.smooth = mean
+            self.smooth_low = mean
+            self.stall = 0
+            self.smooth_first = False
+            return
+        self.smooth += (mean - self.smooth) / 4.0
+        if self.smooth <= self.smooth_low - 1.0:
+            self.smooth_low = self.smooth
+            self.stall = 0
+        else:
+            self.stall = min(self.stall + 1, 7)
+
+    @property
+    def settled(self):
+        settings = self.settings
+        return self.stall >= max(settings.conv_settle, 1) and self.smooth <= settings.conv_ceiling
 
     @property
     def converged(self):
-        return self.mode == MODE_CMA and self.cost_run >= max(self.settings.conv_hold, 1)
+        run = self.cost_run >= max(self.settings.conv_hold, 1)
+        return self.mode == MODE_CMA and (run or self.settled)
 
     def _singularity(self, beat, correlation, energy):
         settings = self.settings

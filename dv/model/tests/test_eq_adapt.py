@@ -582,3 +582,119 @@ def test_clear_keeps_a_detection_made_in_its_cycle():
     model.advance(60)
     assert model.sing_pulses == [40]
     assert (model.status(32) >> 8) & 0x1F == 0x10 and (model.status(31) >> 12) & 1 == 0
+
+
+# =============================================================================
+# Convergence measure, settled rule
+# =============================================================================
+def conv_word(log_terms=4, threshold=84, hold=4, settle=4, ceiling=94):
+    return log_terms | (threshold << 8) | (hold << 16) | (settle << 20) | (ceiling << 24)
+
+
+def measure_blocks(model, first_cycle, means, terms=16):
+    """Blocks of constant cost terms, one term a cycle; returns the cycle of each block's last term."""
+    cycle = first_cycle
+    last = []
+    for mean in means:
+        for _ in range(terms):
+            cycle += 1
+            model._measure(cycle, mean)
+        last.append(cycle)
+    return last
+
+
+def test_reset_word_of_the_measure():
+    fields = (eq_adapt.EQ_CONV_RESET >> 20) & 0x7, (eq_adapt.EQ_CONV_RESET >> 24) & 0xFF
+    assert fields == (4, 94)
+    assert eq_adapt.EQ_CONV_RESET == conv_word(log_terms=7)
+
+
+def test_smoothed_mean_low_mark_and_stall_series():
+    model = eq_adapt.EqAdapt(4, keep_history=False)
+    model.set_eq_conv(0, conv_word(threshold=10, settle=2))
+    last = measure_blocks(model, 100, [100] + [80] * 11)
+    # V, F and S worked by hand from V' = V + floor((16m - V) / 4)
+    expected = [(1600, 1600, 0), (1520, 1520, 0), (1460, 1460, 0), (1415, 1415, 0), (1381, 1381, 0),
+                (1355, 1355, 0), (1336, 1336, 0), (1322, 1336, 1), (1311, 1311, 0), (1303, 1311, 1),
+                (1297, 1311, 2), (1292, 1292, 0)]
+    assert [entry[1:] for entry in model.settle_log] == expected
+    # the block's last term is in the sum from c = term + 1, and V, F, S hold from c + 2
+    assert [entry[0] for entry in model.settle_log] == [cycle + 3 for cycle in last]
+    for cycle, (smooth, _, stall) in zip(last, expected):
+        status = model.conv_status(cycle + 3)
+        assert (status >> 21) & 0x7 == stall
+        assert status >> 24 == smooth // 16
+        assert (status >> 16) & 0xF == 0
+    # S reaches SETTLE = 2 with block 11 only, and block 12 makes a new low
+    converged = [model.eq_converged(cycle + 3) for cycle in last]
+    assert converged == [False] * 10 + [True, False]
+    assert not model.eq_converged(last[10] + 2)
+
+
+def test_settled_part_rises_a_cycle_after_the_run_rule():
+    runs = eq_adapt.EqAdapt(4, keep_history=False)
+    runs.set_eq_conv(0, conv_word(threshold=10, hold=5, settle=4, ceiling=0))
+    last = measure_blocks(runs, 100, [9] * 5)[-1]
+    assert not runs.eq_converged(last + 1) and runs.eq_converged(last + 2)
+
+    settles = eq_adapt.EqAdapt(4, keep_history=False)
+    settles.set_eq_conv(0, conv_word(threshold=10, hold=15, settle=4, ceiling=9))
+    last = measure_blocks(settles, 100, [9] * 5)[-1]
+    assert not settles.eq_converged(last + 2) and settles.eq_converged(last + 3)
+    assert settles.conv_status(last + 3) == 9 | (5 << 16) | (1 << 20) | (4 << 21) | (9 << 24)
+
+
+def test_ceiling_and_settle_are_read_in_each_cycle():
+    model = eq_adapt.EqAdapt(4, keep_history=False)
+    model.set_eq_conv(0, conv_word(settle=4, ceiling=94))
+    # a constant mean of 95 never makes a new low, and V = 1520 lies above 16 * 94
+    last = measure_blocks(model, 100, [95] * 9)
+    assert [entry[3] for entry in model.settle_log] == [0, 1, 2, 3, 4, 5, 6, 7, 7]
+    assert not any(model.eq_converged(cycle + 3) for cycle in last)
+    end = last[-1] + 3
+    model.set_eq_conv(end + 5, conv_word(settle=4, ceiling=95))
+    model.set_eq_conv(end + 8, conv_word(settle=0, ceiling=95))
+    model.set_eq_conv(end + 10, conv_word(settle=0, ceiling=94))
+    assert [model.eq_converged(cycle) for cycle in range(end + 4, end + 11)] == \
+        [False, True, True, True, True, True, False]
+    assert model.conv_status(end) >> 24 == 95
+
+
+def test_settle_zero_acts_as_one():
+    model = eq_adapt.EqAdapt(4, keep_history=False)
+    model.set_eq_conv(0, conv_word(settle=0, ceiling=90))
+    last = measure_blocks(model, 100, [90, 90])
+    assert not model.eq_converged(last[0] + 3) and model.eq_converged(last[1] + 3)
+
+
+def test_clear_returns_the_settled_rule_to_its_first_block():
+    model = eq_adapt.EqAdapt(4, keep_history=False)
+    model.set_eq_conv(0, conv_word(threshold=10, settle=4, ceiling=94))
+    last = measure_blocks(model, 100, [90] * 5)
+    assert model.eq_converged(last[-1] + 3)
+    # one more block ends in the cycle before a clear, so its mean shows with
+    # the clear and its smoothed result is dropped
+    end = measure_blocks(model, last[-1], [90])[-1]
+    clear = end + 1
+    model._measure_clear(clear)
+    assert model.eq_converged(clear)
+    assert not model.eq_converged(clear + 1)
+    assert model.conv_status(clear + 1) == 90
+    assert model.conv_status(clear + 2) == 90 and model.settle_level.at(clear + 2) == (0, 0, 0)
+    # the first block after the clear sets V = 16 m again
+    after = measure_blocks(model, clear + 4, [50, 50])
+    assert model.settle_log[-2][1:] == (800, 800, 0) and model.settle_log[-1][1:] == (800, 800, 1)
+    assert model.settle_level.at(after[0] + 3) == (800, 800, 0)
+
+
+def test_clear_drops_a_smoothed_result_due_in_the_next_cycle():
+    model = eq_adapt.EqAdapt(4, keep_history=False)
+    model.set_eq_conv(0, conv_word(threshold=10, settle=1, ceiling=94))
+    last = measure_blocks(model, 100, [90, 90])
+    assert model.eq_converged(last[-1] + 3)
+    # a block whose V would hold from the cycle after the clear
+    end = measure_blocks(model, last[-1], [40])[-1]
+    model._measure_clear(end + 2)
+    assert model.settle_level.at(end + 3) == (0, 0, 0)
+    assert model.eq_converged(end + 2) and not model.eq_converged(end + 3)
+    assert model.conv_status(end + 3) == 40

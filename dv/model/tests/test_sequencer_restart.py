@@ -332,6 +332,45 @@ def test_twin_cma_ends_on_convergence_alone():
     assert twin.state == twin_acq.RDE and twin.state_log[-1]["reason"] == "converged"
 
 
+def twin_blocks(twin, means):
+    terms = 2 ** twin.settings.conv_log_terms
+    states = []
+    for mean in means:
+        for _ in range(terms):
+            twin._convergence(mean)
+        states.append((twin.smooth, twin.smooth_low, twin.stall, twin.converged))
+    return states
+
+
+def test_twin_cma_ends_on_a_settled_mean():
+    twin = twin_in(twin_acq.CMA)
+    # above THRESHOLD, so only the settled rule can end CMA
+    states = twin_blocks(twin, [100.0, 92.0, 90.0, 90.0, 90.0, 90.0])
+    smooth = [100.0, 98.0, 96.0, 94.5, 93.375, 92.53125]
+    assert [state[0] for state in states] == smooth
+    assert [state[1] for state in states] == [100.0, 98.0, 96.0, 94.5, 93.375, 93.375]
+    assert [state[2] for state in states] == [0, 0, 0, 0, 0, 1]
+    assert not any(state[3] for state in states)
+    states = twin_blocks(twin, [92.5] * 4)
+    assert [state[2] for state in states] == [2, 3, 4, 5]
+    assert [state[3] for state in states] == [False, False, True, True]
+    twin._sequencer(twin.now)
+    assert twin.state == twin_acq.RDE and twin.state_log[-1]["reason"] == "converged"
+
+
+def test_twin_settled_rule_keeps_to_the_ceiling_and_clears():
+    twin = twin_in(twin_acq.CMA)
+    twin.settings.conv_settle = 0
+    twin_blocks(twin, [95.0, 95.0, 95.0])
+    assert twin.stall == 2 and not twin.converged
+    twin.settings.conv_ceiling = 95
+    assert twin.converged
+    twin._set_mode(twin_acq.MODE_RDE)
+    twin._set_mode(twin_acq.MODE_CMA)
+    assert (twin.smooth, twin.stall, twin.smooth_first) == (0.0, 0, True) and not twin.converged
+    assert twin_blocks(twin, [60.0])[0][:3] == (60.0, 60.0, 0)
+
+
 def test_twin_restart_holds_frame_sync_and_waits_in_settle():
     twin = twin_in(twin_acq.LOCKED)
     lock_twin_frame_sync(twin)

@@ -304,7 +304,8 @@ def test_convergence_measure_blocks_run_and_clear():
     assert third == (100 + 48 + 2, 11)
     assert not adapt.eq_converged(100 + 33) and adapt.eq_converged(100 + 34)
     assert not adapt.eq_converged(100 + 50)
-    assert adapt.conv_status(100 + 40) == 9 | (2 << 16) | (1 << 20)
+    # smoothed mean 156 in U16.4 after the second block, one block without a new low
+    assert adapt.conv_status(100 + 40) == 9 | (2 << 16) | (1 << 20) | (1 << 21) | (9 << 24)
     # a clear drops the run from the next cycle, also over a result due then
     for _ in range(32):
         cycle += 1
