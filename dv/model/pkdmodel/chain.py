@@ -229,6 +229,8 @@ class Chain:
         out_enable = self.sync.state == LOCK
         rows = self.store.take()
         self._alias_rows(rows)
+        if not out_enable:
+            self.demap.monitor.empty()
         if not rows:
             self.demap.event(out_enable, self.lock_gen)
         for row in rows:
@@ -363,6 +365,9 @@ KALMAN_RECORD_DELAY = 24
 ALIAS_VALID_DELAY = 17
 ROW_SHIFT_PULSE_DELAY = 1
 OUTPUT_DECISION_DELAY = EM_LATENCY + 19 + 9
+# Cycles from s_valid of the demapper to the stage decision and to the monitors' window
+DEMAP_DECISION_AT = 9
+MONITOR_ADD_AT = 5
 # Frame sync state changes after the beat that completes the deciding row
 CONFIRM_FROM_ROW = 7
 VERDICT_FROM_ROW = 9
@@ -408,6 +413,12 @@ class Level:
 
     def changes(self):
         return list(zip(self.cycles[1:], self.values[1:]))
+
+    def changes_between(self, first, last):
+        """Cycles from first to last in which the value changes."""
+        low = bisect.bisect_left(self.cycles, first, 1)
+        high = bisect.bisect_right(self.cycles, last, 1)
+        return self.cycles[low:high]
 
     def snapshot(self):
         return list(self.cycles), list(self.values)
@@ -473,6 +484,7 @@ class SequencedChain(Chain):
         self.record_log = []
         self.sync_journal = deque()
         self.sync_falls = []
+        self.monitor_checked = -(1 << 40)
         self.sync.enabled_at = self._sync_enabled_at
         if self.adapt is not None:
             self.adapt.set_seq_state(self.last_cycle, self.sequencer.state)
@@ -745,14 +757,44 @@ class SequencedChain(Chain):
 
     def _output_row(self, cycle, phase_row):
         self.output_busy = cycle
-        out_enable = self.state_level.at(cycle) == sequencer_model.LOCKED
-        self.output.extend(self.demap.row(phase_row, self.banks, out_enable, self.gen_level.at(cycle),
-                                          avg_log2=self.controls.mon_avg_log2))
+        arrival = cycle - DEMAP_DECISION_AT
+        added = arrival + MONITOR_ADD_AT
+        self._monitor_clears(added)
+        gate = (self.gen_level.at(arrival), self._out_enable(arrival),
+                self._enabled_throughout(arrival, added) and phase_row.tag.gen == self.gen_level.at(added))
+        self.output.extend(self.demap.row(phase_row, self.banks, self._out_enable(cycle), self.gen_level.at(cycle),
+                                          avg_log2=self.controls.mon_avg_log2, monitor_gate=gate))
         self._monitor_events(self.demap.events)
 
     def _output_event(self, cycle):
         """A cycle with no row at the demapper's decision."""
-        self.demap.event(self.state_level.at(cycle) == sequencer_model.LOCKED, self.gen_level.at(cycle))
+        self.demap.event(self._out_enable(cycle), self.gen_level.at(cycle))
+
+    def _out_enable(self, cycle):
+        """seq_out_enable: LOCKED, or frame lock in MANUAL."""
+        state = self.state_level.at(cycle)
+        if state == sequencer_model.MANUAL:
+            return self.sync_level.at(cycle) == LOCK
+        return state == sequencer_model.LOCKED
+
+    def _enabled_throughout(self, first, last):
+        points = {first}
+        points.update(self.state_level.changes_between(first + 1, last))
+        points.update(self.sync_level.changes_between(first + 1, last))
+        return all(self._out_enable(point) for point in points)
+
+    def _monitor_clears(self, last):
+        """The monitors drop their window in every cycle up to last with out_enable low or a new lock_gen.
+
+        Rows reach the window in stream order, so the cycles since the last
+        row's window cycle are taken when the next row gets there.
+        """
+        first = self.monitor_checked + 1
+        if first > last:
+            return
+        self.monitor_checked = last
+        if self.gen_level.changes_between(first, last) or not self._enabled_throughout(first, last):
+            self.demap.monitor.empty()
 
     # -------------------------------------------------------------------------
     # Sequencer

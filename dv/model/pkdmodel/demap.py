@@ -165,17 +165,22 @@ class DemapModel:
         if space:
             self._write_owed()
 
-    def row(self, phase_row, banks, out_enable=True, lock_gen=None, space=True, avg_log2=AVG_LOG2_RESET):
+    def row(self, phase_row, banks, out_enable=True, lock_gen=None, space=True, avg_log2=AVG_LOG2_RESET,
+            monitor_gate=None):
         """Take one row from phase output and return the beats written.
 
-        The monitors' slips and completed window of the row are left in events.
+        monitor_gate holds lock_gen and out_enable at s_valid and whether the
+        row reaches the monitors' window, and defaults to the stage's own
+        lock_gen and out_enable. The monitors' slips and completed window of
+        the row are left in events.
         """
         tag = phase_row.tag
         lanes = self.lanes
         before = len(self.written)
         llr = self.row_llrs(phase_row, banks)
         lock_gen = tag.gen if lock_gen is None else lock_gen
-        self.events = self.monitor.row(phase_row, lock_gen, avg_log2)
+        gate = monitor_gate if monitor_gate is not None else (lock_gen, out_enable, out_enable)
+        self.events = self.monitor.row(phase_row, gate[0], avg_log2, out_enable=gate[1], added=gate[2])
 
         due = bool(tag.sf_start and tag.sync and tag.gen == lock_gen and out_enable)
 

@@ -136,13 +136,23 @@ class SignalMonitor:
     def latest(self):
         return self.readings[-1] if self.readings else None
 
-    def row(self, phase_row, lock_gen, avg_log2=AVG_LOG2_RESET):
-        """Take the row at s_valid with the lock_gen and MON_CTRL.AVG_LOG2 of its cycle."""
+    def empty(self):
+        """A cycle with out_enable low or a new lock_gen: the window in progress is dropped."""
+        self._empty()
+
+    def row(self, phase_row, lock_gen, avg_log2=AVG_LOG2_RESET, out_enable=True, added=True):
+        """Take the row at s_valid with the lock_gen, out_enable and MON_CTRL.AVG_LOG2 of its cycle.
+
+        added is low for a counted row that does not reach the window five
+        cycles later, which still gives its pilot slips.
+        """
         if self.last_gen is not None and lock_gen != self.last_gen:
             self._empty()
         self.last_gen = lock_gen
+        if not out_enable:
+            self._empty()
         tag = phase_row.tag
-        if not tag.sync or tag.gen != lock_gen:
+        if not tag.sync or tag.gen != lock_gen or not out_enable:
             return RowEvents()
         lanes = phase_row.beat.i.shape[1]
         real = np.asarray(phase_row.beat.i, dtype=np.int64)
@@ -155,6 +165,22 @@ class SignalMonitor:
         if has_pilot:
             data[tag.grid_lane] = False
 
+        slip = (0, 0)
+        if has_pilot:
+            codes = np.array([tag.grid_sym_x, tag.grid_sym_y], dtype=np.int64)
+            z_i = real[:, tag.grid_lane]
+            z_q = imag[:, tag.grid_lane]
+
+            # the sign bit of a part equal to its code bit puts it in the wrong half
+            sign_i = (z_i < 0).astype(np.int64)
+            sign_q = (z_q < 0).astype(np.int64)
+            wrong = (sign_i == (codes & 1)) | (sign_q == ((codes >> 1) & 1))
+            slip = tuple(int(item) for item in wrong)
+            for pol in range(POLS):
+                self.slips[pol] += slip[pol]
+        if not added:
+            return RowEvents(slip)
+
         # data lanes against the hard decisions
         error_i = real - np.asarray(phase_row.decision_i, dtype=np.int64)
         error_q = imag - np.asarray(phase_row.decision_q, dtype=np.int64)
@@ -163,15 +189,11 @@ class SignalMonitor:
             self.data_sums[pol] += int(power[pol, data].sum())
         self.data_count += int(np.count_nonzero(data))
 
-        slip = (0, 0)
         reading = None
         if has_pilot:
             if self.pilots == 0:
                 self.log2 = window_log2(avg_log2)
-            codes = np.array([tag.grid_sym_x, tag.grid_sym_y], dtype=np.int64)
             known_i, known_q = pilot_point(codes)
-            z_i = real[:, tag.grid_lane]
-            z_q = imag[:, tag.grid_lane]
             pilot_power = (z_i - known_i) ** 2 + (z_q - known_q) ** 2
             # amplitude along the known point times sqrt(2), 724 at the nominal scale
             sign_known_i = np.where(codes & 1, 1, -1)
@@ -181,13 +203,6 @@ class SignalMonitor:
                 self.pilot_sums[pol] += int(pilot_power[pol])
                 self.amplitude_sums[pol] += int(amplitude[pol])
                 self.square_sums[pol] += int(amplitude[pol]) ** 2
-            # the sign bit of a part equal to its code bit puts it in the wrong half
-            sign_i = (z_i < 0).astype(np.int64)
-            sign_q = (z_q < 0).astype(np.int64)
-            wrong = (sign_i == (codes & 1)) | (sign_q == ((codes >> 1) & 1))
-            slip = tuple(int(item) for item in wrong)
-            for pol in range(POLS):
-                self.slips[pol] += slip[pol]
             self.pilots += 1
             if self.pilots == 1 << self.log2:
                 self.count = (self.count + 1) % COUNT_MOD

@@ -38,6 +38,8 @@ UPDATE_AFTER_TERM = 2
 ROW_AFTER_BEAT = 28
 ROW_AFTER_PILOT = 62
 DD_TERM_AFTER_ROW = 77
+MONITOR_AFTER_ROW = 77
+WINDOW_AFTER_MONITOR = 5
 FINE_STEP_AFTER_PILOT = 26
 TRAINING_STEP_AFTER_LAST = 184
 ALIAS_VERDICT_AFTER_ROW = 17
@@ -269,6 +271,7 @@ class AcquiringTwin:
         self.restarts = 0
         self.lock_beat = None
         self.lock_symbol = None
+        self.locked_since = None
         self._enter(SETTLE, "reset")
 
     def _register_step(self, word):
@@ -912,7 +915,8 @@ class AcquiringTwin:
             self._alias_row(beat, None)
             return
         positions = self.tag_position[symbols]
-        self._monitor(beat, symbols, positions)
+        arrival = beat + MONITOR_AFTER_ROW
+        self._push(arrival + WINDOW_AFTER_MONITOR, "window", arrival, symbols, positions)
         if self.mode == MODE_DD:
             self._dd_term(beat, symbols, positions)
         chosen = symbols[self.symbol_lane[symbols] == lane]
@@ -957,6 +961,12 @@ class AcquiringTwin:
     # -------------------------------------------------------------------------
     def _empty_monitor(self):
         return {"sum": np.zeros(2), "square": np.zeros(2), "count": 0}
+
+    def _on_window(self, beat, arrival, symbols, positions):
+        """A row that reached the monitors in LOCKED and stayed in it for the window's delay."""
+        if self.locked_since is None or self.locked_since > arrival:
+            return
+        self._monitor(beat, symbols, positions)
 
     def _monitor(self, beat, symbols, positions):
         grid = positions % self.config.p == 0
@@ -1069,6 +1079,11 @@ class AcquiringTwin:
         if state == LOCKED and self.lock_beat is None:
             self.lock_beat = self.now
             self.lock_symbol = self.symbol_count
+        if state != LOCKED:
+            self.locked_since = None
+            self.monitor = self._empty_monitor()
+        elif previous != LOCKED:
+            self.locked_since = self.now
         if previous == FRAME and state != FRAME and self.estimate_pending:
             self._end_pending()
         if state == FRAME and previous != FRAME:

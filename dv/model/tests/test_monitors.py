@@ -242,6 +242,158 @@ def test_empty_data_and_zero_error():
 
 
 # =============================================================================
+# Output enable
+# =============================================================================
+def slipped(row):
+    """The row with its pilot turned into the opposite quadrant in both polarizations."""
+    real = row.beat.i.copy()
+    imag = row.beat.q.copy()
+    lane = row.tag.grid_lane
+    real[:, lane] = -real[:, lane]
+    imag[:, lane] = -imag[:, lane]
+    return make_row(real, imag, row.tag)
+
+
+def assert_reading(reading, rows, log2):
+    want = reference_window(rows, log2)
+    assert list(reading.snr) == want["snr"]
+    assert list(reading.evm_pilot) == want["evm_pilot"]
+    assert list(reading.evm_data) == want["evm_data"]
+    assert reading.n0 == want["n0"]
+
+
+def test_rows_count_only_while_the_output_is_enabled():
+    rng = np.random.default_rng(5)
+    rows = noisy_rows(rng, 200, ES / 100)
+    unit = monitor.SignalMonitor()
+    for row in rows[:10]:
+        assert unit.row(slipped(row), 0, 6, out_enable=False).slip == (0, 0)
+    assert unit.pilots == 0 and unit.data_count == 0 and unit.slips == [0, 0]
+
+    # a counted row that misses the window still gives its slips
+    assert unit.row(slipped(rows[10]), 0, 6, added=False).slip == (1, 1)
+    assert unit.pilots == 0 and unit.data_count == 0 and unit.slips == [1, 1]
+
+    for row in rows[11:75]:
+        unit.row(row, 0, 6)
+    assert len(unit.readings) == 1
+    assert_reading(unit.readings[0], rows[11:75], 6)
+
+    # a row with out_enable low drops the window in progress and keeps the readings
+    for row in rows[75:100]:
+        unit.row(row, 0, 6)
+    assert unit.pilots == 25
+    first = unit.readings[0]
+    unit.row(rows[100], 0, 6, out_enable=False)
+    assert unit.pilots == 0 and unit.data_count == 0
+    for row in rows[101:165]:
+        unit.row(row, 0, 6)
+    assert unit.readings[0] is first and len(unit.readings) == 2
+    assert unit.latest.count == 2
+    assert_reading(unit.latest, rows[101:165], 6)
+
+
+def test_demapper_in_manual_counts_in_frame_lock_only():
+    from pkdmodel.demap import DemapModel
+    rng = np.random.default_rng(6)
+    rows = noisy_rows(rng, 100, ES / 100)
+    banks = [Settings().with_recip()] * 2
+    demap = DemapModel(LANES)
+    for row in rows[:20]:
+        demap.row(row, banks, out_enable=False, lock_gen=0)
+    assert demap.monitor.pilots == 0
+    for row in rows[20:30]:
+        demap.row(row, banks, out_enable=True, lock_gen=0)
+    assert demap.monitor.pilots == 10
+    demap.row(rows[30], banks, out_enable=False, lock_gen=0)
+    assert demap.monitor.pilots == 0
+
+
+class MonitorChain:
+    """A sequenced chain whose rows reach the demapper at chosen cycles, with out_enable set by hand."""
+
+    def __init__(self):
+        from pkdmodel import chain as chain_model
+        self.chain_model = chain_model
+        self.chain = chain_model.SequencedChain(LANES)
+
+    def set_state(self, cycle, state):
+        self.chain.state_level.set(cycle, state)
+
+    def arrive(self, cycle, row):
+        """The row at s_valid of the demapper in cycle."""
+        self.chain._output_row(cycle + self.chain_model.DEMAP_DECISION_AT, row)
+        return self.chain.demap.events
+
+    @property
+    def unit(self):
+        return self.chain.demap.monitor
+
+
+def test_sequenced_window_holds_rows_of_locked_only():
+    from pkdmodel.sequencer import FINE, LOCKED, RDE
+    rng = np.random.default_rng(7)
+    rows = noisy_rows(rng, 300, ES / 100)
+    rows = [slipped(row) if number < 10 else row for number, row in enumerate(rows)]
+    bench = MonitorChain()
+    bench.chain.controls.mon_avg_log2 = 6
+    rise, fall, again = 1000, 1096, 1200
+    bench.set_state(900, FINE)
+    bench.set_state(rise, LOCKED)
+    bench.set_state(fall, RDE)
+    bench.set_state(again, LOCKED)
+
+    # rows that arrive before the rise count for nothing, also when added after it
+    for number in range(10):
+        assert bench.arrive(rise - 10 + number, rows[number]).slip == (0, 0)
+    assert bench.unit.pilots == 0 and bench.unit.slips == [0, 0]
+
+    for number in range(64):
+        bench.arrive(rise + number, rows[10 + number])
+    assert len(bench.unit.readings) == 1
+    assert_reading(bench.unit.readings[0], rows[10:74], 6)
+
+    # the row of fall - 6 is added in fall - 1, and the row of fall - 5 reaches the window after the fall
+    for number in range(64, 91):
+        bench.arrive(rise + number, rows[10 + number])
+    assert rise + 90 == fall - 6 and bench.unit.pilots == 27
+    assert bench.arrive(fall - 5, slipped(rows[101])).slip == (1, 1)
+    assert bench.unit.pilots == 0 and bench.unit.slips == [1, 1]
+    for number, cycle in enumerate(range(fall - 4, again)):
+        bench.arrive(cycle, rows[102 + number % 50])
+    assert bench.unit.pilots == 0 and len(bench.unit.readings) == 1
+
+    # the next window starts from the first row of LOCKED again
+    for number in range(64):
+        bench.arrive(again + number, rows[200 + number])
+    assert len(bench.unit.readings) == 2 and bench.unit.latest.count == 2
+    assert_reading(bench.unit.latest, rows[200:264], 6)
+
+
+def test_sequenced_window_dropped_by_a_short_fall():
+    from pkdmodel.sequencer import FINE, LOCKED
+    rng = np.random.default_rng(8)
+    rows = noisy_rows(rng, 200, ES / 100)
+    bench = MonitorChain()
+    bench.chain.controls.mon_avg_log2 = 6
+    bench.set_state(500, LOCKED)
+    # out_enable is low in one cycle only, between two rows that arrive 20 cycles apart
+    bench.set_state(530, FINE)
+    bench.set_state(531, LOCKED)
+    for number in range(10):
+        bench.arrive(500 + number, rows[number])
+    assert bench.unit.pilots == 10
+    bench.arrive(526, rows[10])
+    assert bench.unit.pilots == 0
+    bench.arrive(546, rows[11])
+    assert bench.unit.pilots == 1
+    for number in range(63):
+        bench.arrive(547 + number, rows[12 + number])
+    assert len(bench.unit.readings) == 1
+    assert_reading(bench.unit.readings[0], rows[11:75], 6)
+
+
+# =============================================================================
 # Pilot slips
 # =============================================================================
 @pytest.mark.parametrize("code", range(4))

@@ -371,6 +371,36 @@ def test_twin_settled_rule_keeps_to_the_ceiling_and_clears():
     assert twin_blocks(twin, [60.0])[0][:3] == (60.0, 60.0, 0)
 
 
+def test_twin_estimates_n0_over_rows_of_locked():
+    twin = twin_in(twin_acq.FINE)
+    symbols = np.array([64, 65])
+    positions = np.array([64, 65])
+    twin.derotated[:, 64] = twin.known[0][64], twin.known[1][64]
+    twin._on_window(20, 15, symbols, positions)
+    assert twin.monitor["count"] == 0
+
+    twin.now = 30
+    twin._enter(twin_acq.LOCKED, "verdict")
+    # a row that reached the monitors before LOCKED is not added
+    twin._on_window(34, 29, symbols, positions)
+    assert twin.monitor["count"] == 0
+    twin._on_window(35, 30, symbols, positions)
+    twin._on_window(36, 31, symbols, positions)
+    assert twin.monitor["count"] == 2
+
+    # leaving LOCKED drops the window, and a row that arrived before it stays out
+    twin.now = 40
+    twin._enter(twin_acq.RDE, "loss of frame")
+    assert twin.monitor["count"] == 0
+    twin._on_window(41, 36, symbols, positions)
+    twin.now = 50
+    twin._enter(twin_acq.LOCKED, "verdict")
+    twin._on_window(52, 47, symbols, positions)
+    assert twin.monitor["count"] == 0
+    twin._on_window(55, 50, symbols, positions)
+    assert twin.monitor["count"] == 1
+
+
 def test_twin_restart_holds_frame_sync_and_waits_in_settle():
     twin = twin_in(twin_acq.LOCKED)
     lock_twin_frame_sync(twin)
