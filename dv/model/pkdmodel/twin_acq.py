@@ -38,6 +38,8 @@ UPDATE_AFTER_TERM = 2
 ROW_AFTER_BEAT = 28
 ROW_AFTER_PILOT = 62
 DD_TERM_AFTER_ROW = 77
+MONITOR_AFTER_ROW = 77
+WINDOW_AFTER_MONITOR = 5
 FINE_STEP_AFTER_PILOT = 26
 TRAINING_STEP_AFTER_LAST = 184
 ALIAS_VERDICT_AFTER_ROW = 17
@@ -73,6 +75,8 @@ class AcqSettings:
     conv_log_terms: int = 7
     conv_threshold: int = 84
     conv_hold: int = 4
+    conv_settle: int = 4
+    conv_ceiling: int = 94
     ref_scale: int = 12
     track_shift: int = 6
     settle: int = 1
@@ -267,6 +271,7 @@ class AcquiringTwin:
         self.restarts = 0
         self.lock_beat = None
         self.lock_symbol = None
+        self.locked_since = None
         self._enter(SETTLE, "reset")
 
     def _register_step(self, word):
@@ -290,6 +295,10 @@ class AcquiringTwin:
         self.cost_sum = 0.0
         self.cost_count = 0
         self.cost_run = 0
+        self.smooth = 0.0
+        self.smooth_low = 0.0
+        self.stall = 0
+        self.smooth_first = True
         self.sing_sum = np.zeros(TAPS, dtype=complex)
         self.sing_energy = np.zeros(2)
         self.sing_count = 0
@@ -518,10 +527,31 @@ class AcquiringTwin:
             self.cost_run = min(self.cost_run + 1, 15) if mean <= settings.conv_threshold else 0
             self.cost_sum = 0.0
             self.cost_count = 0
+            self._smooth(mean)
+
+    def _smooth(self, mean):
+        if self.smooth_first:
+            self.smooth = mean
+            self.smooth_low = mean
+            self.stall = 0
+            self.smooth_first = False
+            return
+        self.smooth += (mean - self.smooth) / 4.0
+        if self.smooth <= self.smooth_low - 1.0:
+            self.smooth_low = self.smooth
+            self.stall = 0
+        else:
+            self.stall = min(self.stall + 1, 7)
+
+    @property
+    def settled(self):
+        settings = self.settings
+        return self.stall >= max(settings.conv_settle, 1) and self.smooth <= settings.conv_ceiling
 
     @property
     def converged(self):
-        return self.mode == MODE_CMA and self.cost_run >= max(self.settings.conv_hold, 1)
+        run = self.cost_run >= max(self.settings.conv_hold, 1)
+        return self.mode == MODE_CMA and (run or self.settled)
 
     def _singularity(self, beat, correlation, energy):
         settings = self.settings
@@ -885,7 +915,8 @@ class AcquiringTwin:
             self._alias_row(beat, None)
             return
         positions = self.tag_position[symbols]
-        self._monitor(beat, symbols, positions)
+        arrival = beat + MONITOR_AFTER_ROW
+        self._push(arrival + WINDOW_AFTER_MONITOR, "window", arrival, symbols, positions)
         if self.mode == MODE_DD:
             self._dd_term(beat, symbols, positions)
         chosen = symbols[self.symbol_lane[symbols] == lane]
@@ -930,6 +961,12 @@ class AcquiringTwin:
     # -------------------------------------------------------------------------
     def _empty_monitor(self):
         return {"sum": np.zeros(2), "square": np.zeros(2), "count": 0}
+
+    def _on_window(self, beat, arrival, symbols, positions):
+        """A row that reached the monitors in LOCKED and stayed in it for the window's delay."""
+        if self.locked_since is None or self.locked_since > arrival:
+            return
+        self._monitor(beat, symbols, positions)
 
     def _monitor(self, beat, symbols, positions):
         grid = positions % self.config.p == 0
@@ -1042,6 +1079,11 @@ class AcquiringTwin:
         if state == LOCKED and self.lock_beat is None:
             self.lock_beat = self.now
             self.lock_symbol = self.symbol_count
+        if state != LOCKED:
+            self.locked_since = None
+            self.monitor = self._empty_monitor()
+        elif previous != LOCKED:
+            self.locked_since = self.now
         if previous == FRAME and state != FRAME and self.estimate_pending:
             self._end_pending()
         if state == FRAME and previous != FRAME:
