@@ -531,7 +531,7 @@ eq_ctrl             in   5               EQ_CTRL bits 4:0
 eq_step             in   26              EQ_STEP bits 25:0
 eq_block            in   10              EQ_BLOCK bits 9:0
 eq_sing             in   16              EQ_SING bits 15:0
-eq_conv             in   20              EQ_CONV bits 19:0
+eq_conv             in   32              EQ_CONV bits 31:0
 eq_dd_track         in   5               EQ_DD.TRACK_SHIFT
 eq_dd_settle        in   8               EQ_DD.SETTLE
 eq_status           out  32              EQ_STATUS
