@@ -420,6 +420,14 @@ BENCHES = [
         "module": "test_lock",
         "testcases": ["LockQam64Plus250MHzMinus100ppm"],
     },
+    # LLR scale of every superframe sent in LOCKED and the monitor windows after
+    # acquisition from reset in the product configuration
+    {
+        "name": "top_lanes16_llr_scale",
+        "model": "top_lanes16",
+        "module": "test_llr_scale",
+        "testcases": ["LlrScaleQam64Snr15p7Plus64MHz"],
+    },
     {
         "name": "top_lanes16_reset_access",
         "model": "top_lanes16",
