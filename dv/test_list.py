@@ -261,6 +261,14 @@ BENCHES = [
         "module": "test_lock",
         "testcases": ["LockQpskMinus500MHzMinus100ppm"],
     },
+    # LLR scale of every superframe sent in LOCKED and the monitor windows after
+    # acquisition from reset in the product configuration
+    {
+        "name": "top_lanes4_llr_scale",
+        "model": "top_lanes4",
+        "module": "test_llr_scale",
+        "testcases": ["LlrScaleQam64Snr15p8Plus88MHz"],
+    },
     # Settings changes in traffic and latency over P and K. The changes that
     # the reduced build's store cannot hold run only at LANES = 16.
     {

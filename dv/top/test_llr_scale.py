@@ -8,7 +8,7 @@ import numpy as np
 import pyuvm
 
 from top import llr_scale
-from top.test_lock import STATE_NAMES, LockTest
+from top.test_lock import POLL_CYCLES, STATE_NAMES, LockTest
 from top.top_settings import n0_at, rotation
 from pkdmodel import accuracy, channel, frame, regs
 from pkdmodel.beat import BITS_PER_DIM
@@ -28,13 +28,15 @@ SCALE_MARGIN_DB = 0.15
 # estimate over 512 pilot values scatters by about 0.3 dB.
 ESTIMATE_BELOW_DB = 1.0
 CALIBRATION_SYMBOLS = 2000
+# Cycles without an output beat that end the run
+QUIET_CYCLES = 512
 
 
 # =============================================================================
 # Base test
 # =============================================================================
 class LlrScaleTest(LockTest):
-    """Acquisition from reset in the product configuration, with every superframe sent in LOCKED checked for its LLR scale.
+    """Acquisition from reset in the product configuration, with the LLR scale of every superframe sent in LOCKED.
 
     The N0 that a superframe's LLRs were scaled for is fitted from the LLR
     groups of its data symbols alone. Each axis of a symbol gives one group of
@@ -59,6 +61,8 @@ class LlrScaleTest(LockTest):
 
     measure_twin = False
     superframes_after_lock = 26
+    # the polls drain the output themselves
+    drain_cycles = 200
     rotation_angle = None
     linewidth = 1e-5
 
@@ -78,6 +82,18 @@ class LlrScaleTest(LockTest):
     # -------------------------------------------------------------------------
     # Polls
     # -------------------------------------------------------------------------
+    async def feed(self):
+        await super().feed()
+
+        # The store holds several superframes when the input stops, and each
+        # estimate that scales them is read before it is taken as seen.
+        quiet = 0
+        while self.env.input.source.count() or quiet < QUIET_CYCLES:
+            received = len(self.env.output.received)
+            await self.poll()
+            await self.cycles(POLL_CYCLES)
+            quiet = quiet + POLL_CYCLES if len(self.env.output.received) == received else 0
+
     async def poll(self):
         if not hasattr(self, "monitor_reads"):
             self.monitor_reads = []
@@ -129,7 +145,7 @@ class LlrScaleTest(LockTest):
         return errors
 
     def sent_superframes(self):
-        """Superframes sent whole in LOCKED, each as its beats, the first cycle and the payload positions of its beats."""
+        """Superframes sent whole in LOCKED, each as its beats, first cycle and payload position of each beat."""
         found = []
         for beats in self.output_superframes():
             if any(entry.llr_beat.tuser.discard for entry in beats):
@@ -254,3 +270,13 @@ class LlrScaleQam64Snr15p7Plus64MHz(LlrScaleTest):
     rotation_angle = 0.093
     freq_offset_mhz = 0.0128 * channel.BAUD / 1e6
     ppm = 39.3
+
+
+@pyuvm.test()
+class LlrScaleQam64Snr15p8Plus88MHz(LlrScaleTest):
+    """64-QAM at 15.8 dB and 1e-5, a drawn rotation, +88 MHz and +44.6 ppm."""
+
+    seed = 5004
+    snr_db = 15.8
+    freq_offset_mhz = 88.0
+    ppm = 44.6
