@@ -11,7 +11,7 @@ module pkd_eq_conv (
     input  wire [                15:0] term_cost,
     input  wire [`PKD_EQ_MODE_W-1:0]   mode,
     input  wire                        clear,
-    // Bits 7:4 of the register are not a field.
+    // Bits 7:4 and 23 of the register are not fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`PKD_EQ_CONV_W-1:0]   conv_ctrl,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,6 +29,8 @@ module pkd_eq_conv (
   localparam COUNT_W = LOG_MAX + 1;
   localparam SUM_W = COST_W + LOG_MAX;
   localparam RUN_W = 4;
+  localparam SMOOTH_W = COST_W + 4;
+  localparam STALL_W = 3;
 
   localparam [MODE_W-1:0] MODE_CMA = `PKD_EQ_MODE_CMA;
 
@@ -131,10 +133,85 @@ module pkd_eq_conv (
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Smoothed mean, low mark and stall count
+  // --------------------------------------------------------------------------
+  // V' = V + floor((16m - V)/4) is formed as 4m + floor(3V/4), and the new low
+  // test V' <= F - 16 as 4m <= F - 16 - floor(3V/4). Both right-hand terms
+  // trail V and F by two cycles, which is safe because blocks of at least 16
+  // terms are at least 16 cycles apart.
+  localparam [SMOOTH_W:0] COST_UNIT = 16;
+
+  reg                update_reg;
+  reg                started_reg;
+  reg [SMOOTH_W-1:0] smooth_reg;
+  reg [SMOOTH_W-1:0] low_reg;
+  reg [ STALL_W-1:0] stall_reg;
+  reg [SMOOTH_W-1:0] smooth_part_reg;
+  reg [  SMOOTH_W:0] low_less_reg;
+  reg [  SMOOTH_W:0] low_margin_reg;
+
+  // The two bits below the quarter are dropped by the floor.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SMOOTH_W+1:0] smooth_triple = {2'b00, smooth_reg} + {1'b0, smooth_reg, 1'b0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SMOOTH_W-1:0] mean_quad = {2'b00, mean_reg, 2'b00};
+  wire [SMOOTH_W-1:0] smooth_next = mean_quad + smooth_part_reg;
+  wire                new_low = ($signed({1'b0, mean_quad}) <= $signed(low_margin_reg));
+
+  always @(posedge clk) begin
+    smooth_part_reg <= smooth_triple[SMOOTH_W+1:2];
+    low_less_reg    <= {1'b0, low_reg} - COST_UNIT;
+    low_margin_reg  <= low_less_reg - {1'b0, smooth_part_reg};
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn || clear) begin
+      update_reg <= 1'b0;
+    end else begin
+      update_reg <= done_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!aresetn || clear) begin
+      started_reg <= 1'b0;
+      smooth_reg  <= {SMOOTH_W{1'b0}};
+      low_reg     <= {SMOOTH_W{1'b0}};
+      stall_reg   <= {STALL_W{1'b0}};
+    end else if (update_reg) begin
+      started_reg <= 1'b1;
+      if (!started_reg) begin
+        smooth_reg <= {mean_reg, 4'd0};
+        low_reg    <= {mean_reg, 4'd0};
+        stall_reg  <= {STALL_W{1'b0}};
+      end else begin
+        smooth_reg <= smooth_next;
+        if (new_low) begin
+          low_reg   <= smooth_next;
+          stall_reg <= {STALL_W{1'b0}};
+        end else if (stall_reg != {STALL_W{1'b1}}) begin
+          stall_reg <= stall_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Convergence
+  // --------------------------------------------------------------------------
   wire [RUN_W-1:0] hold = conv_ctrl[`PKD_EQ_CONV_HOLD];
   wire [RUN_W-1:0] hold_least = (hold == {RUN_W{1'b0}}) ? {{(RUN_W - 1) {1'b0}}, 1'b1} : hold;
 
-  assign converged = (run_reg >= hold_least);
-  assign conv_status = {11'd0, converged, run_reg, mean_reg};
+  wire [STALL_W-1:0] settle = conv_ctrl[`PKD_EQ_CONV_SETTLE];
+  wire [STALL_W-1:0] settle_least = (settle == {STALL_W{1'b0}}) ? {{(STALL_W - 1) {1'b0}}, 1'b1} : settle;
+
+  wire       smooth_high = |smooth_reg[SMOOTH_W-1:12];
+  wire [7:0] average = smooth_high ? 8'hFF : smooth_reg[11:4];
+  wire       below_ceiling = !smooth_high && (smooth_reg[11:4] <= conv_ctrl[`PKD_EQ_CONV_CEILING]);
+  wire       settled = (stall_reg >= settle_least) && below_ceiling;
+
+  assign converged = (run_reg >= hold_least) || settled;
+  assign conv_status = {average, stall_reg, converged, run_reg, mean_reg};
 
 endmodule
