@@ -42,14 +42,14 @@ module pkd_ctrl_adapt (
   localparam [31:0] RESET_EQ_STEP = 32'h0208_0504;
   localparam [31:0] RESET_EQ_BLOCK = 32'h0000_000F;
   localparam [31:0] RESET_EQ_SING = 32'h0000_8083;
-  localparam [31:0] RESET_EQ_CONV = 32'h0004_5407;
+  localparam [31:0] RESET_EQ_CONV = 32'h5E44_5407;
   localparam [31:0] RESET_EQ_DD = 32'h0001_060C;
 
   localparam [31:0] MASK_EQ_CTRL = 32'h0000_0013;
   localparam [31:0] MASK_EQ_STEP = 32'h031F_1F1F;
   localparam [31:0] MASK_EQ_BLOCK = 32'h0000_03FF;
   localparam [31:0] MASK_EQ_SING = 32'h0000_FFF3;
-  localparam [31:0] MASK_EQ_CONV = 32'h000F_FF0F;
+  localparam [31:0] MASK_EQ_CONV = 32'hFF7F_FF0F;
   localparam [31:0] MASK_EQ_DD = 32'h00FF_1F3F;
 
   localparam [WORDS*32-1:0] MASKS = {
