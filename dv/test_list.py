@@ -13,6 +13,7 @@ REGISTER_CASES = [
     "CounterClearBits", "CommitCheckRandom", "CommitCapacityEdges", "CommitFlipBeforeLock", "TapWindowAccess",
     "AcceptedSetAfterDatapathReset", "CommitAcceptedIrq", "SequencerRegisters", "CounterSnapshotRegisters",
     "RegisterMapAgainstDatasheet", "FreqAliasStepByRegister", "CommitDatapathResetInCheck",
+    "ConvergenceFieldsAtReset",
 ]
 RESET_CASES = ["DatapathResetMidTraffic", "RegisterResetMidTraffic", "MonitorsAfterDatapathReset"]
 RESET_TRAFFIC_CASES = ["OutputMarkersInDatapathReset", "OneCycleDatapathResetAtLock"]

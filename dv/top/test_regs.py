@@ -1045,6 +1045,55 @@ class RegisterMapAgainstDatasheet(RegisterTest):
 
 
 @pyuvm.test()
+class ConvergenceFieldsAtReset(RegisterTest):
+    """EQ_CONV and EQ_CONV_STATUS field by field after reset, by the datasheet, and the settled rule's controls.
+
+    SETTLE and CEILING must reset to 4 and 94 and read back a write without
+    moving the other fields, and STALL and AVG must read 0 with no input.
+    """
+
+    async def run_phase(self):
+        self.raise_objection()
+        await self.start()
+        await self.settle()
+        table = datasheet_registers(self.lanes)
+        control, status = table["EQ_CONV"], table["EQ_CONV_STATUS"]
+        fields = {item.name: item for item in control.fields}
+        readings = {item.name: item for item in status.fields}
+        assert {"SETTLE", "CEILING"} <= set(fields), f"EQ_CONV fields of the datasheet: {sorted(fields)}"
+        assert {"STALL", "AVG"} <= set(readings), f"EQ_CONV_STATUS fields of the datasheet: {sorted(readings)}"
+        assert (fields["SETTLE"].reset, fields["CEILING"].reset) == (4, 94), (
+            f"datasheet resets SETTLE {fields['SETTLE'].reset}, CEILING {fields['CEILING'].reset}")
+
+        # every field at its reset value
+        errors = []
+        for register, items in ((control, fields), (status, readings)):
+            word = await self.read(register.offset)
+            for item in items.values():
+                got = (word & item.mask) >> item.low
+                if got != item.reset:
+                    errors.append(f"{register.name}.{item.name} reads {got} after reset, expected {item.reset}")
+
+        # SETTLE and CEILING take a write on their own
+        for name in ("SETTLE", "CEILING"):
+            item = fields[name]
+            for value in ((1 << item.width) - 1, 0, 5 % (1 << item.width)):
+                word = (control.reset & ~item.mask) | (value << item.low)
+                await self.write(control.offset, word)
+                got = await self.read(control.offset)
+                if got != word:
+                    errors.append(f"EQ_CONV reads {got:#010x} after writing {word:#010x} ({name} {value})")
+        await self.write(control.offset, control.reset)
+        got = await self.read(control.offset)
+        if got != control.reset:
+            errors.append(f"EQ_CONV reads {got:#010x} after writing its reset value {control.reset:#010x}")
+        for text in errors:
+            self.logger.error(text)
+        assert not errors, f"{len(errors)} convergence field checks fail: {errors[0]}"
+        self.drop_objection()
+
+
+@pyuvm.test()
 class RegisterIdentity(RegisterTest):
     """ID at 0x004 reads the block identifier and release of the datasheet and refuses a write."""
 
