@@ -256,6 +256,13 @@ BENCHES = [
         "module": "test_lock",
         "testcases": ["LockQam64Plus500MHzPlus100ppm"],
     },
+    # 64-QAM from reset near 10 dB, the low end of its SNR window
+    {
+        "name": "top_lanes4_lock_low_snr",
+        "model": "top_lanes4",
+        "module": "test_low_snr_lock",
+        "testcases": ["LockQam64Snr10ReportedSeed1401", "LockQam64Snr10ReportedSeed1412"],
+    },
     {
         "name": "top_lanes4_lock_qpsk",
         "model": "top_lanes4",
@@ -420,6 +427,12 @@ BENCHES = [
         "model": "top_lanes16",
         "module": "test_lock",
         "testcases": ["LockQam64Plus250MHzMinus100ppm"],
+    },
+    {
+        "name": "top_lanes16_lock_low_snr",
+        "model": "top_lanes16",
+        "module": "test_low_snr_lock",
+        "testcases": ["LockQam64Drawn1508", "LockQam64Drawn1509", "LockQam64Drawn1510", "LockQam64Drawn1504"],
     },
     {
         "name": "top_lanes16_reset_access",
@@ -696,7 +709,21 @@ LOCK_BENCHES = [
         "module": "test_lock",
         "testcases": corner_cases("Qpsk"),
     },
+    # 64-QAM near 10 dB: every seed of the reported input and every drawn point
+    {
+        "name": "lock_lanes4_low_snr",
+        "model": "top_lanes4",
+        "module": "test_low_snr_lock",
+        "testcases": [f"LockQam64Snr10ReportedSeed{seed}" for seed in range(1401, 1417)],
+    },
+    {
+        "name": "lock_lanes16_low_snr",
+        "model": "top_lanes16",
+        "module": "test_low_snr_lock",
+        "testcases": [f"LockQam64Drawn{seed}" for seed in range(1502, 1511)],
+    },
 ]
+
 
 SLIP_BENCHES = [
     {

@@ -153,6 +153,10 @@ class LockTest(TrafficTest):
         per_beat = 15.0 * self.lanes / 16.0
         return int(self.channel_symbols / per_beat) + 40_000
 
+    @property
+    def writes_eq_dd(self):
+        return self.n0_feedback and self.lanes == 16
+
     def ready_pattern(self):
         return always_ready()
 
@@ -193,7 +197,7 @@ class LockTest(TrafficTest):
         self.env.registers.apb.log.setLevel("WARNING")
         if self.n0_feedback:
             await self.write("MON_CTRL", MON_CTRL_FEEDBACK)
-        if self.n0_feedback and self.lanes == 16:
+        if self.writes_eq_dd:
             await self.write("EQ_DD", EQ_DD_PRODUCT)
         await self.write("SEQ_CTRL", 1)
         self.traffic_output = channel.generate(self.channel_config())
