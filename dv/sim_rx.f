@@ -7,6 +7,7 @@ checkers/pkd_demap_chk.sv
 checkers/pkd_em_chk.sv
 checkers/pkd_em_prior_chk.sv
 checkers/pkd_eq_adapt_chk.sv
+checkers/pkd_eq_conv_chk.sv
 checkers/pkd_frame_sync_chk.sv
 checkers/pkd_freq_loop_chk.sv
 checkers/pkd_freq_rec_chk.sv

@@ -15,4 +15,5 @@
 ../../checkers/pkd_chk_run_cycles.sv
 ../../checkers/pkd_mimo_eq_chk.sv
 ../../checkers/pkd_eq_adapt_chk.sv
+../../checkers/pkd_eq_conv_chk.sv
 pkd_eq_bench.sv
