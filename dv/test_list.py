@@ -45,6 +45,13 @@ BENCHES = [
         "module": "test_eq,test_eq_adapt,test_eq_model",
         "params": {"LANES": 4},
     },
+    # The convergence measure alone, with block means set term by term
+    {
+        "name": "eq_conv",
+        "top": "pkd_eq_conv",
+        "filelists": ["dv/bench/eq/conv.f"],
+        "module": "test_eq_conv",
+    },
     {
         "name": "timing_lanes4",
         "top": "pkd_timing_rec",
