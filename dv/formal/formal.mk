@@ -26,13 +26,14 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 # the repository history. The register changes that were made to the earlier
 # form on other branches, and merged after the block module, are merged into
 # the reference from EQUIV_CHANGES: the DD steps and the alias average at
-# reset, AGC_SETTLED and COND_GEAR in SEQ_STATUS, and the transfers refused
-# while aresetn is low.
+# reset, AGC_SETTLED and COND_GEAR in SEQ_STATUS, the transfers refused
+# while aresetn is low, and SETTLE and CEILING in EQ_CONV.
 EQUIV_REF     := 34af742b20ba0843b89948dbf551e12d1f44e884
 EQUIV_CHANGES := 0d7e9feef304eac22a2bcf2200639e73f0d070af \
                  d1b428b6b9d1b6e934525af3f3d97672a7b89c69 \
                  7af3a3bd3a54f057a828b961f532747248dc0c02 \
-                 4c4013d8d3aa2acccf18d7306437e3e34353522e
+                 4c4013d8d3aa2acccf18d7306437e3e34353522e \
+                 d03e207e0d4a8389578c1de642d3ed1a8d6998d6
 EQUIV_BLOCKS  := adapt freq monitor seq_fields timing
 EQUIV_TASKS   := $(EQUIV_BLOCKS) regs_lanes16 regs_lanes4
 EQUIV_FILES   := $(addprefix rtl/pkd_ctrl_,$(addsuffix .v,regs $(EQUIV_BLOCKS) counters irq))
