@@ -208,7 +208,8 @@ module pkd_eq_conv (
 
   wire       smooth_high = |smooth_reg[SMOOTH_W-1:12];
   wire [7:0] average = smooth_high ? 8'hFF : smooth_reg[11:4];
-  wire       below_ceiling = !smooth_high && (smooth_reg[11:4] <= conv_ctrl[`PKD_EQ_CONV_CEILING]);
+  wire       below_ceiling = !smooth_high &&
+      (smooth_reg[11:0] <= {conv_ctrl[`PKD_EQ_CONV_CEILING], 4'd0});
   wire       settled = (stall_reg >= settle_least) && below_ceiling;
 
   assign converged = (run_reg >= hold_least) || settled;
