@@ -173,8 +173,10 @@ def check_cycles(bench, first, expected):
         run = (word >> 16) & 0xF
         stall = (word >> 21) & 0x7
         average = word >> 24
-        if average < 255 or rules["ceiling"] < 255:
-            settled = stall >= max(rules["settle"], 1) and average <= rules["ceiling"] and average < 255
+        # AVG equal to CEILING leaves the fraction of V open, which the
+        # expected words decide
+        if average != rules["ceiling"]:
+            settled = stall >= max(rules["settle"], 1) and average < rules["ceiling"]
             want = run >= max(rules["hold"], 1) or settled
             assert converged == int(want), \
                 f"cycle {cycle}: eq_converged {converged} with RUN {run}, STALL {stall}, AVG {average}"
@@ -253,6 +255,35 @@ async def FlatAboveCeiling(dut):
     bench, _ = await run_series(dut, means, control, 3)
     assert not any(converged for _, converged, _ in bench.words), "eq_converged rose above CEILING"
     assert max((word >> 21) & 7 for word, _, _ in bench.words) == 7, "STALL never reached 7"
+
+
+@cocotb.test()
+async def FlatAtCeiling(dut):
+    """Means flat at CEILING give V = 16 x CEILING, which settles."""
+    means = [90] * 8
+    control = conv_word(threshold=0, hold=4, settle=4, ceiling=90)
+    expected = expected_words(Measure(), means, control)
+    assert (expected[-1] >> 20) & 1, "the reference does not settle at the ceiling"
+    bench, _ = await run_series(dut, means, control, 9)
+    assert bench.words[-1][1] == 1, "eq_converged low with V at 16 x CEILING"
+
+
+@cocotb.test()
+async def FractionAboveCeiling(dut):
+    """A smoothed mean that falls from CEILING + 1 holds AVG at CEILING with a fraction above it, and settles only at V = 16 x CEILING."""
+    means = [91] + [90] * 12
+    control = conv_word(threshold=0, hold=4, settle=4, ceiling=90)
+    reference = Measure()
+    held = []
+    for mean in means:
+        reference.block(mean, fields(control))
+        reference.settle_block(mean)
+        held.append((reference.smooth, reference.stall, reference.settled(fields(control))))
+    assert any(smooth > 16 * 90 and smooth // 16 == 90 and stall >= 4 for smooth, stall, _ in held), \
+        "the series never stalls with AVG at CEILING and V above 16 x CEILING"
+    assert held[-1][2], "the series does not settle"
+    bench, _ = await run_series(dut, means, control, 10)
+    assert bench.words[-1][1] == 1, "eq_converged low at the end of the series"
 
 
 @cocotb.test()
