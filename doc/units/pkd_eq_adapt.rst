@@ -367,9 +367,24 @@ CMA timeout. The settled rule ends CMA there once CMA has stopped improving
 the taps, and its ceiling lies below the cost of an output that carries both
 polarizations at equal power anywhere in the SNR window of 64-QAM, so it
 never ends CMA on taps that leave the polarizations mixed. QPSK at 8 dB
-gives about 26 when separated and 59 when mixed at equal power, so it leaves
+gives about 26 when separated and 49 when mixed at equal power, so it leaves
 CMA early by the run rule. That is harmless because RDE on one ring
 continues CMA.
+
+The reset values of the settled rule were measured on the RTL at the top
+level in the product configuration, from aresetn with the sequencer on, by
+reading EQ_CONV_STATUS and SEQ_STATUS every few cycles. With 64-QAM at a
+linewidth of 3.8·10⁻⁵ and a separating channel, the smoothed mean in the last
+blocks of CMA lay between 77 and 81 at LANES = 4 and 10.1 dB, and between 81
+and 96 at LANES = 16 and 10.3 to 11.5 dB. In each of these four runs the
+settled rule ended CMA, and LOCKED followed at symbols 13,199 (LANES = 4) and
+32,162 to 44,554 (LANES = 16). The run count read last in CMA was at most 2
+in every run, so the run rule could not have ended it. With both
+polarizations at equal power in each output, and CMA held at the centre spike by a CMA_SHIFT of 24, the smoothed
+mean never fell below 100 at a stall count of 4 or more at 10 and 17 dB and
+either LANES, and CMA did not end. At LANES = 16 and 10 dB a separated output
+can therefore sit near CEILING, where the measure settles only on a low
+stretch of blocks.
 
 Bank operations
 ~~~~~~~~~~~~~~~
