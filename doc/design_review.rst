@@ -31,7 +31,7 @@ those of make test.
      - L = 65,536 was legal and its acquisition schedule took 246,608 symbols.
      - High
      - L is limited to 32,768, and confirmation uses the pilots of the same superframe. The correlator runs from CMA on, but frame sync takes its first event in RDE, because a training can pass the threshold on outputs that CMA has not yet separated. The budget already counts up to one superframe from RDE to the first training, so it is unchanged.
-     - test_regs CommitCheckRandom compares every commit error bit and passes. The sequencer follows SETTLE, CMA, RDE, FRAME, FINE and LOCKED, and test_sequencer checks every transition with the unit inputs forced. Runs from reset with the sequencer and every acquisition register at reset reached LOCKED at 64-QAM, 14 dB and 1e-4 in about 16,600 symbols at LANES = 4 (0 MHz and 0 ppm, +250 MHz and −100 ppm) and in about 35,700 symbols at LANES = 16 (+250 MHz and +100 ppm). test_lock runs acquisition from reset at three offset corners in make test and over the whole offset grid in make test-lock, where 30 of 30 points reached LOCKED at LANES = 4 within 100,000 symbols and 4 of 4 at LANES = 16, and one further point at LANES = 16 (+500 MHz, +100 ppm) did not lock. test_seq_chain compares acquisition from reset with the sequenced chain model. test_restart and test_restart_causes restart acquisition from LOCKED, FINE, FRAME, RDE, the alias limit and MANUAL at LANES = 4 and 16, and check that frame sync takes no event in SETTLE and CMA and that only the convergence measure ends CMA.
+     - test_regs CommitCheckRandom compares every commit error bit and passes. The sequencer follows SETTLE, CMA, RDE, FRAME, FINE and LOCKED, and test_sequencer checks every transition with the unit inputs forced. Runs from reset with the sequencer and every acquisition register at reset reached LOCKED at 64-QAM, 14 dB and 1e-4 in about 16,600 symbols at LANES = 4 (0 MHz and 0 ppm, +250 MHz and −100 ppm) and in about 35,700 symbols at LANES = 16 (+250 MHz and +100 ppm). test_lock runs acquisition from reset at three offset corners in make test and over the whole offset grid in make test-lock, where 30 of 30 points reached LOCKED at LANES = 4 within 100,000 symbols and 4 of 4 at LANES = 16, and one further point at LANES = 16 (+500 MHz, +100 ppm) did not lock. test_seq_chain compares acquisition from reset with the sequenced chain model. test_restart and test_restart_causes restart acquisition from LOCKED, FINE, FRAME, RDE, the alias limit and MANUAL at LANES = 4 and 16, and check that frame sync takes no event in SETTLE and CMA and that only the convergence measure ends CMA. test_low_snr_lock acquires 64-QAM from reset near 10 dB, the low end of its SNR window, at LANES = 4 and 16, where the settled rule of the convergence measure ends CMA.
    * - R3
      - Loss of frame at P = 16 and K = 4 left windows and pilots of the old lock in flight, which paired with new beats after relock.
      - High

@@ -615,7 +615,8 @@ PILOT_SLIP_COUNT        9              pilot quadrant slips of both polarization
 A counter adds one in every cycle with its event. STORE_LOSS_COUNT adds the
 number of rows lost in a cycle and PILOT_SLIP_COUNT the number of bits set in
 pilot_slip, so both can add two in one cycle, and both saturate in the same
-way. A cleared counter is loaded with the count of its own event in the cycle
+way. pilot_slip comes from the rows that the signal monitors count, so pilot
+slips are counted only while the output is enabled. A cleared counter is loaded with the count of its own event in the cycle
 of the clear, so no event is lost. An alias correction counts once, whatever
 the number of alias_step pulses it sends.
 
