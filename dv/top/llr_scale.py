@@ -3,7 +3,7 @@
 # =============================================================================
 import numpy as np
 
-from pkdmodel.frame import FIXED_LEVELS
+from pkdmodel import demap
 
 LLR_LIMIT = 15
 SYMBOL_LIMIT = 2048
@@ -19,24 +19,13 @@ FINE_STEP_DB = 0.01
 # =============================================================================
 # LLRs by the demapper's definition
 # =============================================================================
-def axis_differences(value, bits):
-    """Max-log differences D_j of every group bit for integer parts y, shape [..., bits]."""
-    positive = np.array(FIXED_LEVELS[bits_format(bits)], dtype=np.int64)
-    levels = np.concatenate([-positive[::-1], positive])
-    index = np.arange(len(levels))
-    gray = index ^ (index >> 1)
-    distance = (np.asarray(value, dtype=np.int64)[..., None] - levels) ** 2
-    out = []
-    for bit in range(bits):
-        label = (gray >> (bits - 1 - bit)) & 1
-        one = np.where(label == 1, distance, np.iinfo(np.int64).max).min(axis=-1)
-        zero = np.where(label == 0, distance, np.iinfo(np.int64).max).min(axis=-1)
-        out.append(one - zero)
-    return np.stack(out, axis=-1)
-
-
 def bits_format(bits):
     return {1: 0, 2: 1, 3: 2, 4: 3}[bits]
+
+
+def axis_differences(value, bits):
+    """Max-log differences D_j of every group bit for integer parts y, shape [..., bits]."""
+    return demap.axis_differences(value, bits_format(bits))
 
 
 def scale_of(n0):
@@ -46,10 +35,7 @@ def scale_of(n0):
 
 def quantized(difference, scale):
     """LLR of D_j at a scale, by the four steps of the demapper."""
-    d = np.clip(np.floor_divide(difference, 32), -32768, 32767)
-    shift = max(0, int(scale).bit_length() - 16)
-    mantissa = int(scale) >> shift
-    return np.clip((d * mantissa + (1 << (19 - shift))) >> (20 - shift), -LLR_LIMIT, LLR_LIMIT)
+    return demap.quantize_llr(difference, 16 * int(scale))
 
 
 # =============================================================================
@@ -130,14 +116,12 @@ def fit_scale(curve, llrs):
 def gmi_at(bits, snr_db, offset_db, samples=200_000, seed=7):
     """GMI per axis of the demapper's LLRs for Gaussian noise at an SNR, scaled for N0 offset_db above it."""
     rng = np.random.default_rng(seed)
-    positive = np.array(FIXED_LEVELS[bits_format(bits)], dtype=float)
-    levels = np.concatenate([-positive[::-1], positive])
+    levels, level_labels = demap.axis_tables(bits_format(bits))
     index = rng.integers(0, len(levels), samples)
     n0 = ES / 10 ** (snr_db / 10.0)
     received = np.clip(np.round(levels[index] + rng.normal(0.0, np.sqrt(n0 / 2), samples)),
                        -SYMBOL_LIMIT, SYMBOL_LIMIT - 1)
-    gray = index ^ (index >> 1)
-    labels = (gray[:, None] >> np.arange(bits - 1, -1, -1)[None, :]) & 1
+    labels = level_labels[index]
     llr = quantized(axis_differences(received.astype(np.int64), bits), scale_of(n0 * 10 ** (offset_db / 10.0)))
     # half a nat a step, positive for a likely 0
     nats = 0.5 * llr * (1 - 2 * labels)
