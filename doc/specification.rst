@@ -1266,10 +1266,29 @@ meet a target.
 Blocks
 ------
 
-The product at LANES = 16 is built unit by unit, with each unit's ports on the
-budgets above. The whole instance is built at LANES = 4. Arrays over 4,096 bits
-become SRAM macros (section RAM wrapper). Every built block must meet the
-sign-off rules below.
+The product at LANES = 16 is synthesized and timed unit by unit, with each
+unit's ports on the budgets above. Arrays over 4,096 bits become SRAM macros
+(section RAM wrapper). Every unit and the two top-level blocks, pkd_alias_check
+and the regressor delay pkd_eq_reg_delay, are laid out alone, at the sizes
+in the table below. A block of more than 40,000 cells may be laid out at a
+reduced size or unit by unit.
+
+==========================  ======================  ==========================
+Block                       Synthesized and timed   Laid out
+==========================  ======================  ==========================
+pkd_mimo_eq, pkd_em         LANES = 16              LANES = 4
+Every other unit            LANES = 16              LANES = 16 and LANES = 4
+pkd_alias_check             LANES = 16              LANES = 16 and LANES = 4
+pkd_eq_reg_delay            one size                one size
+Whole instance (pkd_rx)     LANES = 4               LANES = 4, unit by unit
+==========================  ======================  ==========================
+
+pkd_mimo_eq and pkd_em hold 1.6 and 2.5 million cells at LANES = 16, more than
+one layout run can place and route in the memory of the build machine. The
+whole instance at LANES = 4 is laid out as its units and top-level blocks at
+LANES = 4. The pkd_rx module adds only the s_axis_tready register and the
+wires between them, which are not laid out. Every laid-out block must meet
+the sign-off rules below.
 
 * Setup and hold slack are not negative at WC and BC after routing.
 * Every net is routed, and the router reports no DRC violation.
