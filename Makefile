@@ -105,7 +105,7 @@ mutants-hints:
 # =============================================================================
 # Modules at the top level of pkd_rx, outside the twelve units, that make
 # synth builds and times alone at full size as it does the units
-TOP_LEVEL_BLOCKS := pkd_alias_check
+TOP_LEVEL_BLOCKS := pkd_alias_check pkd_eq_reg_delay
 
 include dv/formal/formal.mk
 include tools/tools.mk

@@ -4,7 +4,7 @@
 `include "pkd_defines.vh"
 
 module pkd_eq_reg_delay #(
-    parameter DELAY = 48
+    parameter DELAY = 58
 ) (
     input  wire                     clk,
     input  wire                     aresetn,
