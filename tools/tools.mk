@@ -10,9 +10,9 @@ FLOW_HOME ?= /opt/orfs/flow
 comma := ,
 space := $(subst ,, )
 
-SYNTH_THREADS   ?= 2
+SYNTH_THREADS   ?= 4
 SYNTH_MEMORY_KB ?= 13000000
-PNR_CORES       ?= 2
+PNR_CORES       ?= 4
 PNR_MEMORY_KB   ?= 16000000
 EQ_THREADS      ?= 2
 EQ_WALL_S       ?= 3600
@@ -32,17 +32,33 @@ LAYOUT_CONF := $(CURDIR)/syn/config.mk
 SYNTH_DIR   := $(BUILD)/synth
 PNR_DIR     := $(abspath $(BUILD)/pnr)
 
-# Layout blocks: every unit at full size, the whole instance at four lanes
-UNITS      := pkd_ctrl pkd_input_cond pkd_timing_rec pkd_eq_adapt pkd_mimo_eq \
-              pkd_frame_sync pkd_freq_rec pkd_kalman pkd_sym_store pkd_em \
-              pkd_phase_out pkd_demap
-PNR_BLOCKS := $(addsuffix _16,$(UNITS)) pkd_rx_4
+# Layout blocks. Every unit and top-level block is laid out alone. The
+# requirements let a block past 40,000 cells go at a reduced size or unit by
+# unit:
+# - LAYOUT_FULL: laid out at LANES = 16, the product size.
+# - LAYOUT_REDUCED: pkd_mimo_eq (1.58 million cells) and pkd_em (2.50 million)
+#   outgrow the memory of one layout run at LANES = 16, so their full-size
+#   figure is that of synthesis, and they are laid out at LANES = 4.
+# - The whole instance at LANES = 4 (1.93 million cells) is laid out unit by
+#   unit: every unit and top-level block with a LANES parameter at LANES = 4
+#   (pnr-pkd_rx_4). A block without one is the same design at both sizes. The
+#   pkd_rx module itself adds only the s_axis_tready register and the wires.
+UNITS          := pkd_ctrl pkd_input_cond pkd_timing_rec pkd_eq_adapt pkd_mimo_eq \
+                  pkd_frame_sync pkd_freq_rec pkd_kalman pkd_sym_store pkd_em \
+                  pkd_phase_out pkd_demap
+LAYOUT_REDUCED := pkd_mimo_eq pkd_em
+LAYOUT_FULL     = $(filter-out $(LAYOUT_REDUCED),$(UNITS) $(TOP_LEVEL_BLOCKS))
+PNR_BLOCKS_16   = $(addsuffix _16,$(LAYOUT_FULL))
+LANE_BLOCKS     = $(foreach block,$(UNITS) $(TOP_LEVEL_BLOCKS), \
+                    $(if $(shell grep -l 'parameter *LANES' rtl/$(block).v),$(block)))
+PNR_BLOCKS_4    = $(addsuffix _4,$(LANE_BLOCKS))
+PNR_BLOCKS      = $(PNR_BLOCKS_16) $(PNR_BLOCKS_4)
 
 # Synthesis blocks: the units and the top-level blocks of the Makefile
 TOP_LEVEL_BLOCKS ?=
 SYNTH_BLOCKS     := $(UNITS) $(TOP_LEVEL_BLOCKS)
 
-.PHONY: tools-check elab synth synth-units pnr equiv $(addprefix synth-,$(SYNTH_BLOCKS)) \
+.PHONY: tools-check elab synth synth-units pnr pnr-pkd_rx_4 equiv $(addprefix synth-,$(SYNTH_BLOCKS)) \
         $(addprefix pnr-,$(PNR_BLOCKS)) $(addprefix equiv-,$(PNR_BLOCKS))
 
 # Block name to top, lanes ("-" where the top has no LANES) and reset ports
@@ -137,7 +153,10 @@ pnr-$1:
 endef
 $(foreach block,$(PNR_BLOCKS),$(eval $(call pnr_block,$(block))))
 
-pnr: $(addprefix pnr-,$(PNR_BLOCKS))
+# The whole instance at LANES = 4, unit by unit
+pnr-pkd_rx_4: $(addprefix pnr-,$(PNR_BLOCKS_4))
+
+pnr: $(addprefix pnr-,$(PNR_BLOCKS_16)) pnr-pkd_rx_4
 
 # =============================================================================
 # Equivalence of routed netlists
