@@ -3,6 +3,7 @@
 # check_results.py : summaries and pass rules for synthesis and layout
 # =============================================================================
 import argparse
+import filecmp
 import json
 import re
 import sys
@@ -189,31 +190,199 @@ def unit_table(synth_dir, units):
 # =============================================================================
 CORNERS = ("WC", "BC")
 AREA_FIELDS = ("cell_area", "macro_area", "core_area", "utilization", "macros")
+NUMBER = re.compile(r"^-?\d+(\.\d+)?$")
+MAKE_ERROR = re.compile(r"^make(\[\d+\])?: \*\*\*")
+
+# Sign-off timing targets, ps and fF
+CLOCK = "clk"
+CLOCK_PERIOD = 3000.0
+UNCERTAINTY = {"setup": 60.0, "hold": 20.0}
+PORT_DELAY = {"max": 600.0, "min": 50.0}
+PORT_LOAD = 2.0
+PORT_DRIVER = "BUFx2_ASAP7_75t_R"
+CORNER_LIBS = {"WC": "_SS_", "BC": "_FF_"}
+
+SDC_VALUE = r"(-?\d+(?:\.\d+)?)"
+SDC_PORTS = re.compile(r"\[get_ports \{([^}]*)\}\]$")
+SDC_DELAY = re.compile(rf"^set_(input|output)_delay {SDC_VALUE} -clock \[get_clocks \{{(\S+)\}}\]"
+                       r"(?: -rise| -fall)? -(min|max) -add_delay \[get_ports")
+SDC_CLOCK = re.compile(rf"^create_clock -name (\S+) -period {SDC_VALUE} \[get_ports \{{(\S+)\}}\]$")
+SDC_UNCERTAINTY = re.compile(rf"^set_clock_uncertainty -(setup|hold) {SDC_VALUE} (\S+)$")
+SDC_LOAD = re.compile(rf"^set_load -pin_load {SDC_VALUE} ")
+SDC_DRIVER = re.compile(r"^set_driving_cell .*-lib_cell (\S+) ")
+SDC_KEPT = ("current_design", "set_propagated_clock", "set_max_transition",
+            "set_max_capacitance", "set_max_fanout")
+
+
+def netlist_ports(netlist, top):
+    """Input and output bits of the top module, or None on a port it cannot read."""
+    ports = {"input": set(), "output": set()}
+    in_top = False
+    with netlist.open(errors="replace") as lines:
+        for line in lines:
+            words = line.replace(";", " ").split()
+            if not in_top:
+                in_top = words[:2] == ["module", top]
+                continue
+            if not words or words[0] not in ("input", "output", "inout"):
+                if ports["input"] or ports["output"]:
+                    break
+                continue
+            if words[0] == "inout" or len(words) not in (2, 3):
+                return None
+            if len(words) == 2:
+                ports[words[0]].add(words[1])
+                continue
+            bounds = re.match(r"^\[(\d+):(\d+)\]$", words[1])
+            if not bounds:
+                return None
+            low, high = sorted(int(bound) for bound in bounds.groups())
+            ports[words[0]] |= {f"{words[2]}[{bit}]" for bit in range(low, high + 1)}
+    return ports if ports["input"] and ports["output"] else None
+
+
+def signoff_constraints(sdc, netlist, report_log, block):
+    """Misses of the sign-off constraints and libraries, or a reason they are unread."""
+    lines = sdc.read_text().replace("\\\n", " ").splitlines()
+    design = [line.split()[1] for line in lines if line.startswith("current_design ")]
+    if len(design) != 1:
+        return None, f"{sdc} has no single current_design line"
+    ports = netlist_ports(netlist, design[0])
+    if ports is None:
+        return None, f"ports of {design[0]} in {netlist} are unparsed"
+
+    # Constraints of the final report stage
+    clocks, uncertainty, loads, drivers = [], {}, {}, {}
+    delays = defaultdict(list)
+    misses = []
+    for line in lines:
+        if line.startswith("#") or not line.strip() or line.split()[0] in SDC_KEPT:
+            continue
+        clock = SDC_CLOCK.match(line)
+        margin = SDC_UNCERTAINTY.match(line)
+        delay = SDC_DELAY.match(line)
+        load = SDC_LOAD.match(line)
+        driver = SDC_DRIVER.match(line)
+        targets = SDC_PORTS.search(line)
+        if clock:
+            clocks.append((clock.group(1), float(clock.group(2)), clock.group(3)))
+        elif margin and margin.group(3) == CLOCK:
+            uncertainty[margin.group(1)] = float(margin.group(2))
+        elif delay and targets:
+            for port in targets.group(1).split():
+                delays[(delay.group(1), port)].append(
+                    (delay.group(4), float(delay.group(2)), delay.group(3)))
+        elif load and targets:
+            loads.update((port, float(load.group(1))) for port in targets.group(1).split())
+        elif driver and targets:
+            drivers.update((port, driver.group(1)) for port in targets.group(1).split())
+        else:
+            return None, f"unparsed line in {sdc}: {line[:160]}"
+    if clocks != [(CLOCK, CLOCK_PERIOD, CLOCK)]:
+        misses.append(f"clocks {clocks} are not {CLOCK} at {CLOCK_PERIOD:.0f} ps")
+    if uncertainty != UNCERTAINTY:
+        misses.append(f"clock uncertainty {uncertainty}")
+    for direction in ("input", "output"):
+        open_ports = []
+        for port in sorted(ports[direction] - {CLOCK}):
+            given = sorted(delays.pop((direction, port), []))
+            if {(bound, value) for bound, value, _ in given} != set(PORT_DELAY.items()) \
+                    or {clock for _, _, clock in given} != {CLOCK}:
+                open_ports.append(port)
+        if open_ports:
+            misses.append(f"{len(open_ports)} {direction}s without a {PORT_DELAY['min']:.0f} ps "
+                          f"minimum and {PORT_DELAY['max']:.0f} ps maximum delay "
+                          f"({', '.join(open_ports[:3])})")
+    if delays:
+        misses.append(f"port delays on {len(delays)} other pins ({list(delays)[0][1]})")
+    if any(loads.get(port) != PORT_LOAD for port in ports["output"]):
+        misses.append(f"outputs without a {PORT_LOAD} fF load")
+    if any(drivers.get(port) != PORT_DRIVER for port in ports["input"] - {CLOCK}):
+        misses.append(f"inputs without a {PORT_DRIVER} driver")
+
+    # Libraries, constraints and parasitics of the final report stage
+    libraries = defaultdict(set)
+    read_sdc, read_spef = [], []
+    for line in report_log.read_text(errors="replace").splitlines():
+        words = line.split()
+        if words[:2] == ["read_liberty", "-corner"] and len(words) == 4:
+            libraries[words[2]].add(Path(words[3]).name)
+        elif words[:1] == ["read_sdc"]:
+            read_sdc.append(line)
+        elif words[:1] == ["read"] and len(words) > 1 and words[1].endswith("/6_final.spef"):
+            read_spef.append(line)
+    families = {}
+    for corner, mark in CORNER_LIBS.items():
+        cells = {name for name in libraries.pop(corner, ()) if name.startswith("asap7sc7p5t_")}
+        if not cells or any(mark not in name for name in cells):
+            misses.append(f"corner {corner} is not timed with {mark.strip('_')} libraries only")
+        families[corner] = {name.split(mark)[0] for name in cells}
+    if libraries or families["WC"] != families["BC"]:
+        misses.append("the corners are not timed with the same cell libraries")
+    if len(read_sdc) != 1 or not read_sdc[0].endswith(f"/{block}/base/6_1_fill.sdc"):
+        misses.append(f"{report_log} does not read exactly {sdc.name}")
+    if len(read_spef) != 1:
+        misses.append(f"{report_log} times without the extracted parasitics")
+    figures = {"period": clocks[0][1] if clocks else None, "uncertainty": uncertainty,
+               "inputs": len(ports["input"]), "outputs": len(ports["output"]),
+               "libraries": {corner: len(names) for corner, names in families.items()}}
+    return (misses, figures), None
 
 
 def layout_figures(flow_dir, block):
     """Sign-off figures of one routed block, or a reason it has none."""
+    flow_dir = Path(flow_dir)
     variant = Path("asap7") / block / "base"
-    reports_dir = Path(flow_dir) / "reports" / variant
+    reports_dir = flow_dir / "reports" / variant
+    logs_dir = flow_dir / "logs" / variant
+    results_dir = flow_dir / "results" / variant
     summary = reports_dir / "6_signoff.txt"
     drc = reports_dir / "5_route_drc.rpt"
-    route_metrics = Path(flow_dir) / "logs" / variant / "5_2_route.json"
-    netlist = Path(flow_dir) / "results" / variant / "6_final.v"
-    for path in (summary, drc, route_metrics, netlist):
+    route_metrics = logs_dir / "5_2_route.json"
+    report_log = logs_dir / "6_report.log"
+    netlist = results_dir / "6_final.v"
+    sdc = results_dir / "6_1_fill.sdc"
+    run_netlist = results_dir / "1_2_yosys.v"
+    flow_log = flow_dir.parent / "flow.log"
+    reports = (summary, drc, route_metrics, report_log, netlist, sdc)
+    for path in reports + (run_netlist, flow_log):
         if not path.is_file():
             return None, f"{path} is missing"
+
+    # Reports of this run, from a flow that finished. The layout target copies
+    # the netlist in first and the flow log is closed last, so a report outside
+    # that span is left from another run.
+    for path in reports:
+        if path.stat().st_mtime < run_netlist.stat().st_mtime:
+            return None, f"{path} is older than this run's netlist"
+        if path.stat().st_mtime > flow_log.stat().st_mtime:
+            return None, f"{path} is newer than {flow_log}"
+    log_lines = flow_log.read_text(errors="replace").splitlines()
+    if any(MAKE_ERROR.match(line) for line in log_lines):
+        return None, f"{flow_log} shows a failed flow step"
+    log_tail = [line for line in log_lines if not line.startswith("make")]
+    if not log_tail or not log_tail[-1].startswith("Total "):
+        return None, f"{flow_log} does not end with the flow's time summary"
 
     figures = {"slack": {}}
     for line in summary.read_text().splitlines():
         words = line.split()
         if len(words) == 3 and words[0] in ("setup", "hold") and words[1] in CORNERS:
-            figures["slack"][(words[0], words[1])] = float(words[2])
-        elif len(words) == 2 and words[0] == "routed" and words[1] in ("0", "1"):
-            figures["routed"] = words[1] == "1"
-        elif len(words) == 2 and words[0] in AREA_FIELDS:
-            figures[words[0]] = int(words[1]) if words[0] == "macros" else float(words[1])
+            key = (words[0], words[1])
+        elif len(words) == 2 and words[0] in ("routed",) + AREA_FIELDS:
+            key = words[0]
         else:
             return None, f"unparsed line in {summary}: {line}"
+        if not NUMBER.match(words[-1]) or (key == "routed" and words[1] not in ("0", "1")):
+            return None, f"unparsed line in {summary}: {line}"
+        if key in figures or key in figures["slack"]:
+            return None, f"repeated line in {summary}: {line}"
+        if isinstance(key, tuple):
+            figures["slack"][key] = float(words[2])
+        elif key == "routed":
+            figures["routed"] = words[1] == "1"
+        else:
+            figures[key] = int(words[1]) if key == "macros" else float(words[1])
     for check in ("setup", "hold"):
         for corner in CORNERS:
             if (check, corner) not in figures["slack"]:
@@ -222,12 +391,24 @@ def layout_figures(flow_dir, block):
         if key not in figures:
             return None, f"{summary} has no '{key}' line"
 
-    metrics = json.loads(route_metrics.read_text())
-    if "detailedroute__route__drc_errors" not in metrics:
-        return None, f"{route_metrics} has no DRC count"
-    figures["drc"] = int(metrics["detailedroute__route__drc_errors"])
-    figures["drc_listed"] = sum(1 for line in drc.read_text().splitlines()
-                                if line.startswith("violation type"))
+    # The router's metrics repeat some keys, so each count must be given once
+    # or with one value. Violations that it leaves out of its count still fail.
+    metrics = json.loads(route_metrics.read_text(), object_pairs_hook=lambda pairs: pairs)
+    figures["drc"] = 0
+    for key in ("detailedroute__route__drc_errors", "detailedroute__route__drc_errors_not_counted"):
+        counts = {value for name, value in metrics if name == key}
+        if len(counts) != 1 or type(min(counts)) is not int:
+            return None, f"{route_metrics} has no single '{key}' count"
+        figures["drc"] += counts.pop()
+    drc_lines = [line for line in drc.read_text().splitlines() if line.strip()]
+    figures["drc_listed"] = sum(1 for line in drc_lines if line.startswith("violation type"))
+    if drc_lines and not figures["drc_listed"]:
+        return None, f"unparsed line in {drc}: {drc_lines[0]}"
+
+    constraints, reason = signoff_constraints(sdc, netlist, report_log, block)
+    if constraints is None:
+        return None, reason
+    figures["constraint_misses"], figures["constraints"] = constraints
     return figures, None
 
 
@@ -258,7 +439,7 @@ def layout_verdicts(figures):
         misses.append("not routed")
     if figures["drc"] or figures["drc_listed"]:
         misses.append(f"{max(figures['drc'], figures['drc_listed'])} DRC violations")
-    return misses
+    return misses + figures["constraint_misses"]
 
 
 def check_layout(flow_dir, block):
@@ -279,6 +460,10 @@ def check_layout(flow_dir, block):
     print(f"cell area {figures['cell_area']:.1f} um2, macros {figures['macros']} "
           f"({figures['macro_area']:.1f} um2), core {figures['core_area']:.1f} um2, "
           f"utilization {figures['utilization']:.1f} %")
+    timing = figures["constraints"]
+    print(f"sign-off clock {CLOCK} {timing['period']} ps, uncertainty {timing['uncertainty']}, "
+          f"{timing['inputs']} inputs, {timing['outputs']} outputs, "
+          f"cell libraries per corner {timing['libraries']}")
     stages = stage_resources(flow_dir, block)
     if stages:
         print(f"\n{'stage':<24} {'time':>10} {'peak GB':>8}")
@@ -294,11 +479,15 @@ def check_layout(flow_dir, block):
 # =============================================================================
 # Equivalence
 # =============================================================================
-def equiv_verdict(eq_dir):
-    """pass, FAIL or a reason that no verdict exists."""
+def equiv_verdict(eq_dir, netlist):
+    """pass, FAIL or a reason that no verdict exists for the routed netlist."""
     status_file = Path(eq_dir) / "status.txt"
+    proved = Path(eq_dir) / "in" / "net.v"
     if not status_file.is_file():
         return "not run"
+    if not proved.is_file() or not netlist.is_file() \
+            or not filecmp.cmp(proved, netlist, shallow=False):
+        return "stale"
     words = status_file.read_text().split()
     if len(words) != 2 or words[0] != "exit" or not words[1].lstrip("-").isdigit():
         return "unparsed status"
@@ -332,7 +521,9 @@ def block_table(build_dir, blocks):
         layout, reason = layout_figures(build_dir / "pnr" / block / "flow", block)
         if layout is None:
             notes.append(f"{block}: layout: {reason}")
-        verdict = equiv_verdict(build_dir / "pnr" / block / "eqcheck")
+        verdict = equiv_verdict(build_dir / "pnr" / block / "eqcheck",
+                                build_dir / "pnr" / block / "flow" / "results" / "asap7" / block /
+                                "base" / "6_final.v")
 
         cells = [f"{block:<18}"]
         if synth:
@@ -349,7 +540,9 @@ def block_table(build_dir, blocks):
             cells += [f"{layout['utilization']:>6.1f}", f"{layout['macros']:>4}",
                       f"{max(layout['drc'], layout['drc_listed']):>4}",
                       f"{'yes' if layout['routed'] else 'no':>6}"]
-            if layout_verdicts(layout):
+            misses = layout_verdicts(layout)
+            if misses:
+                notes.append(f"{block}: layout misses sign-off: {', '.join(misses)}")
                 status = 1
         else:
             cells += [f"{'-':>8}", f"{'-':>7}", f"{'-':>8}", f"{'-':>7}", f"{'-':>6}", f"{'-':>4}",
