@@ -16,6 +16,8 @@ PNR_CORES       ?= 4
 PNR_MEMORY_KB   ?= 16000000
 EQ_THREADS      ?= 2
 EQ_WALL_S       ?= 3600
+EQ_MAX_SIZE     ?= 536870912
+EQ_RSS_GB       ?= 18
 
 ASAP7_LIB  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -191,6 +193,8 @@ equiv-$1:
 	  "hints: ['in/stages']" \
 	  "threads: $(EQ_THREADS)" \
 	  "budget_wall_s: $(EQ_WALL_S)" \
+	  "budget_rss_gb: $(EQ_RSS_GB)" \
+	  "max_size: $(EQ_MAX_SIZE)" \
 	  "report_json: report.json" \
 	  > $(PNR_DIR)/$1/eqcheck/job.yaml
 	cd $(PNR_DIR)/$1/eqcheck && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
