@@ -193,9 +193,11 @@ module pkd_eq_adapt #(
   // --------------------------------------------------------------------------
   wire                                blind_valid;
   wire [                 MODE_W-1:0] blind_mode;
-  wire [    `PKD_EQ_ERROR_BUS_W-1:0] blind_error;
-  wire [          `PKD_EQ_REG_W-1:0] blind_regressor;
   wire [                        15:0] blind_cost;
+  wire                                blind_valid_next;
+  wire [                 MODE_W-1:0] blind_mode_next;
+  wire [    `PKD_EQ_ERROR_BUS_W-1:0] blind_error_next;
+  wire [          `PKD_EQ_REG_W-1:0] blind_regressor_next;
   wire [         `PKD_MAX_LANES-1:0] out_lane_valid;
   wire [            `PKD_LANE_W-1:0] out_head_lane;
   wire [            `PKD_LANE_W-1:0] out_lane;
@@ -219,20 +221,22 @@ module pkd_eq_adapt #(
       .mode          (mode_reg),
       .sing_enable   (eq_sing[`PKD_EQ_SING_ENABLE]),
       .format        (cfg_active[`PKD_CFG_FORMAT]),
-      .term_valid    (blind_valid),
-      .term_mode     (blind_mode),
-      .term_error    (blind_error),
-      .term_regressor(blind_regressor),
-      .term_cost     (blind_cost),
-      .out_lane_valid(out_lane_valid),
-      .out_head_lane (out_head_lane),
-      .out_lane      (out_lane),
-      .out_stat      (out_stat),
-      .out_mode      (out_mode),
-      .q_valid       (q_valid),
-      .q_lane_valid  (q_lane_valid),
-      .q_head_lane   (q_head_lane),
-      .q_data        (q_data)
+      .term_valid         (blind_valid),
+      .term_mode          (blind_mode),
+      .term_cost          (blind_cost),
+      .term_valid_next    (blind_valid_next),
+      .term_mode_next     (blind_mode_next),
+      .term_error_next    (blind_error_next),
+      .term_regressor_next(blind_regressor_next),
+      .out_lane_valid     (out_lane_valid),
+      .out_head_lane      (out_head_lane),
+      .out_lane           (out_lane),
+      .out_stat           (out_stat),
+      .out_mode           (out_mode),
+      .q_valid            (q_valid),
+      .q_lane_valid       (q_lane_valid),
+      .q_head_lane        (q_head_lane),
+      .q_data             (q_data)
   );
 
   // --------------------------------------------------------------------------
@@ -283,30 +287,39 @@ module pkd_eq_adapt #(
     pilot_weight(dd_error[ERROR_W-1:0], pilot_gain)
   };
 
-  // DD term register
-  reg                           dd_take_reg;
-  reg [`PKD_EQ_ERROR_BUS_W-1:0] dd_error_reg;
-  reg [      `PKD_EQ_REG_W-1:0] dd_regressor_reg;
+  // --------------------------------------------------------------------------
+  // Term register
+  // --------------------------------------------------------------------------
+  // A DD term takes the gradient input only in DD, where no blind term is
+  // formed, so the two meet only across a mode change. The choice is made in
+  // front of the register because its select reaches several hundred loads,
+  // which would otherwise delay the gradient products.
+  wire dd_take = dd_valid && (mode_reg == MODE_DD);
+
+  reg                           term_valid_reg;
+  reg [             MODE_W-1:0] term_mode_reg;
+  reg [`PKD_EQ_ERROR_BUS_W-1:0] term_error_reg;
+  reg [      `PKD_EQ_REG_W-1:0] term_regressor_reg;
 
   always @(posedge clk) begin
     if (!aresetn) begin
-      dd_take_reg <= 1'b0;
+      term_valid_reg <= 1'b0;
     end else begin
-      dd_take_reg <= dd_valid && (mode_reg == MODE_DD);
+      term_valid_reg <= dd_take || blind_valid_next;
     end
   end
 
   always @(posedge clk) begin
-    dd_error_reg     <= dd_weighted;
-    dd_regressor_reg <= dd_regressor;
+    if (dd_take) begin
+      term_mode_reg      <= MODE_DD;
+      term_error_reg     <= dd_weighted;
+      term_regressor_reg <= dd_regressor;
+    end else begin
+      term_mode_reg      <= blind_mode_next;
+      term_error_reg     <= blind_error_next;
+      term_regressor_reg <= blind_regressor_next;
+    end
   end
-
-  // A DD term takes the gradient input only in DD, where no blind term is
-  // formed, so the two meet only across a mode change.
-  wire                            term_valid = dd_take_reg || blind_valid;
-  wire [              MODE_W-1:0] term_mode = dd_take_reg ? MODE_DD : blind_mode;
-  wire [`PKD_EQ_ERROR_BUS_W-1:0] term_error = dd_take_reg ? dd_error_reg : blind_error;
-  wire [      `PKD_EQ_REG_W-1:0] term_regressor = dd_take_reg ? dd_regressor_reg : blind_regressor;
 
   // --------------------------------------------------------------------------
   // Gradient and steps
@@ -319,10 +332,10 @@ module pkd_eq_adapt #(
   pkd_eq_gradient u_gradient (
       .clk           (clk),
       .aresetn       (aresetn),
-      .term_valid    (term_valid),
-      .term_mode     (term_mode),
-      .term_error    (term_error),
-      .term_regressor(term_regressor),
+      .term_valid    (term_valid_reg),
+      .term_mode     (term_mode_reg),
+      .term_error    (term_error_reg),
+      .term_regressor(term_regressor_reg),
       .mode          (mode_reg),
       .clear         (clear),
       .block_length  (eq_block),

@@ -18,9 +18,11 @@ module pkd_eq_blind #(
     input  wire [                               1:0] format,
     output wire                                      term_valid,
     output wire [                 `PKD_EQ_MODE_W-1:0] term_mode,
-    output wire [           `PKD_EQ_ERROR_BUS_W-1:0] term_error,
-    output wire [                `PKD_EQ_REG_W-1:0] term_regressor,
     output wire [                              15:0] term_cost,
+    output wire                                      term_valid_next,
+    output wire [                 `PKD_EQ_MODE_W-1:0] term_mode_next,
+    output wire [           `PKD_EQ_ERROR_BUS_W-1:0] term_error_next,
+    output wire [                `PKD_EQ_REG_W-1:0] term_regressor_next,
     output wire [                `PKD_MAX_LANES-1:0] out_lane_valid,
     output wire [                   `PKD_LANE_W-1:0] out_head_lane,
     output wire [                   `PKD_LANE_W-1:0] out_lane,
@@ -53,9 +55,9 @@ module pkd_eq_blind #(
   localparam QSYM_W = 4 * REG_CPX_W;
   localparam SPAN = (TAPS + 1) / 2;
 
-  // Cycles from the regressor register to the gradient input, and from the
-  // lane register to the equalizer output
-  localparam REG_DELAY = 11;
+  // Cycles from the regressor register to the input of the term register,
+  // and from the lane register to the equalizer output
+  localparam REG_DELAY = 10;
   localparam LANE_DELAY = 5;
 
   localparam SQUARE_W = 2 * SYM_W - 1;
@@ -414,8 +416,6 @@ module pkd_eq_blind #(
       reg [POWER_W-1:0] power_copy_reg;
       reg [THRESHOLDS-1:0] above_reg;
       reg signed [D_W-1:0] d_reg;
-      reg signed [ERROR_W-1:0] error_i_reg;
-      reg signed [ERROR_W-1:0] error_q_reg;
       reg [DSQ_W-1:0] d_square_reg;
 
       // Output symbol of the gradient lane
@@ -486,7 +486,7 @@ module pkd_eq_blind #(
         e5_q_reg <= e4_q_reg;
       end
 
-      // Error
+      // Error, registered with the term choice in pkd_eq_adapt
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [PRODUCT_W-1:0] product_i = e5_i_reg * d_reg + ROUND_PRODUCT;
       wire signed [PRODUCT_W-1:0] product_q = e5_q_reg * d_reg + ROUND_PRODUCT;
@@ -498,12 +498,12 @@ module pkd_eq_blind #(
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
-        error_i_reg  <= product_i[ROUND_SHIFT+ERROR_W-1:ROUND_SHIFT];
-        error_q_reg  <= product_q[ROUND_SHIFT+ERROR_W-1:ROUND_SHIFT];
         d_square_reg <= d_square[DSQ_W-1:0];
       end
 
-      assign term_error[out_pol*2*ERROR_W+:2*ERROR_W] = {error_q_reg, error_i_reg};
+      assign term_error_next[out_pol*2*ERROR_W+:2*ERROR_W] = {
+        product_q[ROUND_SHIFT+ERROR_W-1:ROUND_SHIFT], product_i[ROUND_SHIFT+ERROR_W-1:ROUND_SHIFT]
+      };
       assign d_squares[out_pol*DSQ_W+:DSQ_W] = d_square_reg;
     end
   endgenerate
@@ -521,10 +521,12 @@ module pkd_eq_blind #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign term_cost      = cost_high ? {COST_W{1'b1}} : cost_scaled[COST_W-1:0];
-  assign term_valid     = term_pipe_reg[5];
-  assign term_mode      = mode_pipe_reg[5];
-  assign term_regressor = regressor_pipe_reg[REG_DELAY];
+  assign term_cost           = cost_high ? {COST_W{1'b1}} : cost_scaled[COST_W-1:0];
+  assign term_valid          = term_pipe_reg[5];
+  assign term_mode           = mode_pipe_reg[5];
+  assign term_valid_next     = term_pipe_reg[4];
+  assign term_mode_next      = mode_pipe_reg[4];
+  assign term_regressor_next = regressor_pipe_reg[REG_DELAY];
 
   assign out_lane_valid = at_output_mask;
   assign out_head_lane  = at_output_head;

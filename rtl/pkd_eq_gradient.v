@@ -225,18 +225,18 @@ module pkd_eq_gradient (
   localparam DOUBLE_W = ROUNDED_W + 1;
   localparam FINE_W = DOUBLE_W + FRAC_W;
 
-  // Shifted sums are clamped before the additions to widths at which every
-  // clamped value still saturates the step or the velocity, so the results
-  // are those of the full widths and the carry chains stay short.
-  localparam STEP_CLAMP_W = DELTA_W + 3;
+  // The additions take the shifted sums at widths beyond which every value
+  // saturates the step or the velocity, so the results are those of the full
+  // widths and the carry chains stay short. The step adds the low bits of
+  // its sum as they are and saturates on the range test afterwards, which
+  // keeps the test off its carry chain. The velocity sum is clamped first.
+  localparam STEP_SUM_W = DELTA_W + 3;
   localparam TRACK_CLAMP_W = VELOCITY_W + 4;
 
-  localparam signed [STEP_CLAMP_W:0] STEP_ONE = 1;
+  localparam signed [STEP_SUM_W:0] STEP_ONE = 1;
   localparam signed [TRACK_CLAMP_W:0] TRACK_ONE = 1;
-  localparam signed [STEP_CLAMP_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
-  localparam signed [STEP_CLAMP_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
-  localparam [STEP_CLAMP_W-1:0] STEP_CLAMP_MAX = {1'b0, {(STEP_CLAMP_W - 1) {1'b1}}};
-  localparam [STEP_CLAMP_W-1:0] STEP_CLAMP_MIN = {1'b1, {(STEP_CLAMP_W - 1) {1'b0}}};
+  localparam signed [STEP_SUM_W-1:0] DELTA_MAX = (1 << (DELTA_W - 1)) - 1;
+  localparam signed [STEP_SUM_W-1:0] DELTA_MIN = -(1 << (DELTA_W - 1));
   localparam [TRACK_CLAMP_W-1:0] TRACK_CLAMP_MAX = {1'b0, {(TRACK_CLAMP_W - 1) {1'b1}}};
   localparam [TRACK_CLAMP_W-1:0] TRACK_CLAMP_MIN = {1'b1, {(TRACK_CLAMP_W - 1) {1'b0}}};
 
@@ -260,11 +260,9 @@ module pkd_eq_gradient (
       wire signed [DOUBLE_W-1:0] track_shifted = block_double >>> track_shift_reg;
       wire signed [VELOCITY_W-1:0] nu = tracking_reg ? velocity_reg[part] : {VELOCITY_W{1'b0}};
 
-      // Clamps
-      wire step_high = !shifted[FINE_W-1] && (|shifted[FINE_W-2:STEP_CLAMP_W-1]);
-      wire step_low = shifted[FINE_W-1] && !(&shifted[FINE_W-2:STEP_CLAMP_W-1]);
-      wire [STEP_CLAMP_W-1:0] step_clamped = step_high ? STEP_CLAMP_MAX :
-          step_low ? STEP_CLAMP_MIN : shifted[STEP_CLAMP_W-1:0];
+      // Range tests and clamps
+      wire step_high = !shifted[FINE_W-1] && (|shifted[FINE_W-2:STEP_SUM_W-1]);
+      wire step_low = shifted[FINE_W-1] && !(&shifted[FINE_W-2:STEP_SUM_W-1]);
       wire track_high = !track_shifted[DOUBLE_W-1] && (|track_shifted[DOUBLE_W-2:TRACK_CLAMP_W-1]);
       wire track_low = track_shifted[DOUBLE_W-1] && !(&track_shifted[DOUBLE_W-2:TRACK_CLAMP_W-1]);
       wire [TRACK_CLAMP_W-1:0] track_clamped = track_high ? TRACK_CLAMP_MAX :
@@ -272,20 +270,22 @@ module pkd_eq_gradient (
 
       // Halving the sum with 2ν adds ν to the rounded step.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [STEP_CLAMP_W:0] step_double =
-          $signed({step_clamped[STEP_CLAMP_W-1], step_clamped}) + STEP_ONE +
-          $signed({{(STEP_CLAMP_W - VELOCITY_W) {nu[VELOCITY_W-1]}}, nu, 1'b0});
+      wire signed [STEP_SUM_W:0] step_double =
+          $signed({shifted[STEP_SUM_W-1], shifted[STEP_SUM_W-1:0]}) + STEP_ONE +
+          $signed({{(STEP_SUM_W - VELOCITY_W) {nu[VELOCITY_W-1]}}, nu, 1'b0});
       wire signed [TRACK_CLAMP_W:0] velocity_double =
           $signed({track_clamped[TRACK_CLAMP_W-1], track_clamped}) + TRACK_ONE +
           $signed({{(TRACK_CLAMP_W - VELOCITY_W) {velocity_reg[part][VELOCITY_W-1]}}, velocity_reg[part], 1'b0});
       /* verilator lint_on UNUSEDSIGNAL */
-      wire signed [STEP_CLAMP_W-1:0] step = step_double[STEP_CLAMP_W:1];
+      wire signed [STEP_SUM_W-1:0] step = step_double[STEP_SUM_W:1];
       wire signed [TRACK_CLAMP_W-1:0] velocity_sum = velocity_double[TRACK_CLAMP_W:1];
+      wire step_max = step_high || (!step_low && (step > DELTA_MAX));
+      wire step_min = step_low || (!step_high && (step < DELTA_MIN));
 
       always @(posedge clk) begin
-        if (step > DELTA_MAX) begin
+        if (step_max) begin
           delta_reg[part] <= DELTA_MAX[DELTA_W-1:0];
-        end else if (step < DELTA_MIN) begin
+        end else if (step_min) begin
           delta_reg[part] <= DELTA_MIN[DELTA_W-1:0];
         end else begin
           delta_reg[part] <= step[DELTA_W-1:0];

@@ -456,7 +456,7 @@ t + 9      squares of the output parts
 t + 10     p
 t + 11     ring compares
 t + 12     R² and d
-t + 13     e
+t + 13     e, term register (blind or DD term)
 t + 14     partial products of the gradient
 t + 15     g
 t + 16     accumulators, block sum
