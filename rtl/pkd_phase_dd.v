@@ -52,7 +52,7 @@ module pkd_phase_dd #(
   localparam signed [ERROR_W-1:0] ERROR_MIN = {1'b1, {(ERROR_W - 1) {1'b0}}};
 
   // --------------------------------------------------------------------------
-  // Stage 1: symbol of the regressor lane and its reference
+  // Stage 1: symbol of the regressor lane and its point
   // --------------------------------------------------------------------------
   wire               grid = s_tag[`PKD_TAG_GRID];
   // Lane fields are sized for 16 lanes, and a smaller build reads the low bits.
@@ -66,9 +66,12 @@ module pkd_phase_dd #(
   reg                    d1_pilot_reg;
   reg  [            1:0] d1_hypothesis_reg;
   reg  [      REG_W-1:0] d1_regressor_reg;
+  reg  [            5:0] d1_scale_reg;
   reg  [    PHASE_W-1:0] d1_angle_reg     [0:1];
-  reg signed [DIFF_W-1:0] d1_error_i_reg  [0:1];
-  reg signed [DIFF_W-1:0] d1_error_q_reg  [0:1];
+  reg signed [SYM_W-1:0] d1_point_i_reg   [0:1];
+  reg signed [SYM_W-1:0] d1_point_q_reg   [0:1];
+  reg signed [SYM_W-1:0] d1_symbol_i_reg  [0:1];
+  reg signed [SYM_W-1:0] d1_symbol_q_reg  [0:1];
 
   always @(posedge clk) begin
     if (!aresetn) begin
@@ -82,6 +85,7 @@ module pkd_phase_dd #(
     d1_pilot_reg      <= grid;
     d1_hypothesis_reg <= sync_hypothesis;
     d1_regressor_reg  <= s_regressor;
+    d1_scale_reg      <= ref_scale;
   end
 
   genvar pol;
@@ -100,13 +104,36 @@ module pkd_phase_dd #(
 
       wire signed [SYM_W-1:0] point_i = grid ? (code[0] ? KNOWN_AMP : -KNOWN_AMP) : decided[SYM_W-1:0];
       wire signed [SYM_W-1:0] point_q = grid ? (code[1] ? KNOWN_AMP : -KNOWN_AMP) : decided[CPX_W-1:SYM_W];
-      wire signed [SYM_W-1:0] z_i = symbol[SYM_W-1:0];
-      wire signed [SYM_W-1:0] z_q = symbol[CPX_W-1:SYM_W];
+
+      always @(posedge clk) begin
+        d1_point_i_reg[pol]  <= point_i;
+        d1_point_q_reg[pol]  <= point_q;
+        d1_symbol_i_reg[pol] <= symbol[SYM_W-1:0];
+        d1_symbol_q_reg[pol] <= symbol[CPX_W-1:SYM_W];
+        d1_angle_reg[pol]    <= final_phase + s_reg_phase;
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Stage 2: scaled reference and error
+  // --------------------------------------------------------------------------
+  // The scale is registered with the row in stage 1 and applied here, to keep
+  // the multipliers off the dd_ref_scale input path.
+  reg signed [DIFF_W-1:0] d2_error_i_reg[0:1];
+  reg signed [DIFF_W-1:0] d2_error_q_reg[0:1];
+
+  generate
+    for (pol = 0; pol < 2; pol = pol + 1) begin : g_error
+      wire signed [SYM_W-1:0] point_i = d1_point_i_reg[pol];
+      wire signed [SYM_W-1:0] point_q = d1_point_q_reg[pol];
+      wire signed [SYM_W-1:0] z_i = d1_symbol_i_reg[pol];
+      wire signed [SYM_W-1:0] z_q = d1_symbol_q_reg[pol];
 
       // Reference scaled by 1 + F/512
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [SCALED_W-1:0] scaled_i = point_i * $signed({1'b0, ref_scale}) + SCALE_HALF;
-      wire signed [SCALED_W-1:0] scaled_q = point_q * $signed({1'b0, ref_scale}) + SCALE_HALF;
+      wire signed [SCALED_W-1:0] scaled_i = point_i * $signed({1'b0, d1_scale_reg}) + SCALE_HALF;
+      wire signed [SCALED_W-1:0] scaled_q = point_q * $signed({1'b0, d1_scale_reg}) + SCALE_HALF;
       /* verilator lint_on UNUSEDSIGNAL */
       wire signed [OFFSET_W-1:0] offset_i = scaled_i[SCALED_W-1:SCALE_SHIFT];
       wire signed [OFFSET_W-1:0] offset_q = scaled_q[SCALED_W-1:SCALE_SHIFT];
@@ -114,9 +141,8 @@ module pkd_phase_dd #(
       wire signed [DIFF_W-1:0] ref_q = {point_q[SYM_W-1], point_q} + {{(DIFF_W - OFFSET_W) {offset_q[OFFSET_W-1]}}, offset_q};
 
       always @(posedge clk) begin
-        d1_error_i_reg[pol] <= {z_i[SYM_W-1], z_i} - ref_i;
-        d1_error_q_reg[pol] <= {z_q[SYM_W-1], z_q} - ref_q;
-        d1_angle_reg[pol]   <= final_phase + s_reg_phase;
+        d2_error_i_reg[pol] <= {z_i[SYM_W-1], z_i} - ref_i;
+        d2_error_q_reg[pol] <= {z_q[SYM_W-1], z_q} - ref_q;
       end
     end
   endgenerate
@@ -130,8 +156,6 @@ module pkd_phase_dd #(
   reg pilot_pipe_reg[2:ROTATE_DELAY+1];
   reg [1:0] hypothesis_pipe_reg[2:ROTATE_DELAY+1];
   reg [REG_W-1:0] regressor_pipe_reg[2:ROTATE_DELAY+1];
-  reg signed [DIFF_W-1:0] d2_error_i_reg[0:1];
-  reg signed [DIFF_W-1:0] d2_error_q_reg[0:1];
   reg signed [DIFF_W-1:0] d3_error_i_reg[0:1];
   reg signed [DIFF_W-1:0] d3_error_q_reg[0:1];
 
@@ -174,8 +198,6 @@ module pkd_phase_dd #(
       );
 
       always @(posedge clk) begin
-        d2_error_i_reg[pol] <= d1_error_i_reg[pol];
-        d2_error_q_reg[pol] <= d1_error_q_reg[pol];
         d3_error_i_reg[pol] <= d2_error_i_reg[pol];
         d3_error_q_reg[pol] <= d2_error_q_reg[pol];
       end
