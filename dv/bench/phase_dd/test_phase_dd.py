@@ -243,6 +243,25 @@ def full_scale_rows(generator, lanes):
     return rows
 
 
+def held_scales(generator, cycles, change_rate):
+    """REF_SCALE held from cycle to cycle and changed at random cycles."""
+    values = []
+    value = generator.getrandbits(6)
+    for _ in range(cycles):
+        if generator.random() < change_rate:
+            value = (value + generator.randrange(1, 64)) % 64
+        values.append(value)
+    return values
+
+
+def term_with_scale(row, scale):
+    kept = row.ref_scale
+    row.ref_scale = scale
+    term = row.expected_term()
+    row.ref_scale = kept
+    return term
+
+
 # =============================================================================
 # Bench
 # =============================================================================
@@ -258,6 +277,7 @@ class PhaseDdBench:
         self.ties_decided = set()
         self.ties_in_terms = set()
         self.full_scale = 0
+        self.held_scales = None
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, CLOCK_NS, unit="ns").start())
@@ -293,7 +313,8 @@ class PhaseDdBench:
             dut.s_regressor.value = generator.getrandbits(REG_W)
             dut.s_reg_phase.value = generator.getrandbits(16)
             dut.sync_hypothesis.value = generator.getrandbits(2)
-            dut.ref_scale.value = generator.getrandbits(6)
+            if self.held_scales is None:
+                dut.ref_scale.value = generator.getrandbits(6)
             return
         dut.s_valid.value = row.valid
         dut.s_phase.value = pack_fields(row.final_phases(), PHASE_W)
@@ -364,14 +385,18 @@ class PhaseDdBench:
                                f"{'equal' if seen[2] == last_term[2] else 'differs'}")
         return last_term
 
-    async def run(self, rows, gaps=0.0):
-        """Rows in order, with empty cycles between them at the given rate."""
+    def schedule_rows(self, rows, gaps):
         schedule = []
         for row in rows:
             while self.generator.random() < gaps:
                 schedule.append(None)
             schedule.append(row)
-        schedule += [None] * (SLICE_DELAY + DD_DELAY + 2)
+        return schedule + [None] * (SLICE_DELAY + DD_DELAY + 2)
+
+    async def run(self, rows, gaps=0.0, schedule=None):
+        """Rows in order, with empty cycles between them at the given rate."""
+        if schedule is None:
+            schedule = self.schedule_rows(rows, gaps)
         last_term = None
         for cycle in range(len(schedule)):
             await RisingEdge(self.dut.clk)
@@ -387,6 +412,8 @@ class PhaseDdBench:
             else:
                 self.drive_slices(schedule[cycle])
             self.drive_dd(schedule[cycle - SLICE_DELAY] if cycle >= SLICE_DELAY else None)
+            if self.held_scales is not None:
+                self.dut.ref_scale.value = self.held_scales[cycle]
 
     def finish(self):
         self.dut._log.info("%d rows of decisions and %d DD terms checked, %d rows and %d cycles of DD terms differ",
@@ -429,3 +456,42 @@ async def RandomRows(dut):
     decided = sum(1 for row in rows if row.valid and row.reg_valid and not row.grid)
     dut._log.info("%d pilot and %d decided terms", pilots, decided)
     assert pilots > 100 and decided > 100, f"{pilots} pilot and {decided} decided terms"
+
+
+@cocotb.test()
+async def RefScaleSteps(dut):
+    """REF_SCALE held and changed at random cycles, each term taking the value of its row's s_valid cycle."""
+    bench = PhaseDdBench(dut, seed=37)
+    await bench.start()
+    rows = [random_row(bench.generator, bench.lanes) for _ in range(1500)]
+    schedule = bench.schedule_rows(rows, gaps=0.3)
+    scales = held_scales(bench.generator, len(schedule), 0.2)
+
+    # the DD inputs of schedule entry n are driven SLICE_DELAY cycles after its slicer inputs
+    changed_on_row = 0
+    late_differs = 0
+    early_differs = 0
+    for index, row in enumerate(schedule):
+        if row is None:
+            continue
+        cycle = index + SLICE_DELAY
+        row.ref_scale = scales[cycle]
+        if not (row.valid and row.reg_valid):
+            continue
+        term = row.expected_term()
+        if scales[cycle] != scales[cycle - 1]:
+            changed_on_row += 1
+        if term_with_scale(row, scales[cycle - 1]) != term:
+            late_differs += 1
+        if term_with_scale(row, scales[cycle + 1]) != term:
+            early_differs += 1
+
+    bench.held_scales = scales
+    await bench.run(rows, schedule=schedule)
+    bench.finish()
+
+    dut._log.info("%d terms with a new REF_SCALE in their own cycle, %d would differ with the value of the cycle "
+                  "before and %d with that of the cycle after", changed_on_row, late_differs, early_differs)
+    assert changed_on_row > 100 and late_differs > 100 and early_differs > 100, (
+        f"{changed_on_row} terms on a change, {late_differs} and {early_differs} that tell the cycles apart")
+
