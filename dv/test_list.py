@@ -104,6 +104,22 @@ BENCHES = [
         "module": "test_phase_dd",
         "params": {"LANES": 16},
     },
+    # The whole phase output, for the DD terms of its own rows and the
+    # REF_SCALE of their m_valid cycle
+    {
+        "name": "phase_out_lanes4",
+        "top": "pkd_phase_out",
+        "filelists": ["dv/bench/phase_out/phase_out.f"],
+        "module": "test_phase_out",
+        "params": {"LANES": 4},
+    },
+    {
+        "name": "phase_out_lanes16",
+        "top": "pkd_phase_out",
+        "filelists": ["dv/bench/phase_out/phase_out.f"],
+        "module": "test_phase_out",
+        "params": {"LANES": 16},
+    },
     # Window gating of the signal monitors by out_enable and lock_gen
     {
         "name": "demap_mon_lanes4",
