@@ -10,7 +10,7 @@ FLOW_HOME ?= /opt/orfs/flow
 comma := ,
 space := $(subst ,, )
 
-SYNTH_THREADS   ?= 4
+SYNTH_THREADS   ?= 2
 SYNTH_MEMORY_KB ?= 13000000
 PNR_CORES       ?= 4
 PNR_MEMORY_KB   ?= 16000000
