@@ -18,10 +18,10 @@ OUTPUT_DELAY = 7
 SEQ_MANUAL = 7
 
 IDLE_PORTS = ("s_valid", "tap_write", "row_shift", "row_reload", "bank_reset", "seq_restart",
-              "sync_same_training", "dd_valid")
+              "seq_eq_restart", "sync_same_training", "dd_valid")
 RESET_ZERO_PORTS = ("s_valid", "s_lane_valid", "s_head_lane", "s_data", "tap_addr", "tap_wdata", "tap_write",
                     "row_shift", "row_shift_symbols", "row_reload", "bank_reset", "seq_restart",
-                    "sync_same_training", "dd_valid", "dd_pilot", "dd_error", "dd_regressor")
+                    "seq_eq_restart", "sync_same_training", "dd_valid", "dd_pilot", "dd_error", "dd_regressor")
 
 # Adaptation frozen in MANUAL
 START_CONTROLS = {
@@ -49,6 +49,7 @@ class CycleItem(uvm_sequence_item):
     taps_count: int = None
     controls: dict = field(default_factory=dict)
     seq_restart: bool = False
+    eq_restart: bool = False
     same_training: bool = False
     dd_term: tuple = None
     store_tag: object = None
@@ -136,6 +137,7 @@ class EqDriver(uvm_driver):
             dut.row_reload.value = int(item.row_reload)
             dut.bank_reset.value = int(item.bank_reset)
             dut.seq_restart.value = int(item.seq_restart)
+            dut.seq_eq_restart.value = int(item.eq_restart)
             dut.sync_same_training.value = int(item.same_training)
             if item.taps_count is not None:
                 dut.cfg_active.value = beat.Settings(format=self.format, eq_taps=item.taps_count).with_recip().pack()

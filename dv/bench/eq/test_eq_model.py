@@ -56,7 +56,8 @@ class AdaptScoreboard(EqScoreboardBase):
                 model.row_reload(cycle)
             if item.bank_reset:
                 model.bank_reset(cycle)
-            if item.seq_restart:
+            # seq_eq_restart acts on the bank as seq_restart does
+            if item.seq_restart or item.eq_restart:
                 model.seq_restart(cycle)
             if item.same_training:
                 model.same_training(cycle)
