@@ -607,6 +607,230 @@ for _number in range(4):
 
 
 # =============================================================================
+# DD rows around mode changes and clears
+# =============================================================================
+AUTO_CMA = {"eq_ctrl": 0, "seq_state": 1}
+AUTO_FINE = {"eq_ctrl": 0, "seq_state": 4}
+AUTO_LOCKED = {"eq_ctrl": 0, "seq_state": 5}
+AUTO_MANUAL = {"eq_ctrl": 0, "seq_state": SEQ_MANUAL}
+FORCED_CMA = {"eq_ctrl": CMA, "seq_state": SEQ_MANUAL}
+FORCED_RDE = {"eq_ctrl": RDE, "seq_state": SEQ_MANUAL}
+FORCED_DD = {"eq_ctrl": DD, "seq_state": SEQ_MANUAL}
+FROZEN_DD = {"eq_ctrl": 0x10 | DD, "seq_state": SEQ_MANUAL}
+ROW_OFFSETS = range(-3, 6)
+
+
+class ModeEdgeBase(AdaptBaseTest):
+    """Beats and DD rows in any cycle, mode changes and clears placed on them, one term a block.
+
+    With one term a block every term that is added shows as its own update,
+    so the tap bus and the update count of EQ_STATUS tell, cycle by cycle,
+    whether the blind term or the DD term of a cycle was taken.
+    """
+
+    eq_block = 0
+    eq_step = step_word(cma=7, rde=7, dd=7, pilot_gain=1)
+    beat_probability = 0.9
+    row_probability = 0.4
+    lead_cycles = 28
+    tail_cycles = 26
+    min_updates = 300
+    min_dd_blocks = 50
+
+    def random_row(self):
+        scale = 400 if self.rng.random() < 0.9 else 4000
+        err_i = np.clip(np.round(self.rng.normal(0, scale, 2)), -32768, 32767).astype(int)
+        err_q = np.clip(np.round(self.rng.normal(0, scale, 2)), -32768, 32767).astype(int)
+        reg_i = self.rng.integers(-32, 32, (2, 15))
+        reg_q = self.rng.integers(-32, 32, (2, 15))
+        pilot = bool(self.rng.random() < 0.3)
+        return pilot, eq_adapt.pack_error(err_i, err_q), eq_adapt.pack_regressor(reg_i, reg_q)
+
+    def channel_for(self, cycles):
+        self.symbols = (cycles + 200) * (16 if self.lanes == 16 else 4)
+        self.channel_beats()
+
+    def cycle(self, controls=None, row=None, **extra):
+        """One plan cycle, with a beat and a DD row drawn at their rates, or a row forced on or off."""
+        item = CycleItem(**extra)
+        if self.rng.random() < self.beat_probability:
+            item.half_beat = self.half_beats[self.next_beat]
+            self.next_beat += 1
+        if row is None:
+            row = self.rng.random() < self.row_probability
+        if row:
+            item.dd_term = self.random_row()
+        if controls:
+            item.controls = dict(controls)
+        self.plan.append(item)
+
+    def trial(self, lead, change, offset, back=None, stint=0, dense=False):
+        """The bank restarted in the lead mode, then change, with a DD row offset cycles after it.
+
+        back, when given, is the controls of the mode that follows stint
+        cycles after the change. dense puts a row in every cycle from the
+        change to the end of the stint.
+        """
+        length = self.lead_cycles + stint + self.tail_cycles
+        entries = [{} for _ in range(length)]
+        entries[0] = {"controls": lead, "seq_restart": True}
+        at = self.lead_cycles
+        entries[at].update(change)
+        if back is not None:
+            entries[at + stint]["controls"] = dict(entries[at + stint].get("controls", {}), **back)
+        if dense:
+            for index in range(at, at + stint + 1):
+                entries[index]["row"] = True
+        entries[at + offset]["row"] = True
+        for entry in entries:
+            self.cycle(**entry)
+
+    def trial_cycles(self, count, stint=0):
+        return count * (self.lead_cycles + stint + self.tail_cycles)
+
+    def model_summary(self, scoreboard):
+        moving = scoreboard.model.moving_blocks
+        return f"{scoreboard.counts['updates']} updates, {moving} DD blocks with a velocity step"
+
+    def check_model(self, scoreboard):
+        super().check_model(scoreboard)
+        moving = scoreboard.model.moving_blocks
+        assert moving >= self.min_dd_blocks, \
+            f"only {moving} DD blocks with a velocity step, {self.min_dd_blocks} needed"
+
+
+@pyuvm.test()
+class DdRowsEnteringDd(ModeEdgeBase):
+    """Into DD from CMA, RDE, FINE under AUTO and FREEZE, with a DD row at each offset from the change."""
+
+    seed = 421
+    sources = [FORCED_CMA, FORCED_RDE, AUTO_FINE, FROZEN_DD]
+
+    def build_plan(self):
+        self.channel_for(self.trial_cycles(len(self.sources) * len(ROW_OFFSETS)))
+        self.idle(4)
+        for lead in self.sources:
+            target = AUTO_LOCKED if lead is AUTO_FINE else FORCED_DD
+            for offset in ROW_OFFSETS:
+                self.trial(lead, {"controls": target}, offset)
+
+
+@pyuvm.test()
+class DdRowsLeavingDd(ModeEdgeBase):
+    """Out of DD to CMA, RDE, FREEZE and MANUAL, and LOCKED back to CMA with seq_eq_restart."""
+
+    seed = 422
+    targets = [
+        (FORCED_DD, {"controls": FORCED_CMA}),
+        (FORCED_DD, {"controls": FORCED_RDE}),
+        (FORCED_DD, {"controls": FROZEN_DD}),
+        (AUTO_LOCKED, {"controls": AUTO_MANUAL}),
+        (AUTO_LOCKED, {"controls": AUTO_CMA, "eq_restart": True}),
+    ]
+
+    def build_plan(self):
+        self.channel_for(self.trial_cycles(len(self.targets) * len(ROW_OFFSETS)))
+        self.idle(4)
+        for lead, change in self.targets:
+            for offset in ROW_OFFSETS:
+                self.trial(lead, change, offset)
+
+
+@pyuvm.test()
+class DdRowsAroundClears(ModeEdgeBase):
+    """Restarts and bank resets in DD, DD kept across a change of control, and CMA to RDE, a DD row at each offset."""
+
+    seed = 423
+    changes = [
+        (FORCED_DD, {"seq_restart": True}),
+        (AUTO_LOCKED, {"eq_restart": True}),
+        (FORCED_DD, {"bank_reset": True}),
+        # DD by EQ_CTRL and then by seq_state under AUTO is no mode change and no clear
+        (FORCED_DD, {"controls": AUTO_LOCKED}),
+        (FORCED_CMA, {"controls": FORCED_RDE}),
+    ]
+
+    def build_plan(self):
+        self.channel_for(self.trial_cycles(len(self.changes) * len(ROW_OFFSETS)))
+        self.idle(4)
+        for lead, change in self.changes:
+            for offset in ROW_OFFSETS:
+                self.trial(lead, change, offset)
+
+
+class ShortStints(ModeEdgeBase):
+    """A mode held for a few cycles and then left for the mode before it, with a DD row in every cycle of the stint."""
+
+    stints = []
+
+    def build_plan(self):
+        self.channel_for(sum(self.trial_cycles(1, length) for _, _, length in self.stints))
+        self.idle(4)
+        for lead, stint_mode, length in self.stints:
+            self.trial(lead, {"controls": stint_mode}, 0, back=lead, stint=length, dense=True)
+
+
+@pyuvm.test()
+class ShortDdStints(ShortStints):
+    """DD for 1 to 16 cycles between CMA, and LOCKED between FINE under AUTO, with blind terms in flight."""
+
+    seed = 424
+    stints = [(FORCED_CMA, FORCED_DD, length) for length in range(1, 17)]
+    stints += [(AUTO_FINE, AUTO_LOCKED, length) for length in range(1, 17)]
+
+
+@pyuvm.test()
+class ShortBlindStints(ShortStints):
+    """CMA and RDE for 1 to 12 cycles within DD, with DD terms in flight."""
+
+    seed = 425
+    stints = [(FORCED_DD, FORCED_CMA, length) for length in range(1, 13)]
+    stints += [(FORCED_DD, FORCED_RDE, length) for length in range(1, 13)]
+    min_updates = 200
+
+
+class ModeChangesWithDdRows(ModeEdgeBase):
+    """Controls, restarts and block lengths changed at random cycles, beats and DD rows in any cycle."""
+
+    cycles = 3000
+    row_probability = 0.5
+    choices = [FORCED_CMA, FORCED_RDE, FORCED_DD, FROZEN_DD, AUTO_CMA, AUTO_FINE, AUTO_LOCKED, AUTO_MANUAL,
+               {"eq_ctrl": 0, "seq_state": 2}, {"eq_ctrl": 0, "seq_state": 0}]
+
+    def build_plan(self):
+        self.channel_for(self.cycles)
+        self.idle(4)
+        self.cycle(controls=FORCED_CMA)
+        while len(self.plan) < self.cycles:
+            # a third of the modes last at most four cycles
+            if self.rng.random() < 0.33:
+                hold = int(self.rng.integers(1, 5))
+            else:
+                hold = int(self.rng.integers(5, 60))
+            for _ in range(hold - 1):
+                self.cycle()
+            change = {"controls": dict(self.choices[int(self.rng.integers(len(self.choices)))])}
+            draw = self.rng.random()
+            if draw < 0.08:
+                change["seq_restart"] = True
+            elif draw < 0.16:
+                change["eq_restart"] = True
+            elif draw < 0.24:
+                change["bank_reset"] = True
+            if self.rng.random() < 0.2:
+                change["controls"]["eq_block"] = int(self.rng.integers(0, 4))
+            self.cycle(**change)
+        self.cycle(controls=FORCED_DD)
+        for _ in range(30):
+            self.cycle()
+
+
+for _number in range(2):
+    _name = f"ModeChangesWithDdRowsSeed{_number + 1}"
+    globals()[_name] = pyuvm.test()(type(_name, (ModeChangesWithDdRows,), {"seed": 431 + _number}))
+
+
+# =============================================================================
 # Singularity, both outputs on one polarization
 # =============================================================================
 class SingularityBase(AdaptBaseTest):
