@@ -128,7 +128,10 @@ synth-units: $(addprefix synth-,$(SYNTH_BLOCKS))
 # Place and route
 # =============================================================================
 # The stock flow takes the netlist and constraints as its own synthesis
-# results. Make must not rebuild them, so both are named with -o.
+# results. Make must not rebuild them, so both are named with -o. The
+# databases of the stages before the final one are deleted once the block is
+# judged, because they take about 13 GB for pkd_em at LANES = 4 and the whole
+# set would not fit the build disk.
 define pnr_block
 pnr-$1:
 	$$(call run_synth,$1,$(PNR_DIR)/$1/synth,$(SYNTH_KEEP) \
@@ -151,7 +154,10 @@ pnr-$1:
 	  || { tail -n 30 $(PNR_DIR)/$1/flow.log; echo "FAIL: layout of $1"; exit 1; }
 	$(PYTHON) tools/check_results.py layout $(PNR_DIR)/$1/flow $1 \
 	  > $(PNR_DIR)/$1/signoff.txt; \
-	  status=$$$$?; cat $(PNR_DIR)/$1/signoff.txt; exit $$$$status
+	  status=$$$$?; cat $(PNR_DIR)/$1/signoff.txt; \
+	  find $(PNR_DIR)/$1/flow/results/asap7/$1/base -maxdepth 1 \
+	    \( -name '[1-5]_*.odb' -o -name '6_1_*.odb' -o -name '6_1_merged.gds' \) -delete; \
+	  exit $$$$status
 endef
 $(foreach block,$(PNR_BLOCKS),$(eval $(call pnr_block,$(block))))
 
