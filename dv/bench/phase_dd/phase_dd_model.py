@@ -129,3 +129,14 @@ def pack_errors(frame):
     for output, (error_i, error_q) in enumerate(frame):
         word |= ((error_q & 0xFFFF) << 16 | (error_i & 0xFFFF)) << (32 * output)
     return word
+
+
+def held_scales(generator, cycles, change_rate):
+    """REF_SCALE held from cycle to cycle and changed at random cycles."""
+    values = []
+    value = generator.getrandbits(6)
+    for _ in range(cycles):
+        if generator.random() < change_rate:
+            value = (value + generator.randrange(1, 64)) % 64
+        values.append(value)
+    return values

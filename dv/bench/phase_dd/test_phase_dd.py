@@ -14,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from pkdmodel.beat import Tag  # noqa: E402
 from phase_dd_model import (  # noqa: E402
-    PHASE_MASK, SYM_MAX, SYM_MIN, dd_errors, decide, derotate, levels, pack_errors, sincos, ties,
+    PHASE_MASK, SYM_MAX, SYM_MIN, dd_errors, decide, derotate, held_scales, levels, pack_errors, sincos, ties,
 )
 
 CLOCK_NS = 3.0
@@ -241,17 +241,6 @@ def full_scale_rows(generator, lanes):
         controls.update(valid=1, reg_valid=1, grid=int(index % 3 == 0))
         rows.append(Row(formats, neg_phases, symbols, **controls))
     return rows
-
-
-def held_scales(generator, cycles, change_rate):
-    """REF_SCALE held from cycle to cycle and changed at random cycles."""
-    values = []
-    value = generator.getrandbits(6)
-    for _ in range(cycles):
-        if generator.random() < change_rate:
-            value = (value + generator.randrange(1, 64)) % 64
-        values.append(value)
-    return values
 
 
 def term_with_scale(row, scale):

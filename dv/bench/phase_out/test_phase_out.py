@@ -19,7 +19,7 @@ from pkdmodel.beat import POLS, Settings, SymBeat, Tag, pack_complex, pack_phase
 from pkdmodel.em import EmRow  # noqa: E402
 from pkdmodel.frame import FIXED_LEVELS  # noqa: E402
 from pkdmodel.phase_out import PhaseOutModel  # noqa: E402
-from phase_dd_model import dd_errors, pack_errors  # noqa: E402
+from phase_dd_model import dd_errors, held_scales, pack_errors  # noqa: E402
 
 CLOCK_NS = 3.0
 RESET_CYCLES = 4
@@ -81,17 +81,6 @@ class Stream:
                   block_ofs=generator.getrandbits(8), block_seq=generator.getrandbits(10), epoch=0, gen=self.gen)
         beat = SymBeat(real, imag, tag.lane_valid, 0, tag)
         return EmRow(beat, phase, generator.getrandbits(24))
-
-
-def held_scales(generator, cycles, change_rate):
-    """REF_SCALE held from cycle to cycle and changed at random cycles."""
-    values = []
-    value = generator.getrandbits(6)
-    for _ in range(cycles):
-        if generator.random() < change_rate:
-            value = (value + generator.randrange(1, 64)) % 64
-        values.append(value)
-    return values
 
 
 def dd_term(phase_row, regressor, reg_phase, hypothesis, scale, lanes):
