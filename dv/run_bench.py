@@ -4,6 +4,7 @@
 # =============================================================================
 import argparse
 import os
+import re
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
@@ -92,6 +93,14 @@ def build_model(args, sources, includes, parameters, defines, build_dir):
                     f"OPT_GLOBAL={args.opt}", "OPT_SLOW=-O0"], check=True)
 
 
+def exclusion_filter(cases):
+    """A test filter that runs every test case but these, or None."""
+    if not cases:
+        return None
+    names = "|".join(re.escape(case) for case in cases)
+    return rf"^(?!(.*\.)?(?:{names})$)"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
@@ -101,6 +110,7 @@ def main():
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--testcase", action="append")
+    parser.add_argument("--exclude", action="append", help="a test case left out of the run")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--waves", action="store_true")
@@ -155,6 +165,7 @@ def main():
             hdl_toplevel=args.top,
             hdl_toplevel_lang="verilog",
             testcase=args.testcase,
+            test_filter=exclusion_filter(args.exclude),
             seed=args.seed,
             build_dir=build_dir,
             test_dir=test_dir,

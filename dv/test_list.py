@@ -676,36 +676,6 @@ MUTANT_BENCHES = [
         "testcases": ["RegisterMapAgainstDatasheet"]
         + [case for case in REGISTER_CASES if case != "RegisterMapAgainstDatasheet"],
     },
-    {
-        # The equalizer bench on the reduced build for the mutants of the
-        # adaptation, without the two cases that fail on the unchanged RTL as
-        # listed known failures, so that the unchanged RTL passes and the
-        # verdicts of the rows stand
-        "name": "eq_lanes4_mutants",
-        "model": "eq_lanes4",
-        "module": "test_eq,test_eq_adapt,test_eq_model",
-        "testcases": [
-            "RandomTaps3", "RandomTaps9", "RandomTaps15", "ResetTapsPassThrough",
-            "TapWriteBetweenBeats", "SecondRowShift", "SecondRowReload", "SaturatedNegation",
-            "BankResetAndIgnoredAddresses", "CollidingRequests", "TapCountChange",
-            "ReloadSmallEnergies", "CmaRotationSeed1", "CmaRotationSeed2", "CmaRotationSeed3",
-            "CmaRotationSeed4", "CmaRotationSeed5", "CmaRotationSeed6", "CmaRotationSeed7",
-            "CmaRotationSeed8", "OnePolarizationSameDelay", "OnePolarizationTrainingRule",
-            "OnePolarizationOneSymbol", "RdeAfterCma16Qam", "KnownSymbolLms", "CmaUpdatesSeed1",
-            "RdeUpdatesSeed1", "CmaUpdatesSeed2", "RdeUpdatesSeed2", "CmaUpdatesSeed3",
-            "RdeUpdatesSeed3", "CmaUpdatesSeed4", "RdeUpdatesSeed4", "CmaUpdatesSeed5",
-            "RdeUpdatesSeed5", "CmaUpdatesSeed6", "RdeUpdatesSeed6", "CmaUpdatesSeed7",
-            "RdeUpdatesSeed7", "CmaUpdatesSeed8", "RdeUpdatesSeed8", "SaturatingUpdates",
-            "LongBlocks", "NarrowWindowAdapting", "MeasureLengthClamps", "ModeChangesInTraffic",
-            "RequestsWhileAdapting", "FreezeHoldsTaps", "DdTrackingReset", "DdTrackingSaturation",
-            "DdStepClamps", "DdPilotTermsGain0", "DdPilotTermsGain1", "DdPilotTermsGain2",
-            "DdPilotTermsGain3", "DdRowsEnteringDd", "DdRowsLeavingDd", "DdRowsAroundClears",
-            "ShortBlindStints", "ModeChangesWithDdRowsSeed1", "SingularSameDelay",
-            "SingularOneSymbolApart", "SingularOneSymbolAhead", "SingularityTrainingRule",
-            "SingularityTrainingGates", "StoreRegressor", "StoreRegressorAfterReset",
-            "NoDetectionAfterReset"
-        ],
-    },
 ]
 
 

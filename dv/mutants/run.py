@@ -162,7 +162,10 @@ def run_steps(work, bench_name, hint=None):
 
     # A selection runs one test case at a time on one model, in its listed
     # order, and stops at the first failure, which is the kill.
-    steps = [["--testcase", case] for case in bench.get("testcases", [])] or [[]]
+    # A whole bench runs without the cases that the known failures list for
+    # it, which fail on the unchanged RTL too and so can kill no row.
+    steps = [["--testcase", case] for case in bench.get("testcases", [])] \
+        or [[word for case in listed_failures(bench_name) for word in ("--exclude", case)]]
     # The case that killed the row in the last runs goes first, so that a
     # row that is still killed usually takes one case. It changes the order
     # only, never the cases run before a row is called a survivor.
@@ -249,6 +252,16 @@ def write_hints(folder):
     HINTS.write_text("\n".join(lines) + "\n")
     print(f"{len(latest)} rows written to {HINTS.relative_to(ROOT)}, {kept} kept from the earlier hints")
     return 0
+
+
+def listed_failures(bench_name):
+    """Test cases that the known failures list as failing on this bench."""
+    cases = []
+    for line in KNOWN.read_text().splitlines():
+        words = line.split(None, 2)
+        if len(words) == 3 and words[0] == bench_name:
+            cases += words[1].split(",")
+    return cases
 
 
 def known_survivors():
