@@ -75,6 +75,38 @@ def unit_of(name):
     return head[0] if len(head) > 1 else "(top)"
 
 
+# Figures of memory.txt, kB. The peaks come from the synthesis process itself
+# and the cap is its address-space limit, "unlimited" where none was set.
+MEMORY_LINE = re.compile(r"^(peak virtual|peak resident|cap) kB (\d+|unlimited)$")
+KB_PER_GB = 1024 * 1024
+
+
+def synth_memory(out_dir):
+    """Peak virtual, peak resident and cap in kB (cap None when unlimited), or a reason."""
+    path = Path(out_dir) / "memory.txt"
+    if not path.is_file():
+        return None, f"{path} is missing"
+    memory = {}
+    for line in path.read_text(errors="replace").splitlines():
+        match = MEMORY_LINE.match(line)
+        if not match or match.group(1) in memory \
+                or (match.group(2) == "unlimited" and match.group(1) != "cap"):
+            return None, f"unparsed line in {path}: {line[:160]}"
+        memory[match.group(1)] = None if match.group(2) == "unlimited" else int(match.group(2))
+    for key in ("peak virtual", "peak resident", "cap"):
+        if key not in memory:
+            return None, f"{path} has no '{key}' line"
+    return memory, None
+
+
+def memory_margin(memory):
+    """Cap less peak virtual memory in GB and in percent of the cap."""
+    if memory["cap"] is None:
+        return "none, the cap is unlimited"
+    margin = memory["cap"] - memory["peak virtual"]
+    return f"{margin / KB_PER_GB:.2f} GB, {100 * margin / memory['cap']:.1f} % of the cap"
+
+
 # =============================================================================
 # Synthesis
 # =============================================================================
@@ -98,6 +130,9 @@ def check_synth(out_dir, top):
                 if "[FLOW-040]" in line or "[FLOW-042]" in line]
     if not estimate:
         return fail("synth.log has no FLOW-040 summary")
+    memory, reason = synth_memory(out_dir)
+    if memory is None:
+        return fail(reason)
 
     print(f"design           {top}")
     print(f"cells            {results['cells']}")
@@ -107,6 +142,17 @@ def check_synth(out_dir, top):
     print(f"TNS (ps)         {float(results['total negative slack']):.1f}")
     for line in estimate:
         print(line.split("] ", 1)[-1])
+
+    # GB of 2^30 bytes, as in the layout summary
+    cap = memory["cap"]
+    print("\nmemory of the synthesis process (memory.txt)")
+    print(f"peak virtual     {memory['peak virtual'] / KB_PER_GB:.2f} GB")
+    print(f"peak resident    {memory['peak resident'] / KB_PER_GB:.2f} GB")
+    if cap is None:
+        print("virtual cap      unlimited")
+    else:
+        print(f"virtual cap      {cap / KB_PER_GB:.2f} GB ({cap} kB)")
+    print(f"margin           {memory_margin(memory)}")
 
     # The log shows at most 20 messages of one code, so a count of 20 or more
     # is a lower bound.
@@ -156,6 +202,9 @@ def synth_figures(out_dir):
     paths = failing_endpoints(out_dir, worst)
     if paths is None:
         return None, f"unparsed line in {out_dir / 'failing.txt'}"
+    memory, reason = synth_memory(out_dir)
+    if memory is None:
+        return None, reason
     return {
         "cells": int(results["cells"]),
         "registers": results.get("registers", "?"),
@@ -164,24 +213,34 @@ def synth_figures(out_dir):
         "tns": float(results["total negative slack"]),
         "failing": len(paths),
         "passed": "PASS" in (out_dir / "summary.txt").read_text(),
+        "memory": memory,
     }, None
+
+
+def memory_cells(memory):
+    """Peak virtual GB and the margin in percent of the cap, as table cells."""
+    margin = "no cap"
+    if memory["cap"] is not None:
+        margin = f"{100 * (memory['cap'] - memory['peak virtual']) / memory['cap']:.1f}"
+    return f"{memory['peak virtual'] / KB_PER_GB:>7.2f}", f"{margin:>8}"
 
 
 def unit_table(synth_dir, units):
     print(f"{'unit':<16} {'cells':>9} {'registers':>9} {'area um2':>10} "
-          f"{'slack ps':>9} {'failing':>8} {'TNS ps':>11}  result")
+          f"{'slack ps':>9} {'failing':>8} {'TNS ps':>11} {'virt GB':>7} {'margin %':>8}  result")
     status = 0
     for unit in units:
         figures, reason = synth_figures(Path(synth_dir) / f"{unit}_16")
         if figures is None:
-            print(f"{unit:<16} not built: {reason}")
+            print(f"{unit:<16} no figures: {reason}")
             status = 1
             continue
         if not figures["passed"]:
             status = 1
         print(f"{unit:<16} {figures['cells']:>9} {figures['registers']:>9} "
               f"{figures['area']:>10.1f} {figures['slack']:>9.1f} {figures['failing']:>8} "
-              f"{figures['tns']:>11.1f}  {'pass' if figures['passed'] else 'FAIL'}")
+              f"{figures['tns']:>11.1f} {' '.join(memory_cells(figures['memory']))}  "
+              f"{'pass' if figures['passed'] else 'FAIL'}")
     return status
 
 
@@ -423,7 +482,7 @@ def stage_resources(flow_dir, block):
         for line in log.read_text(errors="replace").splitlines():
             match = STAGE_TIME.match(line)
             if match:
-                stages.append((log.stem, match.group(1), int(match.group(2)) / 1024 / 1024))
+                stages.append((log.stem, match.group(1), int(match.group(2)) / KB_PER_GB))
     return stages
 
 
@@ -442,7 +501,7 @@ def layout_verdicts(figures):
     return misses + figures["constraint_misses"]
 
 
-def check_layout(flow_dir, block):
+def check_layout(flow_dir, block, cap_kb):
     figures, reason = layout_figures(flow_dir, block)
     if figures is None:
         return fail(reason)
@@ -469,6 +528,11 @@ def check_layout(flow_dir, block):
         print(f"\n{'stage':<24} {'time':>10} {'peak GB':>8}")
         for stage, wall, peak in stages:
             print(f"{stage:<24} {wall:>10} {peak:>8.2f}")
+        # The stage peaks are resident sizes, while the cap bounds virtual memory
+        stage, _, peak = max(stages, key=lambda item: item[2])
+        cap = "no virtual-memory cap" if cap_kb is None else \
+            f"against a virtual-memory cap of {cap_kb / KB_PER_GB:.2f} GB ({cap_kb} kB)"
+        print(f"largest stage peak {peak:.2f} GB resident ({stage}), {cap}")
     misses = layout_verdicts(figures)
     if misses:
         return fail("layout misses sign-off: " + ", ".join(misses))
@@ -500,9 +564,9 @@ def equiv_verdict(eq_dir, netlist):
 def block_table(build_dir, blocks):
     """Synthesis, layout and equivalence of every block in one table."""
     build_dir = Path(build_dir)
-    print(f"{'block':<18} {'syn ps':>8} {'fail':>6} {'area um2':>10} {'WC su':>8} {'WC ho':>7} "
-          f"{'BC su':>8} {'BC ho':>7} {'util %':>6} {'mac':>4} {'DRC':>4} {'routed':>6} "
-          f"{'equiv':>8}  synthesis from")
+    print(f"{'block':<18} {'syn ps':>8} {'fail':>6} {'area um2':>10} {'syn GB':>6} {'WC su':>8} "
+          f"{'WC ho':>7} {'BC su':>8} {'BC ho':>7} {'util %':>6} {'mac':>4} {'DRC':>4} "
+          f"{'routed':>6} {'equiv':>8}  synthesis from")
     status = 0
     notes = []
     for block in blocks:
@@ -527,11 +591,12 @@ def block_table(build_dir, blocks):
 
         cells = [f"{block:<18}"]
         if synth:
-            cells += [f"{synth['slack']:>8.1f}", f"{synth['failing']:>6}", f"{synth['area']:>10.1f}"]
+            cells += [f"{synth['slack']:>8.1f}", f"{synth['failing']:>6}", f"{synth['area']:>10.1f}",
+                      f"{synth['memory']['peak virtual'] / KB_PER_GB:>6.2f}"]
             if synth["slack"] < 0:
                 status = 1
         else:
-            cells += [f"{'-':>8}", f"{'-':>6}", f"{'-':>10}"]
+            cells += [f"{'-':>8}", f"{'-':>6}", f"{'-':>10}", f"{'-':>6}"]
             status = 1
         if layout:
             for check, corner, width in (("setup", "WC", 8), ("hold", "WC", 7),
@@ -557,6 +622,15 @@ def block_table(build_dir, blocks):
     return status
 
 
+def cap_kb(text):
+    """A ulimit -v figure in kB, None for unlimited."""
+    if text == "unlimited":
+        return None
+    if not text.isdigit():
+        raise argparse.ArgumentTypeError(f"'{text}' is neither kB nor unlimited")
+    return int(text)
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -569,6 +643,8 @@ def main():
     layout = commands.add_parser("layout")
     layout.add_argument("flow_dir")
     layout.add_argument("block")
+    layout.add_argument("--cap-kb", type=cap_kb, required=True,
+                        help="virtual-memory cap of the flow (ulimit -v), kB or unlimited")
     blocks = commands.add_parser("blocks")
     blocks.add_argument("build_dir")
     blocks.add_argument("blocks", nargs="+")
@@ -579,7 +655,7 @@ def main():
         return unit_table(args.synth_dir, args.units)
     if args.command == "blocks":
         return block_table(args.build_dir, args.blocks)
-    return check_layout(args.flow_dir, args.block)
+    return check_layout(args.flow_dir, args.block, args.cap_kb)
 
 
 if __name__ == "__main__":

@@ -80,3 +80,26 @@ report_checks -path_count 10000000 -slack_max 0 -format end > $out_dir/failing.t
 report_checks -path_count 5 > $out_dir/paths.txt
 report_memories > $out_dir/memories.txt
 write_netlist $out_dir/$top.v
+
+# =============================================================================
+# Memory
+# =============================================================================
+# Peak virtual and resident size of this process and its address-space cap
+# (the ulimit -v of the build), in kB. "?" marks a figure not found.
+lassign {? ? ?} vm_peak vm_hwm cap
+set handle [open /proc/self/status r]
+set status [read $handle]
+close $handle
+regexp -line {^VmPeak:\s+(\d+) kB$} $status -> vm_peak
+regexp -line {^VmHWM:\s+(\d+) kB$} $status -> vm_hwm
+set handle [open /proc/self/limits r]
+set limits [read $handle]
+close $handle
+# The soft limit, in bytes, or "unlimited"
+regexp -line {^Max address space\s+(\d+|unlimited)\s} $limits -> cap
+if {[string is digit -strict $cap]} {
+  set cap [expr {$cap / 1024}]
+}
+set handle [open $out_dir/memory.txt w]
+puts $handle "peak virtual kB $vm_peak\npeak resident kB $vm_hwm\ncap kB $cap"
+close $handle

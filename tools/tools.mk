@@ -152,7 +152,7 @@ pnr-$1:
 	  -o $(PNR_DIR)/$1/flow/results/asap7/$1/base/1_2_yosys.sdc \
 	  finish > $(PNR_DIR)/$1/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_DIR)/$1/flow.log; echo "FAIL: layout of $1"; exit 1; }
-	$(PYTHON) tools/check_results.py layout $(PNR_DIR)/$1/flow $1 \
+	$(PYTHON) tools/check_results.py layout $(PNR_DIR)/$1/flow $1 --cap-kb $(PNR_MEMORY_KB) \
 	  > $(PNR_DIR)/$1/signoff.txt; \
 	  status=$$$$?; cat $(PNR_DIR)/$1/signoff.txt; \
 	  find $(PNR_DIR)/$1/flow/results/asap7/$1/base -maxdepth 1 \
