@@ -10,14 +10,15 @@ FLOW_HOME ?= /opt/orfs/flow
 comma := ,
 space := $(subst ,, )
 
-SYNTH_THREADS   ?= 2
-SYNTH_MEMORY_KB ?= 13000000
-PNR_CORES       ?= 4
-PNR_MEMORY_KB   ?= 16000000
-EQ_THREADS      ?= 2
-EQ_WALL_S       ?= 3600
-EQ_MAX_SIZE     ?= 536870912
-EQ_RSS_GB       ?= 18
+SYNTH_THREADS    ?= 2
+SYNTH_MEMORY_KB  ?= 13000000
+SYNTH_ONE_THREAD ?= pkd_em
+PNR_CORES        ?= 4
+PNR_MEMORY_KB    ?= 16000000
+EQ_THREADS       ?= 2
+EQ_WALL_S        ?= 3600
+EQ_MAX_SIZE      ?= 536870912
+EQ_RSS_GB        ?= 18
 
 ASAP7_LIB  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -28,7 +29,7 @@ SYNTH_LIBS := $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
               $(ASAP7_LIB)/fakeram7_64x256.lib
 
 SDC         := syn/constraints.sdc
-SYNTH_KEEP  ?= pkd_em_lane pkd_farrow_horner pkd_cmul pkd_demap_llr pkd_phase_slice \
+SYNTH_KEEP  ?= pkd_em_lane pkd_em_soft pkd_farrow_horner pkd_cmul pkd_demap_llr pkd_phase_slice \
                pkd_input_cond_pol
 LAYOUT_CONF := $(CURDIR)/syn/config.mk
 SYNTH_DIR   := $(BUILD)/synth
@@ -84,13 +85,18 @@ elab:
 # =============================================================================
 # Synthesis
 # =============================================================================
+# A second thread costs pkd_em at LANES = 16 about 2 GB at its peak, which
+# the cap cannot spare, so the blocks of SYNTH_ONE_THREAD build with one. The
+# netlist is the same at any thread count.
+synth_threads = $(if $(filter $(call block_top,$1),$(SYNTH_ONE_THREAD)),1,$(SYNTH_THREADS))
+
 # $(call run_synth,BLOCK,OUT_DIR,KEPT_MODULES)
 define run_synth
 	rm -rf $2 && mkdir -p $2
 	ulimit -v $(SYNTH_MEMORY_KB); TMPDIR=/tmp $(GATESYN) tools/synth.tcl $(call block_top,$1) \
 	  $(call block_lanes,$1) $(call block_resets,$1) \
 	  $(or $(subst $(space),$(comma),$(strip $3)),-) $(RTL_LIST) $(SDC) $2 \
-	  $(SYNTH_THREADS) $(SYNTH_LIBS) > $2/synth.log 2>&1 \
+	  $(call synth_threads,$1) $(SYNTH_LIBS) > $2/synth.log 2>&1 \
 	  || { tail -n 20 $2/synth.log; echo "FAIL: synthesis of $1"; exit 1; }
 endef
 
