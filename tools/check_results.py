@@ -80,6 +80,10 @@ def unit_of(name):
 MEMORY_LINE = re.compile(r"^(peak virtual|peak resident|cap) kB (\d+|unlimited)$")
 KB_PER_GB = 1024 * 1024
 
+# Share of the cap that a build must leave free at its virtual peak, because
+# the peak varies from run to run
+MEMORY_MARGIN = 0.25
+
 
 def synth_memory(out_dir):
     """Peak virtual, peak resident and cap in kB (cap None when unlimited), or a reason."""
@@ -182,6 +186,8 @@ def check_synth(out_dir, top):
 
     if worst < 0:
         return fail(f"worst setup slack {worst:.1f} ps at the slow corner")
+    if cap is not None and cap - memory["peak virtual"] < MEMORY_MARGIN * cap:
+        return fail(f"peak virtual memory leaves less than {MEMORY_MARGIN:.0%} of the cap free")
     print("PASS: synthesis meets the clock at the slow corner")
     return 0
 

@@ -85,9 +85,9 @@ elab:
 # =============================================================================
 # Synthesis
 # =============================================================================
-# A second thread costs pkd_em at LANES = 16 about 2 GB at its peak, which
-# the cap cannot spare, so the blocks of SYNTH_ONE_THREAD build with one. The
-# netlist is the same at any thread count.
+# A second thread adds about 2 GB to the peak of pkd_em at LANES = 16, so the
+# blocks of SYNTH_ONE_THREAD build with one. The netlist is the same at any
+# thread count.
 synth_threads = $(if $(filter $(call block_top,$1),$(SYNTH_ONE_THREAD)),1,$(SYNTH_THREADS))
 
 # $(call run_synth,BLOCK,OUT_DIR,KEPT_MODULES)
@@ -100,11 +100,10 @@ define run_synth
 	  || { tail -n 20 $2/synth.log; echo "FAIL: synthesis of $1"; exit 1; }
 endef
 
-# The whole instance at LANES = 16 needs more than 13 GB in one build (the EM
-# unit alone peaks near 10.5 GB), so the release step synthesizes and times
-# every unit alone at full size. synth-whole-LANES builds the whole instance
-# in one run, for the netlist simulation at four lanes or on a machine that
-# has the memory for sixteen.
+# pkd_em alone takes more than half of the memory cap, so the release step
+# synthesizes and times every unit alone at full size. synth-whole-LANES
+# builds the whole instance in one run, for the netlist simulation at four
+# lanes or on a machine that has the memory for sixteen.
 synth:
 	-$(MAKE) -k synth-units
 	$(PYTHON) tools/check_results.py table $(SYNTH_DIR) $(SYNTH_BLOCKS) \
