@@ -186,7 +186,9 @@ def check_synth(out_dir, top):
 
     if worst < 0:
         return fail(f"worst setup slack {worst:.1f} ps at the slow corner")
-    if cap is not None and cap - memory["peak virtual"] < MEMORY_MARGIN * cap:
+    if cap is None:
+        return fail("the build ran without a memory cap, so its margin cannot be checked")
+    if cap - memory["peak virtual"] < MEMORY_MARGIN * cap:
         return fail(f"peak virtual memory leaves less than {MEMORY_MARGIN:.0%} of the cap free")
     print("PASS: synthesis meets the clock at the slow corner")
     return 0
@@ -530,15 +532,17 @@ def check_layout(flow_dir, block, cap_kb):
           f"{timing['inputs']} inputs, {timing['outputs']} outputs, "
           f"cell libraries per corner {timing['libraries']}")
     stages = stage_resources(flow_dir, block)
-    if stages:
-        print(f"\n{'stage':<24} {'time':>10} {'peak GB':>8}")
-        for stage, wall, peak in stages:
-            print(f"{stage:<24} {wall:>10} {peak:>8.2f}")
-        # The stage peaks are resident sizes, while the cap bounds virtual memory
-        stage, _, peak = max(stages, key=lambda item: item[2])
-        cap = "no virtual-memory cap" if cap_kb is None else \
-            f"against a virtual-memory cap of {cap_kb / KB_PER_GB:.2f} GB ({cap_kb} kB)"
-        print(f"largest stage peak {peak:.2f} GB resident ({stage}), {cap}")
+    if "5_2_route" not in [stage for stage, _, _ in stages]:
+        return fail("the detailed routing log has no time and peak memory line")
+    print(f"\n{'stage':<24} {'time':>10} {'peak GB':>8}")
+    for stage, wall, peak in stages:
+        print(f"{stage:<24} {wall:>10} {peak:>8.2f}")
+
+    # The stage peaks are resident sizes, while the cap bounds virtual memory
+    stage, _, peak = max(stages, key=lambda item: item[2])
+    cap = "no virtual-memory cap" if cap_kb is None else \
+        f"against a virtual-memory cap of {cap_kb / KB_PER_GB:.2f} GB ({cap_kb} kB)"
+    print(f"largest stage peak {peak:.2f} GB resident ({stage}), {cap}")
     misses = layout_verdicts(figures)
     if misses:
         return fail("layout misses sign-off: " + ", ".join(misses))
@@ -599,7 +603,8 @@ def block_table(build_dir, blocks):
         if synth:
             cells += [f"{synth['slack']:>8.1f}", f"{synth['failing']:>6}", f"{synth['area']:>10.1f}",
                       f"{synth['memory']['peak virtual'] / KB_PER_GB:>6.2f}"]
-            if synth["slack"] < 0:
+            if not synth["passed"]:
+                notes.append(f"{block}: synthesis misses its check, see its summary.txt")
                 status = 1
         else:
             cells += [f"{'-':>8}", f"{'-':>6}", f"{'-':>10}", f"{'-':>6}"]

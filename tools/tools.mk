@@ -39,7 +39,7 @@ PNR_DIR     := $(abspath $(BUILD)/pnr)
 # requirements let a block past 40,000 cells go at a reduced size or unit by
 # unit:
 # - LAYOUT_FULL: laid out at LANES = 16, the product size.
-# - LAYOUT_REDUCED: pkd_mimo_eq (1.58 million cells) and pkd_em (2.50 million)
+# - LAYOUT_REDUCED: pkd_mimo_eq (1.58 million cells) and pkd_em (2.59 million)
 #   outgrow the memory of one layout run at LANES = 16, so their full-size
 #   figure is that of synthesis, and they are laid out at LANES = 4.
 # - The whole instance at LANES = 4 (1.93 million cells) is laid out unit by
