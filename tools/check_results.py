@@ -103,12 +103,19 @@ def synth_memory(out_dir):
     return memory, None
 
 
+def free_share(memory):
+    """Share of the cap left free at the virtual peak, None without a cap."""
+    if memory["cap"] is None:
+        return None
+    return (memory["cap"] - memory["peak virtual"]) / memory["cap"]
+
+
 def memory_margin(memory):
     """Cap less peak virtual memory in GB and in percent of the cap."""
     if memory["cap"] is None:
         return "none, the cap is unlimited"
     margin = memory["cap"] - memory["peak virtual"]
-    return f"{margin / KB_PER_GB:.2f} GB, {100 * margin / memory['cap']:.1f} % of the cap"
+    return f"{margin / KB_PER_GB:.2f} GB, {100 * free_share(memory):.1f} % of the cap"
 
 
 # =============================================================================
@@ -188,7 +195,7 @@ def check_synth(out_dir, top):
         return fail(f"worst setup slack {worst:.1f} ps at the slow corner")
     if cap is None:
         return fail("the build ran without a memory cap, so its margin cannot be checked")
-    if cap - memory["peak virtual"] < MEMORY_MARGIN * cap:
+    if free_share(memory) < MEMORY_MARGIN:
         return fail(f"peak virtual memory leaves less than {MEMORY_MARGIN:.0%} of the cap free")
     print("PASS: synthesis meets the clock at the slow corner")
     return 0
@@ -227,9 +234,8 @@ def synth_figures(out_dir):
 
 def memory_cells(memory):
     """Peak virtual GB and the margin in percent of the cap, as table cells."""
-    margin = "no cap"
-    if memory["cap"] is not None:
-        margin = f"{100 * (memory['cap'] - memory['peak virtual']) / memory['cap']:.1f}"
+    share = free_share(memory)
+    margin = "no cap" if share is None else f"{100 * share:.1f}"
     return f"{memory['peak virtual'] / KB_PER_GB:>7.2f}", f"{margin:>8}"
 
 
