@@ -1283,7 +1283,7 @@ pkd_eq_reg_delay            one size                one size
 Whole instance (pkd_rx)     LANES = 4               LANES = 4, unit by unit
 ==========================  ======================  ==========================
 
-pkd_mimo_eq and pkd_em hold 1.6 and 2.5 million cells at LANES = 16, more than
+pkd_mimo_eq and pkd_em hold 1.6 and 2.6 million cells at LANES = 16, more than
 one layout run can place and route in the memory of the build machine. The
 whole instance at LANES = 4 is laid out as its units and top-level blocks at
 LANES = 4. The pkd_rx module adds only the s_axis_tready register and the
